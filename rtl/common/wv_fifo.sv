@@ -20,9 +20,14 @@ module wv_fifo #(
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam int unsigned SLOTS = 1 << PTR_W;
+  localparam int unsigned FLOP_LIMIT_BITS = 4096;
+  localparam int unsigned POW2_SLOTS = 1 << PTR_W;
 
-  // Storage rounded up to a power of two, so a pointer never selects past it
+  // Storage is rounded up to a power of two, so that the read select has no
+  // word past its end, unless that takes it over the flop storage limit of
+  // synthesis. The pointers wrap at DEPTH - 1 either way.
+  localparam int unsigned SLOTS = (POW2_SLOTS * WIDTH <= FLOP_LIMIT_BITS) ? POW2_SLOTS : DEPTH;
+
   logic [  WIDTH-1:0] mem_q    [SLOTS];
   logic [  PTR_W-1:0] wr_ptr_q;
   logic [  PTR_W-1:0] rd_ptr_q;
