@@ -22,12 +22,13 @@ module wv_tq_fwd_pass
     output wv_tq_lanes_t out_data_o
 );
 
-  localparam int unsigned STAGES = 4;
+  localparam int unsigned STAGES = 5;
   localparam int unsigned TAPS = 16;
   localparam int unsigned SAMPLE_W = IN_W + 1;
   localparam int unsigned PROD_W = 34;
   localparam int unsigned PART_W = 38;
-  localparam int unsigned PARTS = 2;
+  localparam int unsigned PARTS = 4;
+  localparam int unsigned PAIRS = PARTS / 2;
   localparam int unsigned TAPS_PER_PART = TAPS / PARTS;
   localparam int unsigned ROW_SHIFT = 13;
 
@@ -162,7 +163,27 @@ module wv_tq_fwd_pass
   end
 
   // ===========================================================================
-  // Stage 4, sum, rounding shift and saturation
+  // Stage 4, pair sums
+  // ===========================================================================
+  partial_t [LANES-1:0][PAIRS-1:0] pair;
+  partial_t [LANES-1:0][PAIRS-1:0] pair_q;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int half = 0; half < PAIRS; half++) begin
+        pair[lane][half] = partial_q[lane][2*half] + partial_q[lane][2*half+1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      pair_q <= pair;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 5, sum, rounding shift and saturation
   // ===========================================================================
   wv_tq_lanes_t result;
   wv_tq_lanes_t result_q;
@@ -172,7 +193,7 @@ module wv_tq_fwd_pass
     if (!COLUMN) begin
       shift = ROW_SHIFT;
     end else begin
-      case (meta_q[2].tx_size)
+      case (meta_q[3].tx_size)
         TX_4X4:   shift = 13;
         TX_8X8:   shift = 14;
         TX_16X16: shift = 15;
@@ -181,7 +202,7 @@ module wv_tq_fwd_pass
     end
     for (int lane = 0; lane < LANES; lane++) begin
       partial_t scaled;
-      scaled = (partial_q[lane][0] + partial_q[lane][1] + (PART_W'(1) <<< (shift - 1))) >>> shift;
+      scaled = (pair_q[lane][0] + pair_q[lane][1] + (PART_W'(1) <<< (shift - 1))) >>> shift;
       if (scaled > 32767) begin
         result[lane] = 16'sd32767;
       end else if (scaled < -32767) begin

@@ -23,8 +23,10 @@ module wv_tq_quant
     output logic         [EOB_W-1:0] out_eob_o
 );
 
-  localparam int unsigned STAGES = 8;
-  localparam int unsigned GROUPS = 4;
+  localparam int unsigned STAGES = 10;
+  localparam int unsigned GROUPS = 8;
+  localparam int unsigned PAIRS = 2;
+  localparam int unsigned GROUPS_PER_PAIR = GROUPS / PAIRS;
   localparam int unsigned GROUP_LANES = LANES / GROUPS;
   localparam int unsigned MAG_W = 15;
   localparam int unsigned VALUE_W = 17;
@@ -98,112 +100,136 @@ module wv_tq_quant
   end
 
   // ===========================================================================
-  // Stage 3, reciprocal product
+  // Stage 3, partial products of the reciprocal
   // ===========================================================================
-  prod_lanes_t                           prod_q;
+  // The reciprocal is split at bit RECIP_SPLIT and its two products are
+  // added in the next stage, because one full product missed the clock.
+  localparam int unsigned RECIP_SPLIT = 8;
+
+  prod_lanes_t                           prod_low3_q;
+  prod_lanes_t                           prod_high3_q;
   logic         [LANES-1:0]              neg3_q;
   logic         [LANES-1:0][QSTEP_W-1:0] step3_q;
 
   // ===========================================================================
-  // Stage 4, level and its dequantized value
+  // Stage 4, reciprocal product
   // ===========================================================================
-  level_lanes_t                          level4_q;
-  deq_lanes_t                            deq4_q;
+  prod_lanes_t                           prod_q;
   logic         [LANES-1:0]              neg4_q;
   logic         [LANES-1:0][QSTEP_W-1:0] step4_q;
-  level_lanes_t                          level4;
-  deq_lanes_t                            deq4;
+
+  // ===========================================================================
+  // Stage 5, level and its dequantized value
+  // ===========================================================================
+  level_lanes_t                          level5_q;
+  deq_lanes_t                            deq5_q;
+  logic         [LANES-1:0]              neg5_q;
+  logic         [LANES-1:0][QSTEP_W-1:0] step5_q;
+  level_lanes_t                          level5;
+  deq_lanes_t                            deq5;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      level4[lane] = LEVEL_W'(prod_q[lane] >> 16);
-      deq4[lane]   = DEQ_W'(level4[lane]) * DEQ_W'(step3_q[lane]);
+      level5[lane] = LEVEL_W'(prod_q[lane] >> 16);
+      deq5[lane]   = DEQ_W'(level5[lane]) * DEQ_W'(step4_q[lane]);
     end
   end
 
   // ===========================================================================
-  // Stage 5, 16-bit dequantization limit and signs
+  // Stage 6, 16-bit dequantization limit and signs
   // ===========================================================================
-  wv_tq_lanes_t             level5_q;
-  wv_tq_lanes_t             deq5_q;
-  logic         [LANES-1:0] nonzero5_q;
-  wv_tq_lanes_t             level5;
-  wv_tq_lanes_t             deq5;
-  logic         [LANES-1:0] nonzero5;
+  wv_tq_lanes_t             level6_q;
+  wv_tq_lanes_t             deq6_q;
+  logic         [LANES-1:0] nonzero6_q;
+  wv_tq_lanes_t             level6;
+  wv_tq_lanes_t             deq6;
+  logic         [LANES-1:0] nonzero6;
 
   always_comb begin
     logic             wide;
     logic [DEQ_W-1:0] limit;
-    wide  = (meta_q[3].tx_size == TX_32X32);
+    wide  = (meta_q[4].tx_size == TX_32X32);
     limit = wide ? DEQ_W'(65535) : DEQ_W'(32767);
     for (int lane = 0; lane < LANES; lane++) begin
       logic [LEVEL_W-1:0] level_mag;
       logic [  DEQ_W-1:0] deq_mag;
-      level_mag = level4_q[lane];
-      deq_mag   = deq4_q[lane];
+      level_mag = level5_q[lane];
+      deq_mag   = deq5_q[lane];
       if (deq_mag > limit) begin
         level_mag = level_mag - 1'b1;
-        deq_mag   = deq_mag - DEQ_W'(step4_q[lane]);
+        deq_mag   = deq_mag - DEQ_W'(step5_q[lane]);
       end
       deq_mag = deq_mag >> wide;
-      level5[lane] = neg4_q[lane] ? -level_mag : level_mag;
-      deq5[lane] = neg4_q[lane] ? -ELEM_W'(deq_mag) : ELEM_W'(deq_mag);
-      nonzero5[lane] = (level_mag != '0);
+      level6[lane] = neg5_q[lane] ? -level_mag : level_mag;
+      deq6[lane] = neg5_q[lane] ? -ELEM_W'(deq_mag) : ELEM_W'(deq_mag);
+      nonzero6[lane] = (level_mag != '0);
     end
   end
 
   // ===========================================================================
-  // Stage 6, scan position of each nonzero level
+  // Stage 7, scan position of each nonzero level
   // ===========================================================================
-  wv_tq_lanes_t level6_q;
-  wv_tq_lanes_t deq6_q;
-  pos_lanes_t   pos6_q;
-  pos_lanes_t   pos6;
+  wv_tq_lanes_t level7_q;
+  wv_tq_lanes_t deq7_q;
+  pos_lanes_t   pos7_q;
+  pos_lanes_t   pos7;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic [9:0] raster;
-      raster = 10'({meta_q[4].beat, 5'(lane)});
-      pos6[lane] = nonzero5_q[lane] ?
-          EOB_W'(scan_pos(meta_q[4].tx_size, meta_q[4].tx_type, raster)) + 1'b1 : '0;
+      raster = 10'({meta_q[5].beat, 5'(lane)});
+      pos7[lane] = nonzero6_q[lane] ?
+          EOB_W'(scan_pos(meta_q[5].tx_size, meta_q[5].tx_type, raster)) + 1'b1 : '0;
     end
   end
 
   // ===========================================================================
-  // Stage 7, largest position in each group of eight lanes
+  // Stage 8, largest position in each group of four lanes
   // ===========================================================================
-  wv_tq_lanes_t                         level7_q;
-  wv_tq_lanes_t                         deq7_q;
-  logic         [GROUPS-1:0][EOB_W-1:0] group_max7_q;
+  wv_tq_lanes_t                         level8_q;
+  wv_tq_lanes_t                         deq8_q;
+  logic         [GROUPS-1:0][EOB_W-1:0] group_max8_q;
   logic         [GROUPS-1:0][EOB_W-1:0] group_max;
 
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
       group_max[group] = '0;
       for (int lane = 0; lane < GROUP_LANES; lane++) begin
-        if (pos6_q[group*GROUP_LANES+lane] > group_max[group]) begin
-          group_max[group] = pos6_q[group*GROUP_LANES+lane];
+        if (pos7_q[group*GROUP_LANES+lane] > group_max[group]) begin
+          group_max[group] = pos7_q[group*GROUP_LANES+lane];
         end
       end
     end
   end
 
   // ===========================================================================
-  // Stage 8, running end of block
+  // Stage 9, largest position in each half beat
   // ===========================================================================
-  wv_tq_lanes_t             level8_q;
-  wv_tq_lanes_t             deq8_q;
-  logic         [EOB_W-1:0] eob8_q;
-  logic         [EOB_W-1:0] beat_max;
+  wv_tq_lanes_t                        level9_q;
+  wv_tq_lanes_t                        deq9_q;
+  logic         [PAIRS-1:0][EOB_W-1:0] pair_max9_q;
+  logic         [PAIRS-1:0][EOB_W-1:0] pair_max;
 
   always_comb begin
-    beat_max = '0;
-    for (int group = 0; group < GROUPS; group++) begin
-      if (group_max7_q[group] > beat_max) begin
-        beat_max = group_max7_q[group];
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      pair_max[pair] = '0;
+      for (int group = 0; group < GROUPS_PER_PAIR; group++) begin
+        if (group_max8_q[pair*GROUPS_PER_PAIR+group] > pair_max[pair]) begin
+          pair_max[pair] = group_max8_q[pair*GROUPS_PER_PAIR+group];
+        end
       end
     end
   end
+
+  // ===========================================================================
+  // Stage 10, running end of block
+  // ===========================================================================
+  wv_tq_lanes_t             level10_q;
+  wv_tq_lanes_t             deq10_q;
+  logic         [EOB_W-1:0] eob10_q;
+  logic         [EOB_W-1:0] beat_max;
+
+  assign beat_max = (pair_max9_q[1] > pair_max9_q[0]) ? pair_max9_q[1] : pair_max9_q[0];
 
   // ===========================================================================
   // Pipeline
@@ -212,15 +238,15 @@ module wv_tq_quant
     if (!rst_ni) begin
       valid_q <= '0;
       meta_q  <= '0;
-      eob8_q  <= '0;
+      eob10_q <= '0;
     end else if (clear_i) begin
       valid_q <= '0;
-      eob8_q  <= '0;
+      eob10_q <= '0;
     end else if (advance) begin
       valid_q <= {valid_q[STAGES-2:0], in_valid_i};
       meta_q  <= {meta_q[STAGES-2:0], in_meta_i};
-      if (valid_q[6]) begin
-        eob8_q <= (meta_q[6].beat == '0 || beat_max > eob8_q) ? beat_max : eob8_q;
+      if (valid_q[8]) begin
+        eob10_q <= (meta_q[8].beat == '0 || beat_max > eob10_q) ? beat_max : eob10_q;
       end
     end
   end
@@ -240,37 +266,49 @@ module wv_tq_quant
       recip2_q   <= recip;
 
       for (int lane = 0; lane < LANES; lane++) begin
-        prod_q[lane] <= PROD_W'(value_q[lane]) * PROD_W'(recip2_q[lane]);
+        prod_low3_q[lane] <= PROD_W'(value_q[lane]) * PROD_W'(recip2_q[lane][RECIP_SPLIT-1:0]);
+        prod_high3_q[lane] <= PROD_W'(value_q[lane]) *
+            PROD_W'(recip2_q[lane][RECIP_W-1:RECIP_SPLIT]);
       end
-      neg3_q       <= neg2_q;
-      step3_q      <= step2_q;
+      neg3_q  <= neg2_q;
+      step3_q <= step2_q;
 
-      level4_q     <= level4;
-      deq4_q       <= deq4;
+      for (int lane = 0; lane < LANES; lane++) begin
+        prod_q[lane] <= prod_low3_q[lane] + (prod_high3_q[lane] << RECIP_SPLIT);
+      end
       neg4_q       <= neg3_q;
       step4_q      <= step3_q;
 
       level5_q     <= level5;
       deq5_q       <= deq5;
-      nonzero5_q   <= nonzero5;
+      neg5_q       <= neg4_q;
+      step5_q      <= step4_q;
 
-      level6_q     <= level5_q;
-      deq6_q       <= deq5_q;
-      pos6_q       <= pos6;
+      level6_q     <= level6;
+      deq6_q       <= deq6;
+      nonzero6_q   <= nonzero6;
 
       level7_q     <= level6_q;
       deq7_q       <= deq6_q;
-      group_max7_q <= group_max;
+      pos7_q       <= pos7;
 
       level8_q     <= level7_q;
       deq8_q       <= deq7_q;
+      group_max8_q <= group_max;
+
+      level9_q     <= level8_q;
+      deq9_q       <= deq8_q;
+      pair_max9_q  <= pair_max;
+
+      level10_q    <= level9_q;
+      deq10_q      <= deq9_q;
     end
   end
 
   assign out_valid_o   = valid_q[STAGES-1];
   assign out_meta_o    = meta_q[STAGES-1];
-  assign out_level_o   = level8_q;
-  assign out_dequant_o = deq8_q;
-  assign out_eob_o     = eob8_q;
+  assign out_level_o   = level10_q;
+  assign out_dequant_o = deq10_q;
+  assign out_eob_o     = eob10_q;
 
 endmodule : wv_tq_quant
