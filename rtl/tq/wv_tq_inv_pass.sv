@@ -22,14 +22,18 @@ module wv_tq_inv_pass
     output wv_tq_lanes_t out_data_o
 );
 
-  logic                         advance;
-  logic        [INV_STAGES-1:0] valid_q;
-  logic        [INV_STAGES-2:0] adst_q;
-  wv_tq_meta_t [INV_STAGES-1:0] meta_q;
-  logic                         in_adst;
-  vec_t                         state_q [INV_STAGES];
+  // Each multiply stage of the package takes two pipeline stages here, one
+  // for its terms and one for their sum, and each add stage takes one.
+  localparam int unsigned PIPE_STAGES = INV_STAGES + INV_STAGES / 2;
 
-  assign advance = !valid_q[INV_STAGES-1] || out_ready_i;
+  logic                          advance;
+  logic        [PIPE_STAGES-1:0] valid_q;
+  logic        [PIPE_STAGES-1:0] adst_q;
+  wv_tq_meta_t [PIPE_STAGES-1:0] meta_q;
+  logic                          in_adst;
+  vec_t                          state_q [INV_STAGES];
+
+  assign advance = !valid_q[PIPE_STAGES-1] || out_ready_i;
   assign in_ready_o = advance;
 
   // The kind is decoded once and carried, to keep it off the stage paths
@@ -39,13 +43,17 @@ module wv_tq_inv_pass
       in_meta_i.tx_size, in_meta_i.tx_type
   );
 
+  // Pipeline position of the result of each package stage
+  function automatic int unsigned result_pos(int unsigned stage);
+    return stage + (stage + 2) / 2;
+  endfunction
+
   // ===========================================================================
   // Stages
   // ===========================================================================
   for (genvar stage = 0; stage < INV_STAGES; stage++) begin : g_stage
     wv_tx_size_e size;
     vec_t        state_in;
-    vec_t        state_out;
     logic        adst;
 
     if (stage == 0) begin : g_first
@@ -57,18 +65,35 @@ module wv_tq_inv_pass
         end
       end
     end else begin : g_next
-      assign size     = meta_q[stage-1].tx_size;
-      assign adst     = adst_q[stage-1];
+      assign size     = meta_q[result_pos(stage-1)].tx_size;
+      assign adst     = adst_q[result_pos(stage-1)];
       assign state_in = state_q[stage-1];
     end
 
-    always_comb begin
-      state_out = inv_stage(stage, size, adst, state_in);
-    end
+    if (stage % 2 == 0) begin : g_multiply
+      inv_part_t terms;
+      inv_part_t terms_q;
 
-    always_ff @(posedge clk_i) begin
-      if (advance) begin
-        state_q[stage] <= state_out;
+      always_comb begin
+        terms = inv_stage_terms(stage, size, adst, state_in);
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (advance) begin
+          terms_q <= terms;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (advance) begin
+          state_q[stage] <= inv_stage_sum(terms_q);
+        end
+      end
+    end else begin : g_add
+      always_ff @(posedge clk_i) begin
+        if (advance) begin
+          state_q[stage] <= inv_stage(stage, size, adst, state_in);
+        end
       end
     end
   end
@@ -84,9 +109,9 @@ module wv_tq_inv_pass
     end else if (clear_i) begin
       valid_q <= '0;
     end else if (advance) begin
-      valid_q <= {valid_q[INV_STAGES-2:0], in_valid_i};
-      adst_q  <= {adst_q[INV_STAGES-3:0], in_adst};
-      meta_q  <= {meta_q[INV_STAGES-2:0], in_meta_i};
+      valid_q <= {valid_q[PIPE_STAGES-2:0], in_valid_i};
+      adst_q  <= {adst_q[PIPE_STAGES-2:0], in_adst};
+      meta_q  <= {meta_q[PIPE_STAGES-2:0], in_meta_i};
     end
   end
 
@@ -97,7 +122,7 @@ module wv_tq_inv_pass
     end
   end
 
-  assign out_valid_o = valid_q[INV_STAGES-1];
-  assign out_meta_o  = meta_q[INV_STAGES-1];
+  assign out_valid_o = valid_q[PIPE_STAGES-1];
+  assign out_meta_o  = meta_q[PIPE_STAGES-1];
 
 endmodule : wv_tq_inv_pass

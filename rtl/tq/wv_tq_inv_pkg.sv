@@ -24,28 +24,56 @@ package wv_tq_inv_pkg;
   // result is the same in 32-bit arithmetic.
   localparam word_t HALF = 32'sd8192;
 
+  // A multiply stage is split in two pipeline stages. The first forms two
+  // terms of each output, which the second adds and rounds where the stage
+  // rounds. Add stages leave their second term at zero.
+  typedef logic [31:0][31:0] lanes_t;
+
+  typedef struct packed {
+    lanes_t      x;
+    lanes_t      y;
+    logic [31:0] round;
+  } inv_part_t;
+
+  function automatic inv_part_t pass_through(vec_t s);
+    inv_part_t p;
+    p = '0;
+    for (int k = 0; k < 32; k++) begin
+      p.x[k] = s[k];
+    end
+    return p;
+  endfunction
+
   // ===========================================================================
   // DCT
   // ===========================================================================
-  function automatic vec_t idct4_stage(int unsigned stage, vec_t s);
-    vec_t r;
-    r = s;
+  function automatic inv_part_t idct4_stage(int unsigned stage, vec_t s);
+    inv_part_t p;
+    p = pass_through(s);
     case (stage)
       0: begin
-        r[0] = rs((s[0] + s[2]) * 32'sd11585);
-        r[1] = rs((s[0] - s[2]) * 32'sd11585);
-        r[2] = rs(s[1] * 32'sd6270 - s[3] * 32'sd15137);
-        r[3] = rs(s[1] * 32'sd15137 + s[3] * 32'sd6270);
+        p.x[0] = s[0] * 32'sd11585;
+        p.y[0] = s[2] * 32'sd11585;
+        p.round[0] = 1'b1;
+        p.x[1] = s[0] * 32'sd11585;
+        p.y[1] = -(s[2] * 32'sd11585);
+        p.round[1] = 1'b1;
+        p.x[2] = s[1] * 32'sd6270;
+        p.y[2] = -(s[3] * 32'sd15137);
+        p.round[2] = 1'b1;
+        p.x[3] = s[1] * 32'sd15137;
+        p.y[3] = s[3] * 32'sd6270;
+        p.round[3] = 1'b1;
       end
       1: begin
-        r[0] = s[0] + s[3];
-        r[1] = s[1] + s[2];
-        r[2] = s[1] - s[2];
-        r[3] = s[0] - s[3];
+        p.x[0] = s[0] + s[3];
+        p.x[1] = s[1] + s[2];
+        p.x[2] = s[1] - s[2];
+        p.x[3] = s[0] - s[3];
       end
       default: ;
     endcase
-    return r;
+    return p;
   endfunction
 
   // Split the natural input order into even inputs first, odd inputs after
@@ -60,406 +88,655 @@ package wv_tq_inv_pkg;
     return r;
   endfunction
 
-  function automatic vec_t idct8_stage(int unsigned stage, vec_t s);
+  function automatic inv_part_t idct8_stage(int unsigned stage, vec_t s);
     vec_t even;
-    vec_t r;
+    inv_part_t p;
     even = (stage == 0) ? even_first(s, 8) : s;
-    r = idct4_stage(stage, even);
+    p = idct4_stage(stage, even);
     case (stage)
       0: begin
-        r[4] = rs(s[1] * 32'sd3196 - s[7] * 32'sd16069);
-        r[5] = rs(s[5] * 32'sd13623 - s[3] * 32'sd9102);
-        r[6] = rs(s[5] * 32'sd9102 + s[3] * 32'sd13623);
-        r[7] = rs(s[1] * 32'sd16069 + s[7] * 32'sd3196);
+        p.x[4] = s[1] * 32'sd3196;
+        p.y[4] = -(s[7] * 32'sd16069);
+        p.round[4] = 1'b1;
+        p.x[5] = s[5] * 32'sd13623;
+        p.y[5] = -(s[3] * 32'sd9102);
+        p.round[5] = 1'b1;
+        p.x[6] = s[5] * 32'sd9102;
+        p.y[6] = s[3] * 32'sd13623;
+        p.round[6] = 1'b1;
+        p.x[7] = s[1] * 32'sd16069;
+        p.y[7] = s[7] * 32'sd3196;
+        p.round[7] = 1'b1;
       end
       1: begin
-        r[4] = s[4] + s[5];
-        r[5] = s[4] - s[5];
-        r[6] = s[7] - s[6];
-        r[7] = s[7] + s[6];
+        p.x[4] = s[4] + s[5];
+        p.x[5] = s[4] - s[5];
+        p.x[6] = s[7] - s[6];
+        p.x[7] = s[7] + s[6];
       end
       2: begin
-        r[5] = rs((s[6] - s[5]) * 32'sd11585);
-        r[6] = rs((s[6] + s[5]) * 32'sd11585);
+        p.x[5] = s[6] * 32'sd11585;
+        p.y[5] = -(s[5] * 32'sd11585);
+        p.round[5] = 1'b1;
+        p.x[6] = s[6] * 32'sd11585;
+        p.y[6] = s[5] * 32'sd11585;
+        p.round[6] = 1'b1;
       end
       3: begin
         for (int k = 0; k < 4; k++) begin
-          r[k]   = s[k] + s[7-k];
-          r[7-k] = s[k] - s[7-k];
+          p.x[k]   = s[k] + s[7-k];
+          p.x[7-k] = s[k] - s[7-k];
         end
       end
       default: ;
     endcase
-    return r;
+    return p;
   endfunction
 
-  function automatic vec_t idct16_stage(int unsigned stage, vec_t s);
+  function automatic inv_part_t idct16_stage(int unsigned stage, vec_t s);
     vec_t even;
-    vec_t r;
+    inv_part_t p;
     even = (stage == 0) ? even_first(s, 16) : s;
-    r = idct8_stage(stage, even);
+    p = idct8_stage(stage, even);
     case (stage)
       0: begin
-        r[8]  = rs(s[1] * 32'sd1606 - s[15] * 32'sd16305);
-        r[15] = rs(s[1] * 32'sd16305 + s[15] * 32'sd1606);
-        r[9]  = rs(s[9] * 32'sd12665 - s[7] * 32'sd10394);
-        r[14] = rs(s[9] * 32'sd10394 + s[7] * 32'sd12665);
-        r[10] = rs(s[5] * 32'sd7723 - s[11] * 32'sd14449);
-        r[13] = rs(s[5] * 32'sd14449 + s[11] * 32'sd7723);
-        r[11] = rs(s[13] * 32'sd15679 - s[3] * 32'sd4756);
-        r[12] = rs(s[13] * 32'sd4756 + s[3] * 32'sd15679);
+        p.x[8] = s[1] * 32'sd1606;
+        p.y[8] = -(s[15] * 32'sd16305);
+        p.round[8] = 1'b1;
+        p.x[15] = s[1] * 32'sd16305;
+        p.y[15] = s[15] * 32'sd1606;
+        p.round[15] = 1'b1;
+        p.x[9] = s[9] * 32'sd12665;
+        p.y[9] = -(s[7] * 32'sd10394);
+        p.round[9] = 1'b1;
+        p.x[14] = s[9] * 32'sd10394;
+        p.y[14] = s[7] * 32'sd12665;
+        p.round[14] = 1'b1;
+        p.x[10] = s[5] * 32'sd7723;
+        p.y[10] = -(s[11] * 32'sd14449);
+        p.round[10] = 1'b1;
+        p.x[13] = s[5] * 32'sd14449;
+        p.y[13] = s[11] * 32'sd7723;
+        p.round[13] = 1'b1;
+        p.x[11] = s[13] * 32'sd15679;
+        p.y[11] = -(s[3] * 32'sd4756);
+        p.round[11] = 1'b1;
+        p.x[12] = s[13] * 32'sd4756;
+        p.y[12] = s[3] * 32'sd15679;
+        p.round[12] = 1'b1;
       end
       1: begin
-        r[8]  = s[8] + s[9];
-        r[9]  = s[8] - s[9];
-        r[10] = s[11] - s[10];
-        r[11] = s[11] + s[10];
-        r[12] = s[12] + s[13];
-        r[13] = s[12] - s[13];
-        r[14] = s[15] - s[14];
-        r[15] = s[15] + s[14];
+        p.x[8]  = s[8] + s[9];
+        p.x[9]  = s[8] - s[9];
+        p.x[10] = s[11] - s[10];
+        p.x[11] = s[11] + s[10];
+        p.x[12] = s[12] + s[13];
+        p.x[13] = s[12] - s[13];
+        p.x[14] = s[15] - s[14];
+        p.x[15] = s[15] + s[14];
       end
       2: begin
-        r[9]  = rs(s[14] * 32'sd6270 - s[9] * 32'sd15137);
-        r[14] = rs(s[14] * 32'sd15137 + s[9] * 32'sd6270);
-        r[10] = rs(-(s[13] * 32'sd15137 + s[10] * 32'sd6270));
-        r[13] = rs(s[13] * 32'sd6270 - s[10] * 32'sd15137);
+        p.x[9] = s[14] * 32'sd6270;
+        p.y[9] = -(s[9] * 32'sd15137);
+        p.round[9] = 1'b1;
+        p.x[14] = s[14] * 32'sd15137;
+        p.y[14] = s[9] * 32'sd6270;
+        p.round[14] = 1'b1;
+        p.x[10] = -(s[13] * 32'sd15137);
+        p.y[10] = -(s[10] * 32'sd6270);
+        p.round[10] = 1'b1;
+        p.x[13] = s[13] * 32'sd6270;
+        p.y[13] = -(s[10] * 32'sd15137);
+        p.round[13] = 1'b1;
       end
       3: begin
-        r[8]  = s[8] + s[11];
-        r[9]  = s[9] + s[10];
-        r[10] = s[9] - s[10];
-        r[11] = s[8] - s[11];
-        r[12] = s[15] - s[12];
-        r[13] = s[14] - s[13];
-        r[14] = s[14] + s[13];
-        r[15] = s[15] + s[12];
+        p.x[8]  = s[8] + s[11];
+        p.x[9]  = s[9] + s[10];
+        p.x[10] = s[9] - s[10];
+        p.x[11] = s[8] - s[11];
+        p.x[12] = s[15] - s[12];
+        p.x[13] = s[14] - s[13];
+        p.x[14] = s[14] + s[13];
+        p.x[15] = s[15] + s[12];
       end
       4: begin
-        r[10] = rs((s[13] - s[10]) * 32'sd11585);
-        r[13] = rs((s[13] + s[10]) * 32'sd11585);
-        r[11] = rs((s[12] - s[11]) * 32'sd11585);
-        r[12] = rs((s[12] + s[11]) * 32'sd11585);
+        p.x[10] = s[13] * 32'sd11585;
+        p.y[10] = -(s[10] * 32'sd11585);
+        p.round[10] = 1'b1;
+        p.x[13] = s[13] * 32'sd11585;
+        p.y[13] = s[10] * 32'sd11585;
+        p.round[13] = 1'b1;
+        p.x[11] = s[12] * 32'sd11585;
+        p.y[11] = -(s[11] * 32'sd11585);
+        p.round[11] = 1'b1;
+        p.x[12] = s[12] * 32'sd11585;
+        p.y[12] = s[11] * 32'sd11585;
+        p.round[12] = 1'b1;
       end
       5: begin
         for (int k = 0; k < 8; k++) begin
-          r[k]    = s[k] + s[15-k];
-          r[15-k] = s[k] - s[15-k];
+          p.x[k] = s[k] + s[15-k];
+          p.x[15-k] = s[k] - s[15-k];
         end
       end
       default: ;
     endcase
-    return r;
+    return p;
   endfunction
 
-  function automatic vec_t idct32_stage(int unsigned stage, vec_t s);
+  function automatic inv_part_t idct32_stage(int unsigned stage, vec_t s);
     vec_t even;
-    vec_t r;
+    inv_part_t p;
     even = (stage == 0) ? even_first(s, 32) : s;
-    r = idct16_stage(stage, even);
+    p = idct16_stage(stage, even);
     case (stage)
       0: begin
-        r[16] = rs(s[1] * 32'sd804 - s[31] * 32'sd16364);
-        r[31] = rs(s[1] * 32'sd16364 + s[31] * 32'sd804);
-        r[17] = rs(s[17] * 32'sd12140 - s[15] * 32'sd11003);
-        r[30] = rs(s[17] * 32'sd11003 + s[15] * 32'sd12140);
-        r[18] = rs(s[9] * 32'sd7005 - s[23] * 32'sd14811);
-        r[29] = rs(s[9] * 32'sd14811 + s[23] * 32'sd7005);
-        r[19] = rs(s[25] * 32'sd15426 - s[7] * 32'sd5520);
-        r[28] = rs(s[25] * 32'sd5520 + s[7] * 32'sd15426);
-        r[20] = rs(s[5] * 32'sd3981 - s[27] * 32'sd15893);
-        r[27] = rs(s[5] * 32'sd15893 + s[27] * 32'sd3981);
-        r[21] = rs(s[21] * 32'sd14053 - s[11] * 32'sd8423);
-        r[26] = rs(s[21] * 32'sd8423 + s[11] * 32'sd14053);
-        r[22] = rs(s[13] * 32'sd9760 - s[19] * 32'sd13160);
-        r[25] = rs(s[13] * 32'sd13160 + s[19] * 32'sd9760);
-        r[23] = rs(s[29] * 32'sd16207 - s[3] * 32'sd2404);
-        r[24] = rs(s[29] * 32'sd2404 + s[3] * 32'sd16207);
+        p.x[16] = s[1] * 32'sd804;
+        p.y[16] = -(s[31] * 32'sd16364);
+        p.round[16] = 1'b1;
+        p.x[31] = s[1] * 32'sd16364;
+        p.y[31] = s[31] * 32'sd804;
+        p.round[31] = 1'b1;
+        p.x[17] = s[17] * 32'sd12140;
+        p.y[17] = -(s[15] * 32'sd11003);
+        p.round[17] = 1'b1;
+        p.x[30] = s[17] * 32'sd11003;
+        p.y[30] = s[15] * 32'sd12140;
+        p.round[30] = 1'b1;
+        p.x[18] = s[9] * 32'sd7005;
+        p.y[18] = -(s[23] * 32'sd14811);
+        p.round[18] = 1'b1;
+        p.x[29] = s[9] * 32'sd14811;
+        p.y[29] = s[23] * 32'sd7005;
+        p.round[29] = 1'b1;
+        p.x[19] = s[25] * 32'sd15426;
+        p.y[19] = -(s[7] * 32'sd5520);
+        p.round[19] = 1'b1;
+        p.x[28] = s[25] * 32'sd5520;
+        p.y[28] = s[7] * 32'sd15426;
+        p.round[28] = 1'b1;
+        p.x[20] = s[5] * 32'sd3981;
+        p.y[20] = -(s[27] * 32'sd15893);
+        p.round[20] = 1'b1;
+        p.x[27] = s[5] * 32'sd15893;
+        p.y[27] = s[27] * 32'sd3981;
+        p.round[27] = 1'b1;
+        p.x[21] = s[21] * 32'sd14053;
+        p.y[21] = -(s[11] * 32'sd8423);
+        p.round[21] = 1'b1;
+        p.x[26] = s[21] * 32'sd8423;
+        p.y[26] = s[11] * 32'sd14053;
+        p.round[26] = 1'b1;
+        p.x[22] = s[13] * 32'sd9760;
+        p.y[22] = -(s[19] * 32'sd13160);
+        p.round[22] = 1'b1;
+        p.x[25] = s[13] * 32'sd13160;
+        p.y[25] = s[19] * 32'sd9760;
+        p.round[25] = 1'b1;
+        p.x[23] = s[29] * 32'sd16207;
+        p.y[23] = -(s[3] * 32'sd2404);
+        p.round[23] = 1'b1;
+        p.x[24] = s[29] * 32'sd2404;
+        p.y[24] = s[3] * 32'sd16207;
+        p.round[24] = 1'b1;
       end
       1: begin
-        r[16] = s[16] + s[17];
-        r[17] = s[16] - s[17];
-        r[18] = s[19] - s[18];
-        r[19] = s[19] + s[18];
-        r[20] = s[20] + s[21];
-        r[21] = s[20] - s[21];
-        r[22] = s[23] - s[22];
-        r[23] = s[23] + s[22];
-        r[24] = s[24] + s[25];
-        r[25] = s[24] - s[25];
-        r[26] = s[27] - s[26];
-        r[27] = s[27] + s[26];
-        r[28] = s[28] + s[29];
-        r[29] = s[28] - s[29];
-        r[30] = s[31] - s[30];
-        r[31] = s[31] + s[30];
+        p.x[16] = s[16] + s[17];
+        p.x[17] = s[16] - s[17];
+        p.x[18] = s[19] - s[18];
+        p.x[19] = s[19] + s[18];
+        p.x[20] = s[20] + s[21];
+        p.x[21] = s[20] - s[21];
+        p.x[22] = s[23] - s[22];
+        p.x[23] = s[23] + s[22];
+        p.x[24] = s[24] + s[25];
+        p.x[25] = s[24] - s[25];
+        p.x[26] = s[27] - s[26];
+        p.x[27] = s[27] + s[26];
+        p.x[28] = s[28] + s[29];
+        p.x[29] = s[28] - s[29];
+        p.x[30] = s[31] - s[30];
+        p.x[31] = s[31] + s[30];
       end
       2: begin
-        r[17] = rs(s[30] * 32'sd3196 - s[17] * 32'sd16069);
-        r[30] = rs(s[30] * 32'sd16069 + s[17] * 32'sd3196);
-        r[18] = rs(-(s[29] * 32'sd16069 + s[18] * 32'sd3196));
-        r[29] = rs(s[29] * 32'sd3196 - s[18] * 32'sd16069);
-        r[21] = rs(s[26] * 32'sd13623 - s[21] * 32'sd9102);
-        r[26] = rs(s[26] * 32'sd9102 + s[21] * 32'sd13623);
-        r[22] = rs(-(s[25] * 32'sd9102 + s[22] * 32'sd13623));
-        r[25] = rs(s[25] * 32'sd13623 - s[22] * 32'sd9102);
+        p.x[17] = s[30] * 32'sd3196;
+        p.y[17] = -(s[17] * 32'sd16069);
+        p.round[17] = 1'b1;
+        p.x[30] = s[30] * 32'sd16069;
+        p.y[30] = s[17] * 32'sd3196;
+        p.round[30] = 1'b1;
+        p.x[18] = -(s[29] * 32'sd16069);
+        p.y[18] = -(s[18] * 32'sd3196);
+        p.round[18] = 1'b1;
+        p.x[29] = s[29] * 32'sd3196;
+        p.y[29] = -(s[18] * 32'sd16069);
+        p.round[29] = 1'b1;
+        p.x[21] = s[26] * 32'sd13623;
+        p.y[21] = -(s[21] * 32'sd9102);
+        p.round[21] = 1'b1;
+        p.x[26] = s[26] * 32'sd9102;
+        p.y[26] = s[21] * 32'sd13623;
+        p.round[26] = 1'b1;
+        p.x[22] = -(s[25] * 32'sd9102);
+        p.y[22] = -(s[22] * 32'sd13623);
+        p.round[22] = 1'b1;
+        p.x[25] = s[25] * 32'sd13623;
+        p.y[25] = -(s[22] * 32'sd9102);
+        p.round[25] = 1'b1;
       end
       3: begin
-        r[16] = s[16] + s[19];
-        r[17] = s[17] + s[18];
-        r[18] = s[17] - s[18];
-        r[19] = s[16] - s[19];
-        r[20] = s[23] - s[20];
-        r[21] = s[22] - s[21];
-        r[22] = s[22] + s[21];
-        r[23] = s[23] + s[20];
-        r[24] = s[24] + s[27];
-        r[25] = s[25] + s[26];
-        r[26] = s[25] - s[26];
-        r[27] = s[24] - s[27];
-        r[28] = s[31] - s[28];
-        r[29] = s[30] - s[29];
-        r[30] = s[30] + s[29];
-        r[31] = s[31] + s[28];
+        p.x[16] = s[16] + s[19];
+        p.x[17] = s[17] + s[18];
+        p.x[18] = s[17] - s[18];
+        p.x[19] = s[16] - s[19];
+        p.x[20] = s[23] - s[20];
+        p.x[21] = s[22] - s[21];
+        p.x[22] = s[22] + s[21];
+        p.x[23] = s[23] + s[20];
+        p.x[24] = s[24] + s[27];
+        p.x[25] = s[25] + s[26];
+        p.x[26] = s[25] - s[26];
+        p.x[27] = s[24] - s[27];
+        p.x[28] = s[31] - s[28];
+        p.x[29] = s[30] - s[29];
+        p.x[30] = s[30] + s[29];
+        p.x[31] = s[31] + s[28];
       end
       4: begin
-        r[18] = rs(s[29] * 32'sd6270 - s[18] * 32'sd15137);
-        r[29] = rs(s[29] * 32'sd15137 + s[18] * 32'sd6270);
-        r[19] = rs(s[28] * 32'sd6270 - s[19] * 32'sd15137);
-        r[28] = rs(s[28] * 32'sd15137 + s[19] * 32'sd6270);
-        r[20] = rs(-(s[27] * 32'sd15137 + s[20] * 32'sd6270));
-        r[27] = rs(s[27] * 32'sd6270 - s[20] * 32'sd15137);
-        r[21] = rs(-(s[26] * 32'sd15137 + s[21] * 32'sd6270));
-        r[26] = rs(s[26] * 32'sd6270 - s[21] * 32'sd15137);
+        p.x[18] = s[29] * 32'sd6270;
+        p.y[18] = -(s[18] * 32'sd15137);
+        p.round[18] = 1'b1;
+        p.x[29] = s[29] * 32'sd15137;
+        p.y[29] = s[18] * 32'sd6270;
+        p.round[29] = 1'b1;
+        p.x[19] = s[28] * 32'sd6270;
+        p.y[19] = -(s[19] * 32'sd15137);
+        p.round[19] = 1'b1;
+        p.x[28] = s[28] * 32'sd15137;
+        p.y[28] = s[19] * 32'sd6270;
+        p.round[28] = 1'b1;
+        p.x[20] = -(s[27] * 32'sd15137);
+        p.y[20] = -(s[20] * 32'sd6270);
+        p.round[20] = 1'b1;
+        p.x[27] = s[27] * 32'sd6270;
+        p.y[27] = -(s[20] * 32'sd15137);
+        p.round[27] = 1'b1;
+        p.x[21] = -(s[26] * 32'sd15137);
+        p.y[21] = -(s[21] * 32'sd6270);
+        p.round[21] = 1'b1;
+        p.x[26] = s[26] * 32'sd6270;
+        p.y[26] = -(s[21] * 32'sd15137);
+        p.round[26] = 1'b1;
       end
       5: begin
-        r[16] = s[16] + s[23];
-        r[17] = s[17] + s[22];
-        r[18] = s[18] + s[21];
-        r[19] = s[19] + s[20];
-        r[20] = s[19] - s[20];
-        r[21] = s[18] - s[21];
-        r[22] = s[17] - s[22];
-        r[23] = s[16] - s[23];
-        r[24] = s[31] - s[24];
-        r[25] = s[30] - s[25];
-        r[26] = s[29] - s[26];
-        r[27] = s[28] - s[27];
-        r[28] = s[28] + s[27];
-        r[29] = s[29] + s[26];
-        r[30] = s[30] + s[25];
-        r[31] = s[31] + s[24];
+        p.x[16] = s[16] + s[23];
+        p.x[17] = s[17] + s[22];
+        p.x[18] = s[18] + s[21];
+        p.x[19] = s[19] + s[20];
+        p.x[20] = s[19] - s[20];
+        p.x[21] = s[18] - s[21];
+        p.x[22] = s[17] - s[22];
+        p.x[23] = s[16] - s[23];
+        p.x[24] = s[31] - s[24];
+        p.x[25] = s[30] - s[25];
+        p.x[26] = s[29] - s[26];
+        p.x[27] = s[28] - s[27];
+        p.x[28] = s[28] + s[27];
+        p.x[29] = s[29] + s[26];
+        p.x[30] = s[30] + s[25];
+        p.x[31] = s[31] + s[24];
       end
       6: begin
-        r[20] = rs((s[27] - s[20]) * 32'sd11585);
-        r[27] = rs((s[27] + s[20]) * 32'sd11585);
-        r[21] = rs((s[26] - s[21]) * 32'sd11585);
-        r[26] = rs((s[26] + s[21]) * 32'sd11585);
-        r[22] = rs((s[25] - s[22]) * 32'sd11585);
-        r[25] = rs((s[25] + s[22]) * 32'sd11585);
-        r[23] = rs((s[24] - s[23]) * 32'sd11585);
-        r[24] = rs((s[24] + s[23]) * 32'sd11585);
+        p.x[20] = s[27] * 32'sd11585;
+        p.y[20] = -(s[20] * 32'sd11585);
+        p.round[20] = 1'b1;
+        p.x[27] = s[27] * 32'sd11585;
+        p.y[27] = s[20] * 32'sd11585;
+        p.round[27] = 1'b1;
+        p.x[21] = s[26] * 32'sd11585;
+        p.y[21] = -(s[21] * 32'sd11585);
+        p.round[21] = 1'b1;
+        p.x[26] = s[26] * 32'sd11585;
+        p.y[26] = s[21] * 32'sd11585;
+        p.round[26] = 1'b1;
+        p.x[22] = s[25] * 32'sd11585;
+        p.y[22] = -(s[22] * 32'sd11585);
+        p.round[22] = 1'b1;
+        p.x[25] = s[25] * 32'sd11585;
+        p.y[25] = s[22] * 32'sd11585;
+        p.round[25] = 1'b1;
+        p.x[23] = s[24] * 32'sd11585;
+        p.y[23] = -(s[23] * 32'sd11585);
+        p.round[23] = 1'b1;
+        p.x[24] = s[24] * 32'sd11585;
+        p.y[24] = s[23] * 32'sd11585;
+        p.round[24] = 1'b1;
       end
       7: begin
         for (int k = 0; k < 16; k++) begin
-          r[k]    = s[k] + s[31-k];
-          r[31-k] = s[k] - s[31-k];
+          p.x[k] = s[k] + s[31-k];
+          p.x[31-k] = s[k] - s[31-k];
         end
       end
       default: ;
     endcase
-    return r;
+    return p;
   endfunction
 
   // ===========================================================================
   // ADST
   // ===========================================================================
-  function automatic vec_t iadst4_stage(int unsigned stage, vec_t s);
-    vec_t r;
-    r = s;
+  function automatic inv_part_t iadst4_stage(int unsigned stage, vec_t s);
+    inv_part_t p;
+    p = pass_through(s);
     case (stage)
       0: begin
-        r[0] = 32'sd5283 * s[0] + 32'sd15212 * s[2] + 32'sd9929 * s[3];
-        r[1] = 32'sd9929 * s[0] - 32'sd5283 * s[2] - 32'sd15212 * s[3];
-        r[2] = 32'sd13377 * (s[0] - s[2] + s[3]) + HALF;
-        r[3] = 32'sd13377 * s[1] + HALF;
+        p.x[0] = 32'sd5283 * s[0] + 32'sd15212 * s[2];
+        p.y[0] = 32'sd9929 * s[3];
+        p.round[0] = 1'b0;
+        p.x[1] = 32'sd9929 * s[0] - 32'sd5283 * s[2];
+        p.y[1] = -(32'sd15212 * s[3]);
+        p.round[1] = 1'b0;
+        p.x[2] = 32'sd13377 * (s[0] - s[2]) + HALF;
+        p.y[2] = 32'sd13377 * s[3];
+        p.round[2] = 1'b0;
+        p.x[3] = 32'sd13377 * s[1] + HALF;
+        p.y[3] = '0;
+        p.round[3] = 1'b0;
       end
       1: begin
-        r[0] = (s[0] + s[3]) >>> 14;
-        r[1] = (s[1] + s[3]) >>> 14;
-        r[2] = s[2] >>> 14;
-        r[3] = (s[0] + s[1] - s[3] + 32'sd16384) >>> 14;
+        p.x[0] = (s[0] + s[3]) >>> 14;
+        p.x[1] = (s[1] + s[3]) >>> 14;
+        p.x[2] = s[2] >>> 14;
+        p.x[3] = (s[0] + s[1] - s[3] + 32'sd16384) >>> 14;
       end
       default: ;
     endcase
-    return r;
+    return p;
   endfunction
 
-  function automatic vec_t iadst8_stage(int unsigned stage, vec_t s);
-    vec_t r;
-    r = s;
+  function automatic inv_part_t iadst8_stage(int unsigned stage, vec_t s);
+    inv_part_t p;
+    p = pass_through(s);
     case (stage)
       0: begin
-        r[0] = 32'sd16305 * s[7] + 32'sd1606 * s[0] + HALF;
-        r[1] = 32'sd1606 * s[7] - 32'sd16305 * s[0] + HALF;
-        r[2] = 32'sd14449 * s[5] + 32'sd7723 * s[2] + HALF;
-        r[3] = 32'sd7723 * s[5] - 32'sd14449 * s[2] + HALF;
-        r[4] = 32'sd10394 * s[3] + 32'sd12665 * s[4];
-        r[5] = 32'sd12665 * s[3] - 32'sd10394 * s[4];
-        r[6] = 32'sd4756 * s[1] + 32'sd15679 * s[6];
-        r[7] = 32'sd15679 * s[1] - 32'sd4756 * s[6];
+        p.x[0] = 32'sd16305 * s[7] + HALF;
+        p.y[0] = 32'sd1606 * s[0];
+        p.round[0] = 1'b0;
+        p.x[1] = 32'sd1606 * s[7] + HALF;
+        p.y[1] = -(32'sd16305 * s[0]);
+        p.round[1] = 1'b0;
+        p.x[2] = 32'sd14449 * s[5] + HALF;
+        p.y[2] = 32'sd7723 * s[2];
+        p.round[2] = 1'b0;
+        p.x[3] = 32'sd7723 * s[5] + HALF;
+        p.y[3] = -(32'sd14449 * s[2]);
+        p.round[3] = 1'b0;
+        p.x[4] = 32'sd10394 * s[3];
+        p.y[4] = 32'sd12665 * s[4];
+        p.round[4] = 1'b0;
+        p.x[5] = 32'sd12665 * s[3];
+        p.y[5] = -(32'sd10394 * s[4]);
+        p.round[5] = 1'b0;
+        p.x[6] = 32'sd4756 * s[1];
+        p.y[6] = 32'sd15679 * s[6];
+        p.round[6] = 1'b0;
+        p.x[7] = 32'sd15679 * s[1];
+        p.y[7] = -(32'sd4756 * s[6]);
+        p.round[7] = 1'b0;
       end
       1: begin
         for (int k = 0; k < 4; k++) begin
-          r[k]   = (s[k] + s[k+4]) >>> 14;
-          r[k+4] = (s[k] - s[k+4]) >>> 14;
+          p.x[k]   = (s[k] + s[k+4]) >>> 14;
+          p.x[k+4] = (s[k] - s[k+4]) >>> 14;
         end
       end
       2: begin
-        r[4] = 32'sd15137 * s[4] + 32'sd6270 * s[5] + HALF;
-        r[5] = 32'sd6270 * s[4] - 32'sd15137 * s[5] + HALF;
-        r[6] = 32'sd15137 * s[7] - 32'sd6270 * s[6];
-        r[7] = 32'sd6270 * s[7] + 32'sd15137 * s[6];
+        p.x[4] = 32'sd15137 * s[4] + HALF;
+        p.y[4] = 32'sd6270 * s[5];
+        p.round[4] = 1'b0;
+        p.x[5] = 32'sd6270 * s[4] + HALF;
+        p.y[5] = -(32'sd15137 * s[5]);
+        p.round[5] = 1'b0;
+        p.x[6] = 32'sd15137 * s[7];
+        p.y[6] = -(32'sd6270 * s[6]);
+        p.round[6] = 1'b0;
+        p.x[7] = 32'sd6270 * s[7];
+        p.y[7] = 32'sd15137 * s[6];
+        p.round[7] = 1'b0;
       end
       3: begin
         // outputs 0, 1, 6, 7 are final, slots 2 to 5 hold v2, v3, v6, v7
-        r[0] = s[0] + s[2];
-        r[7] = -(s[1] + s[3]);
-        r[2] = s[0] - s[2];
-        r[3] = s[1] - s[3];
-        r[1] = (s[4] + s[6]) >>> 14;
-        r[6] = (s[5] + s[7]) >>> 14;
-        r[4] = (s[4] - s[6]) >>> 14;
-        r[5] = (s[5] - s[7]) >>> 14;
+        p.x[0] = s[0] + s[2];
+        p.x[7] = -(s[1] + s[3]);
+        p.x[2] = s[0] - s[2];
+        p.x[3] = s[1] - s[3];
+        p.x[1] = (s[4] + s[6]) >>> 14;
+        p.x[6] = (s[5] + s[7]) >>> 14;
+        p.x[4] = (s[4] - s[6]) >>> 14;
+        p.x[5] = (s[5] - s[7]) >>> 14;
       end
       4: begin
-        r[3] = rs((s[2] + s[3]) * 32'sd11585);
-        r[4] = rs((s[2] - s[3]) * 32'sd11585);
-        r[2] = rs((s[4] + s[5]) * 32'sd11585);
-        r[5] = rs((s[4] - s[5]) * 32'sd11585);
+        p.x[3] = s[2] * 32'sd11585;
+        p.y[3] = s[3] * 32'sd11585;
+        p.round[3] = 1'b1;
+        p.x[4] = s[2] * 32'sd11585;
+        p.y[4] = -(s[3] * 32'sd11585);
+        p.round[4] = 1'b1;
+        p.x[2] = s[4] * 32'sd11585;
+        p.y[2] = s[5] * 32'sd11585;
+        p.round[2] = 1'b1;
+        p.x[5] = s[4] * 32'sd11585;
+        p.y[5] = -(s[5] * 32'sd11585);
+        p.round[5] = 1'b1;
       end
       5: begin
         // negations left over from the stages before
-        r[1] = -s[1];
-        r[3] = -s[3];
-        r[5] = -s[5];
+        p.x[1] = -s[1];
+        p.x[3] = -s[3];
+        p.x[5] = -s[5];
       end
       default: ;
     endcase
-    return r;
+    return p;
   endfunction
 
-  function automatic vec_t iadst16_stage(int unsigned stage, vec_t s);
-    vec_t r;
-    r = s;
+  function automatic inv_part_t iadst16_stage(int unsigned stage, vec_t s);
+    inv_part_t p;
+    p = pass_through(s);
     case (stage)
       0: begin
-        r[0]  = s[15] * 32'sd16364 + s[0] * 32'sd804 + HALF;
-        r[1]  = s[15] * 32'sd804 - s[0] * 32'sd16364 + HALF;
-        r[2]  = s[13] * 32'sd15893 + s[2] * 32'sd3981 + HALF;
-        r[3]  = s[13] * 32'sd3981 - s[2] * 32'sd15893 + HALF;
-        r[4]  = s[11] * 32'sd14811 + s[4] * 32'sd7005 + HALF;
-        r[5]  = s[11] * 32'sd7005 - s[4] * 32'sd14811 + HALF;
-        r[6]  = s[9] * 32'sd13160 + s[6] * 32'sd9760 + HALF;
-        r[7]  = s[9] * 32'sd9760 - s[6] * 32'sd13160 + HALF;
-        r[8]  = s[7] * 32'sd11003 + s[8] * 32'sd12140;
-        r[9]  = s[7] * 32'sd12140 - s[8] * 32'sd11003;
-        r[10] = s[5] * 32'sd8423 + s[10] * 32'sd14053;
-        r[11] = s[5] * 32'sd14053 - s[10] * 32'sd8423;
-        r[12] = s[3] * 32'sd5520 + s[12] * 32'sd15426;
-        r[13] = s[3] * 32'sd15426 - s[12] * 32'sd5520;
-        r[14] = s[1] * 32'sd2404 + s[14] * 32'sd16207;
-        r[15] = s[1] * 32'sd16207 - s[14] * 32'sd2404;
+        p.x[0] = s[15] * 32'sd16364 + HALF;
+        p.y[0] = s[0] * 32'sd804;
+        p.round[0] = 1'b0;
+        p.x[1] = s[15] * 32'sd804 + HALF;
+        p.y[1] = -(s[0] * 32'sd16364);
+        p.round[1] = 1'b0;
+        p.x[2] = s[13] * 32'sd15893 + HALF;
+        p.y[2] = s[2] * 32'sd3981;
+        p.round[2] = 1'b0;
+        p.x[3] = s[13] * 32'sd3981 + HALF;
+        p.y[3] = -(s[2] * 32'sd15893);
+        p.round[3] = 1'b0;
+        p.x[4] = s[11] * 32'sd14811 + HALF;
+        p.y[4] = s[4] * 32'sd7005;
+        p.round[4] = 1'b0;
+        p.x[5] = s[11] * 32'sd7005 + HALF;
+        p.y[5] = -(s[4] * 32'sd14811);
+        p.round[5] = 1'b0;
+        p.x[6] = s[9] * 32'sd13160 + HALF;
+        p.y[6] = s[6] * 32'sd9760;
+        p.round[6] = 1'b0;
+        p.x[7] = s[9] * 32'sd9760 + HALF;
+        p.y[7] = -(s[6] * 32'sd13160);
+        p.round[7] = 1'b0;
+        p.x[8] = s[7] * 32'sd11003;
+        p.y[8] = s[8] * 32'sd12140;
+        p.round[8] = 1'b0;
+        p.x[9] = s[7] * 32'sd12140;
+        p.y[9] = -(s[8] * 32'sd11003);
+        p.round[9] = 1'b0;
+        p.x[10] = s[5] * 32'sd8423;
+        p.y[10] = s[10] * 32'sd14053;
+        p.round[10] = 1'b0;
+        p.x[11] = s[5] * 32'sd14053;
+        p.y[11] = -(s[10] * 32'sd8423);
+        p.round[11] = 1'b0;
+        p.x[12] = s[3] * 32'sd5520;
+        p.y[12] = s[12] * 32'sd15426;
+        p.round[12] = 1'b0;
+        p.x[13] = s[3] * 32'sd15426;
+        p.y[13] = -(s[12] * 32'sd5520);
+        p.round[13] = 1'b0;
+        p.x[14] = s[1] * 32'sd2404;
+        p.y[14] = s[14] * 32'sd16207;
+        p.round[14] = 1'b0;
+        p.x[15] = s[1] * 32'sd16207;
+        p.y[15] = -(s[14] * 32'sd2404);
+        p.round[15] = 1'b0;
       end
       1: begin
         for (int k = 0; k < 8; k++) begin
-          r[k]   = (s[k] + s[k+8]) >>> 14;
-          r[k+8] = (s[k] - s[k+8]) >>> 14;
+          p.x[k]   = (s[k] + s[k+8]) >>> 14;
+          p.x[k+8] = (s[k] - s[k+8]) >>> 14;
         end
       end
       2: begin
-        r[8]  = s[8] * 32'sd16069 + s[9] * 32'sd3196 + HALF;
-        r[9]  = s[8] * 32'sd3196 - s[9] * 32'sd16069 + HALF;
-        r[10] = s[10] * 32'sd9102 + s[11] * 32'sd13623 + HALF;
-        r[11] = s[10] * 32'sd13623 - s[11] * 32'sd9102 + HALF;
-        r[12] = s[13] * 32'sd16069 - s[12] * 32'sd3196;
-        r[13] = s[13] * 32'sd3196 + s[12] * 32'sd16069;
-        r[14] = s[15] * 32'sd9102 - s[14] * 32'sd13623;
-        r[15] = s[15] * 32'sd13623 + s[14] * 32'sd9102;
+        p.x[8] = s[8] * 32'sd16069 + HALF;
+        p.y[8] = s[9] * 32'sd3196;
+        p.round[8] = 1'b0;
+        p.x[9] = s[8] * 32'sd3196 + HALF;
+        p.y[9] = -(s[9] * 32'sd16069);
+        p.round[9] = 1'b0;
+        p.x[10] = s[10] * 32'sd9102 + HALF;
+        p.y[10] = s[11] * 32'sd13623;
+        p.round[10] = 1'b0;
+        p.x[11] = s[10] * 32'sd13623 + HALF;
+        p.y[11] = -(s[11] * 32'sd9102);
+        p.round[11] = 1'b0;
+        p.x[12] = s[13] * 32'sd16069;
+        p.y[12] = -(s[12] * 32'sd3196);
+        p.round[12] = 1'b0;
+        p.x[13] = s[13] * 32'sd3196;
+        p.y[13] = s[12] * 32'sd16069;
+        p.round[13] = 1'b0;
+        p.x[14] = s[15] * 32'sd9102;
+        p.y[14] = -(s[14] * 32'sd13623);
+        p.round[14] = 1'b0;
+        p.x[15] = s[15] * 32'sd13623;
+        p.y[15] = s[14] * 32'sd9102;
+        p.round[15] = 1'b0;
       end
       3: begin
         for (int k = 0; k < 4; k++) begin
-          r[k]    = s[k] + s[k+4];
-          r[k+4]  = s[k] - s[k+4];
-          r[k+8]  = (s[k+8] + s[k+12]) >>> 14;
-          r[k+12] = (s[k+8] - s[k+12]) >>> 14;
+          p.x[k] = s[k] + s[k+4];
+          p.x[k+4] = s[k] - s[k+4];
+          p.x[k+8] = (s[k+8] + s[k+12]) >>> 14;
+          p.x[k+12] = (s[k+8] - s[k+12]) >>> 14;
         end
       end
       4: begin
-        r[4]  = s[4] * 32'sd15137 + s[5] * 32'sd6270 + HALF;
-        r[5]  = s[4] * 32'sd6270 - s[5] * 32'sd15137 + HALF;
-        r[6]  = s[7] * 32'sd15137 - s[6] * 32'sd6270;
-        r[7]  = s[7] * 32'sd6270 + s[6] * 32'sd15137;
-        r[12] = s[12] * 32'sd15137 + s[13] * 32'sd6270 + HALF;
-        r[13] = s[12] * 32'sd6270 - s[13] * 32'sd15137 + HALF;
-        r[14] = s[15] * 32'sd15137 - s[14] * 32'sd6270;
-        r[15] = s[15] * 32'sd6270 + s[14] * 32'sd15137;
+        p.x[4] = s[4] * 32'sd15137 + HALF;
+        p.y[4] = s[5] * 32'sd6270;
+        p.round[4] = 1'b0;
+        p.x[5] = s[4] * 32'sd6270 + HALF;
+        p.y[5] = -(s[5] * 32'sd15137);
+        p.round[5] = 1'b0;
+        p.x[6] = s[7] * 32'sd15137;
+        p.y[6] = -(s[6] * 32'sd6270);
+        p.round[6] = 1'b0;
+        p.x[7] = s[7] * 32'sd6270;
+        p.y[7] = s[6] * 32'sd15137;
+        p.round[7] = 1'b0;
+        p.x[12] = s[12] * 32'sd15137 + HALF;
+        p.y[12] = s[13] * 32'sd6270;
+        p.round[12] = 1'b0;
+        p.x[13] = s[12] * 32'sd6270 + HALF;
+        p.y[13] = -(s[13] * 32'sd15137);
+        p.round[13] = 1'b0;
+        p.x[14] = s[15] * 32'sd15137;
+        p.y[14] = -(s[14] * 32'sd6270);
+        p.round[14] = 1'b0;
+        p.x[15] = s[15] * 32'sd6270;
+        p.y[15] = s[14] * 32'sd15137;
+        p.round[15] = 1'b0;
       end
       5: begin
         // outputs 0 to 3 and 12 to 15 are final, slots 4 to 11 hold the
         // differences e6, e7, e10, e11, e2, e3, e14, e15
-        r[0]  = s[0] + s[2];
-        r[15] = -(s[1] + s[3]);
-        r[8]  = s[0] - s[2];
-        r[9]  = s[1] - s[3];
-        r[3]  = (s[4] + s[6]) >>> 14;
-        r[12] = (s[5] + s[7]) >>> 14;
-        r[4]  = (s[4] - s[6]) >>> 14;
-        r[5]  = (s[5] - s[7]) >>> 14;
-        r[1]  = -(s[8] + s[10]);
-        r[14] = s[9] + s[11];
-        r[6]  = s[8] - s[10];
-        r[7]  = s[9] - s[11];
-        r[2]  = (s[12] + s[14]) >>> 14;
-        r[13] = (s[13] + s[15]) >>> 14;
-        r[10] = (s[12] - s[14]) >>> 14;
-        r[11] = (s[13] - s[15]) >>> 14;
+        p.x[0]  = s[0] + s[2];
+        p.x[15] = -(s[1] + s[3]);
+        p.x[8]  = s[0] - s[2];
+        p.x[9]  = s[1] - s[3];
+        p.x[3]  = (s[4] + s[6]) >>> 14;
+        p.x[12] = (s[5] + s[7]) >>> 14;
+        p.x[4]  = (s[4] - s[6]) >>> 14;
+        p.x[5]  = (s[5] - s[7]) >>> 14;
+        p.x[1]  = -(s[8] + s[10]);
+        p.x[14] = s[9] + s[11];
+        p.x[6]  = s[8] - s[10];
+        p.x[7]  = s[9] - s[11];
+        p.x[2]  = (s[12] + s[14]) >>> 14;
+        p.x[13] = (s[13] + s[15]) >>> 14;
+        p.x[10] = (s[12] - s[14]) >>> 14;
+        p.x[11] = (s[13] - s[15]) >>> 14;
       end
       6: begin
-        r[7]  = rs(-(s[8] + s[9]) * 32'sd11585);
-        r[8]  = rs((s[8] - s[9]) * 32'sd11585);
-        r[4]  = rs((s[5] + s[4]) * 32'sd11585);
-        r[11] = rs((s[5] - s[4]) * 32'sd11585);
-        r[6]  = rs((s[7] + s[6]) * 32'sd11585);
-        r[9]  = rs((s[7] - s[6]) * 32'sd11585);
-        r[5]  = rs(-(s[10] + s[11]) * 32'sd11585);
-        r[10] = rs((s[10] - s[11]) * 32'sd11585);
+        p.x[7] = -(s[8] * 32'sd11585);
+        p.y[7] = -(s[9] * 32'sd11585);
+        p.round[7] = 1'b1;
+        p.x[8] = s[8] * 32'sd11585;
+        p.y[8] = -(s[9] * 32'sd11585);
+        p.round[8] = 1'b1;
+        p.x[4] = s[5] * 32'sd11585;
+        p.y[4] = s[4] * 32'sd11585;
+        p.round[4] = 1'b1;
+        p.x[11] = s[5] * 32'sd11585;
+        p.y[11] = -(s[4] * 32'sd11585);
+        p.round[11] = 1'b1;
+        p.x[6] = s[7] * 32'sd11585;
+        p.y[6] = s[6] * 32'sd11585;
+        p.round[6] = 1'b1;
+        p.x[9] = s[7] * 32'sd11585;
+        p.y[9] = -(s[6] * 32'sd11585);
+        p.round[9] = 1'b1;
+        p.x[5] = -(s[10] * 32'sd11585);
+        p.y[5] = -(s[11] * 32'sd11585);
+        p.round[5] = 1'b1;
+        p.x[10] = s[10] * 32'sd11585;
+        p.y[10] = -(s[11] * 32'sd11585);
+        p.round[10] = 1'b1;
       end
       7: begin
         // negations left over from stage 5
-        r[3]  = -s[3];
-        r[13] = -s[13];
+        p.x[3]  = -s[3];
+        p.x[13] = -s[13];
       end
       default: ;
     endcase
-    return r;
+    return p;
   endfunction
 
   // ===========================================================================
   // One stage over a beat of 32 / N vectors
   // ===========================================================================
-  function automatic vec_t inv_stage(int unsigned stage, wv_tx_size_e size, logic adst, vec_t in);
-    vec_t part_in;
-    vec_t part_out;
-    vec_t out;
-    out = in;
+  function automatic inv_part_t inv_stage_terms(int unsigned stage, wv_tx_size_e size, logic adst,
+                                                vec_t in);
+    vec_t      part_in;
+    inv_part_t part_out;
+    inv_part_t out;
+    out = pass_through(in);
     case (size)
       TX_4X4: begin
         for (int group = 0; group < 4; group++) begin
           part_in = '{default: '0};
           for (int n = 0; n < 4; n++) part_in[n] = in[group*4+n];
           part_out = adst ? iadst4_stage(stage, part_in) : idct4_stage(stage, part_in);
-          for (int n = 0; n < 4; n++) out[group*4+n] = part_out[n];
+          for (int n = 0; n < 4; n++) begin
+            out.x[group*4+n]     = part_out.x[n];
+            out.y[group*4+n]     = part_out.y[n];
+            out.round[group*4+n] = part_out.round[n];
+          end
         end
       end
       TX_8X8: begin
@@ -467,7 +744,11 @@ package wv_tq_inv_pkg;
           part_in = '{default: '0};
           for (int n = 0; n < 8; n++) part_in[n] = in[group*8+n];
           part_out = adst ? iadst8_stage(stage, part_in) : idct8_stage(stage, part_in);
-          for (int n = 0; n < 8; n++) out[group*8+n] = part_out[n];
+          for (int n = 0; n < 8; n++) begin
+            out.x[group*8+n]     = part_out.x[n];
+            out.y[group*8+n]     = part_out.y[n];
+            out.round[group*8+n] = part_out.round[n];
+          end
         end
       end
       TX_16X16: begin
@@ -475,12 +756,30 @@ package wv_tq_inv_pkg;
           part_in = '{default: '0};
           for (int n = 0; n < 16; n++) part_in[n] = in[group*16+n];
           part_out = adst ? iadst16_stage(stage, part_in) : idct16_stage(stage, part_in);
-          for (int n = 0; n < 16; n++) out[group*16+n] = part_out[n];
+          for (int n = 0; n < 16; n++) begin
+            out.x[group*16+n]     = part_out.x[n];
+            out.y[group*16+n]     = part_out.y[n];
+            out.round[group*16+n] = part_out.round[n];
+          end
         end
       end
       default: out = idct32_stage(stage, in);
     endcase
     return out;
+  endfunction
+
+  function automatic vec_t inv_stage_sum(inv_part_t terms);
+    vec_t out;
+    for (int k = 0; k < 32; k++) begin
+      word_t sum;
+      sum    = $signed(terms.x[k]) + $signed(terms.y[k]);
+      out[k] = terms.round[k] ? rs(sum) : sum;
+    end
+    return out;
+  endfunction
+
+  function automatic vec_t inv_stage(int unsigned stage, wv_tx_size_e size, logic adst, vec_t in);
+    return inv_stage_sum(inv_stage_terms(stage, size, adst, in));
   endfunction
 
 endpackage : wv_tq_inv_pkg
