@@ -49,11 +49,11 @@ module wv_intra_pred_chk
   // ===========================================================================
   // Beats per block
   // ===========================================================================
-  // Sizes of accepted requests in order, at most four in flight
-  wv_tx_size_e       size_fifo_q   [4];
-  logic        [2:0] size_count_q;
-  logic        [1:0] size_head_q;
-  logic        [1:0] size_tail_q;
+  // Sizes of accepted requests in order, at most five in flight
+  wv_tx_size_e       size_fifo_q   [8];
+  logic        [3:0] size_count_q;
+  logic        [2:0] size_head_q;
+  logic        [2:0] size_tail_q;
   logic        [4:0] beat_count_q;
   logic              take;
   logic              give;
@@ -90,14 +90,14 @@ module wv_intra_pred_chk
       if (give) begin
         size_head_q <= size_head_q + 1'b1;
       end
-      size_count_q <= size_count_q + 3'(take) - 3'(give);
+      size_count_q <= size_count_q + 4'(take) - 4'(give);
       if (pred_valid_o && pred_ready_i) begin
         beat_count_q <= pred_last_o ? '0 : beat_count_q + 1'b1;
       end
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) size_count_q <= 3'd4);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) size_count_q <= 4'd5);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
                    pred_valid_o |-> size_count_q != '0);

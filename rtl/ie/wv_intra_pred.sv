@@ -31,16 +31,19 @@ module wv_intra_pred
   // ===========================================================================
   logic in_valid_q;
   logic edge_valid_q;
+  logic sum_valid_q;
   logic filt_valid_q;
   logic out_valid_q;
   logic out_ready;
   logic filt_emit;
   logic filt_done;
   logic filt_ready;
+  logic sum_ready;
   logic edge_ready;
   logic in_ready;
   logic in_load;
   logic edge_load;
+  logic sum_load;
   logic filt_load;
 
   logic [BEAT_W-1:0] filt_beat_q;
@@ -50,23 +53,27 @@ module wv_intra_pred
   assign filt_emit   = filt_valid_q && out_ready;
   assign filt_done   = filt_emit && (filt_beat_q == filt_last_beat);
   assign filt_ready  = !filt_valid_q || filt_done;
-  assign edge_ready  = !edge_valid_q || filt_ready;
+  assign sum_ready   = !sum_valid_q || filt_ready;
+  assign edge_ready  = !edge_valid_q || sum_ready;
   assign in_ready    = !in_valid_q || edge_ready;
   assign req_ready_o = in_ready;
   assign in_load     = req_valid_i && in_ready;
   assign edge_load   = in_valid_q && edge_ready;
-  assign filt_load   = edge_valid_q && filt_ready;
+  assign sum_load    = edge_valid_q && sum_ready;
+  assign filt_load   = sum_valid_q && filt_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q   <= 1'b0;
       edge_valid_q <= 1'b0;
+      sum_valid_q  <= 1'b0;
       filt_valid_q <= 1'b0;
       out_valid_q  <= 1'b0;
       filt_beat_q  <= '0;
     end else if (clear_i) begin
       in_valid_q   <= 1'b0;
       edge_valid_q <= 1'b0;
+      sum_valid_q  <= 1'b0;
       filt_valid_q <= 1'b0;
       out_valid_q  <= 1'b0;
       filt_beat_q  <= '0;
@@ -77,8 +84,11 @@ module wv_intra_pred
       if (edge_ready) begin
         edge_valid_q <= in_valid_q;
       end
+      if (sum_ready) begin
+        sum_valid_q <= edge_valid_q;
+      end
       if (filt_ready) begin
-        filt_valid_q <= edge_valid_q;
+        filt_valid_q <= sum_valid_q;
       end
       if (out_ready) begin
         out_valid_q <= filt_valid_q;
@@ -196,7 +206,48 @@ module wv_intra_pred
   end
 
   // ===========================================================================
-  // Stage 3: filtered edges and DC
+  // Stage 3: edge sums for DC
+  // ===========================================================================
+  localparam int unsigned PARTS = 4;
+  localparam int unsigned PART_LEN = 32 / PARTS;
+
+  logic [PARTS-1:0][10:0] above_part;
+  logic [PARTS-1:0][10:0] left_part;
+  logic [      6:0]       edge_size;
+
+  assign edge_size = 7'd4 << edge_tx_q;
+
+  always_comb begin
+    for (int part = 0; part < PARTS; part++) begin
+      above_part[part] = '0;
+      left_part[part]  = '0;
+      for (int offset = 0; offset < PART_LEN; offset++) begin
+        if (7'(part * PART_LEN + offset) < edge_size) begin
+          above_part[part] = above_part[part] + 11'(edge_q[EDGE_ABOVE0+part*PART_LEN+offset]);
+          left_part[part]  = left_part[part] + 11'(edge_q[EDGE_LEFT0-part*PART_LEN-offset]);
+        end
+      end
+    end
+  end
+
+  logic          [EDGE_LEN-1:0][ 7:0] sum_edge_q;
+  logic          [   PARTS-1:0][10:0] sum_above_q;
+  logic          [   PARTS-1:0][10:0] sum_left_q;
+  wv_pred_kind_e                      sum_kind_q;
+  wv_tx_size_e                        sum_tx_q;
+
+  always_ff @(posedge clk_i) begin
+    if (sum_load) begin
+      sum_edge_q  <= edge_q;
+      sum_above_q <= above_part;
+      sum_left_q  <= left_part;
+      sum_kind_q  <= edge_kind_q;
+      sum_tx_q    <= edge_tx_q;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 4: filtered edges and DC
   // ===========================================================================
   logic [EDGE_LEN-2:0][7:0] avg2_d;
   logic [EDGE_LEN-2:0][7:0] avg3_d;
@@ -204,48 +255,41 @@ module wv_intra_pred
   logic [        12:0]      left_sum;
   logic [        13:0]      dc_sum;
   logic [         7:0]      dc_d;
-  logic [         6:0]      edge_size;
+  logic [         6:0]      sum_size;
 
   always_comb begin
     avg2_d = '0;
     avg3_d = '0;
     for (int pos = 0; pos < EDGE_LEN - 1; pos++) begin
-      avg2_d[pos] = 8'((9'(edge_q[pos]) + 9'(edge_q[pos+1]) + 9'd1) >> 1);
+      avg2_d[pos] = 8'((9'(sum_edge_q[pos]) + 9'(sum_edge_q[pos+1]) + 9'd1) >> 1);
     end
     for (int pos = 1; pos < EDGE_LEN - 1; pos++) begin
-      avg3_d[pos] = 8'((10'(edge_q[pos-1]) + {1'b0, edge_q[pos], 1'b0} + 10'(edge_q[pos+1]) +
-                        10'd2) >> 2);
+      avg3_d[pos] = 8'((10'(sum_edge_q[pos-1]) + {1'b0, sum_edge_q[pos], 1'b0} +
+                        10'(sum_edge_q[pos+1]) + 10'd2) >> 2);
     end
   end
 
-  assign edge_size = 7'd4 << edge_tx_q;
-
-  always_comb begin
-    above_sum = '0;
-    left_sum  = '0;
-    for (int pos = 0; pos < 32; pos++) begin
-      if (7'(pos) < edge_size) begin
-        above_sum = above_sum + 13'(edge_q[EDGE_ABOVE0+pos]);
-        left_sum  = left_sum + 13'(edge_q[EDGE_LEFT0-pos]);
-      end
-    end
-  end
+  assign sum_size = 7'd4 << sum_tx_q;
+  assign above_sum = 13'(sum_above_q[0]) + 13'(sum_above_q[1]) + 13'(sum_above_q[2]) +
+      13'(sum_above_q[3]);
+  assign left_sum  = 13'(sum_left_q[0]) + 13'(sum_left_q[1]) + 13'(sum_left_q[2]) +
+      13'(sum_left_q[3]);
 
   always_comb begin
     dc_sum = '0;
     dc_d   = 8'd128;
-    unique case (edge_kind_q)
+    unique case (sum_kind_q)
       KIND_DC: begin
-        dc_sum = 14'(above_sum) + 14'(left_sum) + 14'(edge_size);
-        dc_d   = 8'(dc_sum >> (4'(edge_tx_q) + 4'd3));
+        dc_sum = 14'(above_sum) + 14'(left_sum) + 14'(sum_size);
+        dc_d   = 8'(dc_sum >> (4'(sum_tx_q) + 4'd3));
       end
       KIND_DC_TOP: begin
-        dc_sum = 14'(above_sum) + 14'(edge_size >> 1);
-        dc_d   = 8'(dc_sum >> (4'(edge_tx_q) + 4'd2));
+        dc_sum = 14'(above_sum) + 14'(sum_size >> 1);
+        dc_d   = 8'(dc_sum >> (4'(sum_tx_q) + 4'd2));
       end
       KIND_DC_LEFT: begin
-        dc_sum = 14'(left_sum) + 14'(edge_size >> 1);
-        dc_d   = 8'(dc_sum >> (4'(edge_tx_q) + 4'd2));
+        dc_sum = 14'(left_sum) + 14'(sum_size >> 1);
+        dc_d   = 8'(dc_sum >> (4'(sum_tx_q) + 4'd2));
       end
       default: begin
         dc_d = 8'd128;
@@ -262,12 +306,12 @@ module wv_intra_pred
 
   always_ff @(posedge clk_i) begin
     if (filt_load) begin
-      filt_edge_q <= edge_q;
+      filt_kind_q <= sum_kind_q;
+      filt_edge_q <= sum_edge_q;
       filt_avg2_q <= avg2_d;
       filt_avg3_q <= avg3_d;
       filt_dc_q   <= dc_d;
-      filt_kind_q <= edge_kind_q;
-      filt_tx_q   <= edge_tx_q;
+      filt_tx_q   <= sum_tx_q;
     end
   end
 
@@ -281,25 +325,111 @@ module wv_intra_pred
   end
 
   // ===========================================================================
-  // Stage 4: beat output
+  // Stage 5: beat output
   // ===========================================================================
+  // The source index of each lane is registered with the beat counter, for
+  // the beat that the counter will hold next, so that only the pixel select
+  // sits between the filter registers and the output. The index of a new
+  // block and that of the next beat are both formed ahead of the handshake,
+  // which then only picks one.
+  logic [    BEAT_W-1:0]      next_beat;
+  logic                       next_step;
   logic [PRED_LANES-1:0][7:0] beat_d;
   logic [PRED_LANES-1:0][7:0] out_beat_q;
   logic                       out_last_q;
 
+  assign next_beat = filt_beat_q + 1'b1;
+  assign next_step = filt_load || filt_emit;
+
   for (genvar lane = 0; lane < PRED_LANES; lane++) begin : g_lane
+    wv_pred_src_e                  first_src;
+    logic         [EDGE_IDX_W-1:0] first_idx;
+    logic         [           4:0] first_row;
+    wv_pred_src_e                  step_src;
+    logic         [EDGE_IDX_W-1:0] step_idx;
+    logic         [           4:0] step_row;
+    wv_pred_src_e                  src_q;
+    logic         [EDGE_IDX_W-1:0] idx_q;
+    logic         [           4:0] row_q;
+    logic         [           7:0] above;
+    logic         [           9:0] tm_base;
+    logic         [           9:0] tm_base_q;
+    logic         [           9:0] tm_sum;
+
     wv_intra_pred_lane #(
         .LANE(lane)
-    ) u_lane (
+    ) u_first (
+        .kind_i   (sum_kind_q),
+        .tx_size_i(sum_tx_q),
+        .beat_i   ('0),
+        .src_o    (first_src),
+        .idx_o    (first_idx),
+        .row_o    (first_row)
+    );
+
+    wv_intra_pred_lane #(
+        .LANE(lane)
+    ) u_step (
         .kind_i   (filt_kind_q),
         .tx_size_i(filt_tx_q),
-        .beat_i   (filt_beat_q),
-        .edge_i   (filt_edge_q),
-        .avg2_i   (filt_avg2_q),
-        .avg3_i   (filt_avg3_q),
-        .dc_i     (filt_dc_q),
-        .pixel_o  (beat_d[lane])
+        .beat_i   (next_beat),
+        .src_o    (step_src),
+        .idx_o    (step_idx),
+        .row_o    (step_row)
     );
+
+    always_ff @(posedge clk_i) begin
+      if (next_step) begin
+        src_q <= filt_load ? first_src : step_src;
+        idx_q <= filt_load ? first_idx : step_idx;
+        row_q <= filt_load ? first_row : step_row;
+      end
+    end
+
+    // The above pixel of a lane depends on the size alone, so TM takes the
+    // above pixel less the corner once a block and adds the left pixel of
+    // the row each beat.
+    always_comb begin
+      unique case (sum_tx_q)
+        TX_4X4:   above = sum_edge_q[EDGE_ABOVE0+(lane%4)];
+        TX_8X8:   above = sum_edge_q[EDGE_ABOVE0+(lane%8)];
+        TX_16X16: above = sum_edge_q[EDGE_ABOVE0+(lane%16)];
+        default:  above = sum_edge_q[EDGE_ABOVE0+lane];
+      endcase
+      tm_base = 10'(above) - 10'(sum_edge_q[EDGE_CORNER]);
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (filt_load) begin
+        tm_base_q <= tm_base;
+      end
+    end
+
+    always_comb begin
+      logic [127:0][7:0] edge_pad;
+      logic [127:0][7:0] avg2_pad;
+      logic [127:0][7:0] avg3_pad;
+      edge_pad = (128 * 8)'(filt_edge_q);
+      avg2_pad = (128 * 8)'(filt_avg2_q);
+      avg3_pad = (128 * 8)'(filt_avg3_q);
+      tm_sum   = 10'(filt_edge_q[EDGE_LEFT0-32'(row_q)]) + tm_base_q;
+      unique case (src_q)
+        SRC_EDGE: beat_d[lane] = edge_pad[idx_q];
+        SRC_AVG2: beat_d[lane] = avg2_pad[idx_q];
+        SRC_AVG3: beat_d[lane] = avg3_pad[idx_q];
+        SRC_DC:   beat_d[lane] = filt_dc_q;
+        SRC_TM: begin
+          if (tm_sum[9]) begin
+            beat_d[lane] = 8'd0;
+          end else if (tm_sum[8]) begin
+            beat_d[lane] = 8'd255;
+          end else begin
+            beat_d[lane] = tm_sum[7:0];
+          end
+        end
+        default:  beat_d[lane] = 8'd0;
+      endcase
+    end
   end
 
   always_ff @(posedge clk_i) begin

@@ -1,5 +1,5 @@
 // =============================================================================
-// wv_intra_pred_lane.sv : one predicted pixel of a beat
+// wv_intra_pred_lane.sv : source index of one predicted pixel
 // =============================================================================
 
 module wv_intra_pred_lane
@@ -8,14 +8,12 @@ module wv_intra_pred_lane
 #(
     parameter int unsigned LANE = 0
 ) (
-    input  wv_pred_kind_e                     kind_i,
-    input  wv_tx_size_e                       tx_size_i,
-    input  logic          [  BEAT_W-1:0]      beat_i,
-    input  logic          [EDGE_LEN-1:0][7:0] edge_i,
-    input  logic          [EDGE_LEN-2:0][7:0] avg2_i,
-    input  logic          [EDGE_LEN-2:0][7:0] avg3_i,
-    input  logic          [         7:0]      dc_i,
-    output logic          [         7:0]      pixel_o
+    input  wv_pred_kind_e                  kind_i,
+    input  wv_tx_size_e                    tx_size_i,
+    input  logic          [    BEAT_W-1:0] beat_i,
+    output wv_pred_src_e                   src_o,
+    output logic          [EDGE_IDX_W-1:0] idx_o,
+    output logic          [           4:0] row_o
 );
 
   localparam logic [4:0] LANE_BITS = 5'(LANE);
@@ -27,7 +25,6 @@ module wv_intra_pred_lane
   wv_pred_src_e                  src;
   logic         [           5:0] diag;
   logic         [           6:0] zigzag;
-  logic         [           9:0] tm_sum;
 
   // ===========================================================================
   // Pixel position inside the block
@@ -124,38 +121,8 @@ module wv_intra_pred_lane
     end
   end
 
-  // ===========================================================================
-  // Pixel select
-  // ===========================================================================
-  // Arrays padded to 128 entries, so every index names a defined pixel
-  logic [127:0][7:0] edge_pad;
-  logic [127:0][7:0] avg2_pad;
-  logic [127:0][7:0] avg3_pad;
-
-  assign edge_pad = (128 * 8)'(edge_i);
-  assign avg2_pad = (128 * 8)'(avg2_i);
-  assign avg3_pad = (128 * 8)'(avg3_i);
-
-  assign tm_sum = 10'(edge_i[EDGE_LEFT0-32'(row)]) + 10'(edge_i[EDGE_ABOVE0+32'(col)]) -
-      10'(edge_i[EDGE_CORNER]);
-
-  always_comb begin
-    unique case (src)
-      SRC_EDGE: pixel_o = edge_pad[idx];
-      SRC_AVG2: pixel_o = avg2_pad[idx];
-      SRC_AVG3: pixel_o = avg3_pad[idx];
-      SRC_DC:   pixel_o = dc_i;
-      SRC_TM: begin
-        if (tm_sum[9]) begin
-          pixel_o = 8'd0;
-        end else if (tm_sum[8]) begin
-          pixel_o = 8'd255;
-        end else begin
-          pixel_o = tm_sum[7:0];
-        end
-      end
-      default:  pixel_o = 8'd0;
-    endcase
-  end
+  assign src_o = src;
+  assign idx_o = idx;
+  assign row_o = row;
 
 endmodule : wv_intra_pred_lane
