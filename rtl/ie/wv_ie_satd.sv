@@ -64,10 +64,6 @@ module wv_ie_satd
     return result;
   endfunction
 
-  function automatic hval_t magnitude(input hval_t value);
-    return value[H_W-1] ? -value : value;
-  endfunction
-
   // ===========================================================================
   // Stage 1: input and group position
   // ===========================================================================
@@ -267,31 +263,41 @@ module wv_ie_satd
   end
 
   // ===========================================================================
-  // Stage 4: magnitudes and partial sums
+  // Stage 4: magnitudes and sums of four
   // ===========================================================================
-  logic                                      valid_4_q;
-  wv_tx_size_e                               tx_4_q;
-  logic                                      last_4_q;
-  wv_ie_tag_t                                tag_4_q;
-  logic        [       3:0][7:0][PART_W-1:0] part_d;
-  logic        [       3:0][7:0][PART_W-1:0] part_4_q;
-  logic        [PART_W-1:0]                  sum4_d;
-  logic        [PART_W-1:0]                  sum4_4_q;
+  // A magnitude is taken as the value XOR its sign, and the signs are counted
+  // into the same sum, so that no negation sits ahead of the adders.
+  logic                                           valid_4_q;
+  wv_tx_size_e                                    tx_4_q;
+  logic                                           last_4_q;
+  wv_ie_tag_t                                     tag_4_q;
+  logic        [3:0][       7:0][1:0][PART_W-1:0] quad_d;
+  logic        [3:0][       7:0][1:0][PART_W-1:0] quad_4_q;
+  logic        [3:0][PART_W-1:0]                  row_sum_d;
+  logic        [3:0][PART_W-1:0]                  row_sum_4_q;
+
+  function automatic logic [PART_W-1:0] magnitude_sum4(input hval_t [3:0] values);
+    logic [PART_W-1:0] sum;
+    logic [       2:0] signs;
+    sum   = '0;
+    signs = '0;
+    for (int pos = 0; pos < 4; pos++) begin
+      sum   = sum + PART_W'(values[pos] ^ {H_W{values[pos][H_W-1]}});
+      signs = signs + 3'(values[pos][H_W-1]);
+    end
+    return sum + PART_W'(signs);
+  endfunction
 
   always_comb begin
     for (int blk = 0; blk < 4; blk++) begin
       for (int freq = 0; freq < 8; freq++) begin
-        part_d[blk][freq] = '0;
-        for (int col = 0; col < 8; col++) begin
-          part_d[blk][freq] = part_d[blk][freq] + PART_W'(magnitude(snap_3_q[blk][freq][col]));
+        for (int half = 0; half < 2; half++) begin
+          quad_d[blk][freq][half] = magnitude_sum4(snap_3_q[blk][freq][half*4+:4]);
         end
       end
     end
-    sum4_d = '0;
     for (int row = 0; row < 4; row++) begin
-      for (int col = 0; col < 4; col++) begin
-        sum4_d = sum4_d + PART_W'(magnitude(col4_3_q[row][col]));
-      end
+      row_sum_d[row] = magnitude_sum4(col4_3_q[row]);
     end
   end
 
@@ -307,32 +313,35 @@ module wv_ie_satd
 
   always_ff @(posedge clk_i) begin
     if (valid_3_q) begin
-      tx_4_q   <= tx_3_q;
+      tx_4_q <= tx_3_q;
       last_4_q <= last_3_q;
-      tag_4_q  <= tag_3_q;
-      part_4_q <= part_d;
-      sum4_4_q <= sum4_d;
+      tag_4_q <= tag_3_q;
+      quad_4_q <= quad_d;
+      row_sum_4_q <= row_sum_d;
     end
   end
 
   // ===========================================================================
-  // Stage 5: sub-block sums
+  // Stage 5: sums of two frequencies
   // ===========================================================================
-  logic                                   valid_5_q;
-  wv_tx_size_e                            tx_5_q;
-  logic                                   last_5_q;
-  wv_ie_tag_t                             tag_5_q;
-  logic        [        3:0][BLOCK_W-1:0] block_d;
-  logic        [        3:0][BLOCK_W-1:0] block_5_q;
-  logic        [BLOCK_W-1:0]              satd4_5_q;
+  logic                                       valid_5_q;
+  wv_tx_size_e                                tx_5_q;
+  logic                                       last_5_q;
+  wv_ie_tag_t                                 tag_5_q;
+  logic        [       3:0][3:0][BLOCK_W-1:0] pair_d;
+  logic        [       3:0][3:0][BLOCK_W-1:0] pair_5_q;
+  logic        [PART_W-1:0]                   sum4_d;
+  logic        [PART_W-1:0]                   sum4_5_q;
 
   always_comb begin
     for (int blk = 0; blk < 4; blk++) begin
-      block_d[blk] = '0;
-      for (int freq = 0; freq < 8; freq++) begin
-        block_d[blk] = block_d[blk] + BLOCK_W'(part_4_q[blk][freq]);
+      for (int pair = 0; pair < 4; pair++) begin
+        pair_d[blk][pair] = BLOCK_W'(quad_4_q[blk][2*pair][0]) +
+            BLOCK_W'(quad_4_q[blk][2*pair][1]) + BLOCK_W'(quad_4_q[blk][2*pair+1][0]) +
+            BLOCK_W'(quad_4_q[blk][2*pair+1][1]);
       end
     end
+    sum4_d = row_sum_4_q[0] + row_sum_4_q[1] + row_sum_4_q[2] + row_sum_4_q[3];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -347,16 +356,53 @@ module wv_ie_satd
 
   always_ff @(posedge clk_i) begin
     if (valid_4_q) begin
-      tx_5_q    <= tx_4_q;
-      last_5_q  <= last_4_q;
-      tag_5_q   <= tag_4_q;
-      block_5_q <= block_d;
-      satd4_5_q <= BLOCK_W'((BLOCK_W'(sum4_4_q) + 1'b1) >> 1);
+      tx_5_q   <= tx_4_q;
+      last_5_q <= last_4_q;
+      tag_5_q  <= tag_4_q;
+      pair_5_q <= pair_d;
+      sum4_5_q <= sum4_d;
     end
   end
 
   // ===========================================================================
-  // Stage 6: normalize and sum over the transform block
+  // Stage 6: sub-block sums
+  // ===========================================================================
+  logic                                   valid_6_q;
+  wv_tx_size_e                            tx_6_q;
+  logic                                   last_6_q;
+  wv_ie_tag_t                             tag_6_q;
+  logic        [        3:0][BLOCK_W-1:0] block_d;
+  logic        [        3:0][BLOCK_W-1:0] block_6_q;
+  logic        [BLOCK_W-1:0]              satd4_6_q;
+
+  always_comb begin
+    for (int blk = 0; blk < 4; blk++) begin
+      block_d[blk] = pair_5_q[blk][0] + pair_5_q[blk][1] + pair_5_q[blk][2] + pair_5_q[blk][3];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_6_q <= 1'b0;
+    end else if (clear_i) begin
+      valid_6_q <= 1'b0;
+    end else begin
+      valid_6_q <= valid_5_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_5_q) begin
+      tx_6_q    <= tx_5_q;
+      last_6_q  <= last_5_q;
+      tag_6_q   <= tag_5_q;
+      block_6_q <= block_d;
+      satd4_6_q <= BLOCK_W'((BLOCK_W'(sum4_5_q) + 1'b1) >> 1);
+    end
+  end
+
+  // ===========================================================================
+  // Stage 7: normalize and sum over the transform block
   // ===========================================================================
   logic [SATD_W-1:0] group_satd;
   logic [SATD_W-1:0] block_total_q;
@@ -365,9 +411,9 @@ module wv_ie_satd
   always_comb begin
     group_satd = '0;
     for (int blk = 0; blk < 4; blk++) begin
-      group_satd = group_satd + SATD_W'((SATD_W'(block_5_q[blk]) + SATD_W'(2)) >> 2);
+      group_satd = group_satd + SATD_W'((SATD_W'(block_6_q[blk]) + SATD_W'(2)) >> 2);
     end
-    total = (tx_5_q == TX_4X4) ? SATD_W'(satd4_5_q) : block_total_q + group_satd;
+    total = (tx_6_q == TX_4X4) ? SATD_W'(satd4_6_q) : block_total_q + group_satd;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -378,17 +424,17 @@ module wv_ie_satd
       valid_o       <= 1'b0;
       block_total_q <= '0;
     end else begin
-      valid_o <= valid_5_q && last_5_q;
-      if (valid_5_q) begin
-        block_total_q <= last_5_q ? '0 : total;
+      valid_o <= valid_6_q && last_6_q;
+      if (valid_6_q) begin
+        block_total_q <= last_6_q ? '0 : total;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_5_q && last_5_q) begin
+    if (valid_6_q && last_6_q) begin
       satd_o <= total;
-      tag_o  <= tag_5_q;
+      tag_o  <= tag_6_q;
     end
   end
 
