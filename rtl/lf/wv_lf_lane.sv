@@ -20,8 +20,20 @@ module wv_lf_lane
     return (a > b) ? a - b : b - a;
   endfunction
 
+  function automatic logic signed [8:0] clamp_s8(input logic signed [10:0] value);
+    if (value > 11'sd127) return 9'sd127;
+    if (value < -11'sd128) return -9'sd128;
+    return 9'(value);
+  endfunction
+
+  function automatic logic [7:0] clamp_u8(input logic signed [10:0] value);
+    if (value > 11'sd255) return 8'd255;
+    if (value < 11'sd0) return 8'd0;
+    return 8'(value);
+  endfunction
+
   // ===========================================================================
-  // Stage 1: decisions
+  // Stage 1: decisions and the narrow filter value
   // ===========================================================================
   logic       filter_mask;
   logic       flat_in;
@@ -69,10 +81,29 @@ module wv_lf_lane
     MODE_FLAT16
   } mode_e;
 
-  mode_e       mode;
-  mode_e       mode_q;
-  logic        high_var_q;
-  wv_lf_line_t line_q;
+  mode_e              mode;
+  mode_e              mode_q;
+  logic               high_var_q;
+  wv_lf_line_t        line_q;
+  logic signed [10:0] p1_in;
+  logic signed [10:0] p0_in;
+  logic signed [10:0] q0_in;
+  logic signed [10:0] q1_in;
+  logic signed [ 8:0] base;
+  logic signed [ 8:0] filt;
+  logic signed [ 8:0] filt_q;
+
+  assign p1_in = 11'(line_i[P0-1]);
+  assign p0_in = 11'(line_i[P0]);
+  assign q0_in = 11'(line_i[Q0]);
+  assign q1_in = 11'(line_i[Q0+1]);
+
+  // The narrow filter value needs only the four inner pixels, so it is formed
+  // here beside the decisions to shorten stage 2.
+  always_comb begin
+    base = high_var ? clamp_s8(p1_in - q1_in) : 9'sd0;
+    filt = clamp_s8(11'(base) + 11'sd3 * (q0_in - p0_in));
+  end
 
   always_comb begin
     mode = MODE_KEEP;
@@ -88,52 +119,61 @@ module wv_lf_lane
       mode_q     <= mode;
       high_var_q <= high_var;
       line_q     <= line_i;
+      filt_q     <= filt;
     end
   end
 
   // ===========================================================================
   // Stage 2: filtered pixels
   // ===========================================================================
-  function automatic logic signed [8:0] clamp_s8(input logic signed [10:0] value);
-    if (value > 11'sd127) return 9'sd127;
-    if (value < -11'sd128) return -9'sd128;
-    return 9'(value);
+  // The tap sums are written as balanced trees of pairs, because a running
+  // sum was built as a chain of adders that missed the clock.
+  function automatic logic [11:0] tree_sum16(input logic [15:0][7:0] terms);
+    logic [7:0][ 8:0] level1;
+    logic [3:0][ 9:0] level2;
+    logic [1:0][10:0] level3;
+    for (int k = 0; k < 8; k++) level1[k] = 9'(terms[2*k]) + 9'(terms[2*k+1]);
+    for (int k = 0; k < 4; k++) level2[k] = 10'(level1[2*k]) + 10'(level1[2*k+1]);
+    for (int k = 0; k < 2; k++) level3[k] = 11'(level2[2*k]) + 11'(level2[2*k+1]);
+    return 12'(level3[0]) + 12'(level3[1]);
   endfunction
 
-  function automatic logic [7:0] clamp_u8(input logic signed [10:0] value);
-    if (value > 11'sd255) return 8'd255;
-    if (value < 11'sd0) return 8'd0;
-    return 8'(value);
+  function automatic logic [10:0] tree_sum8(input logic [7:0][7:0] terms);
+    logic [3:0][8:0] level1;
+    logic [1:0][9:0] level2;
+    for (int k = 0; k < 4; k++) level1[k] = 9'(terms[2*k]) + 9'(terms[2*k+1]);
+    for (int k = 0; k < 2; k++) level2[k] = 10'(level1[2*k]) + 10'(level1[2*k+1]);
+    return 11'(level2[0]) + 11'(level2[1]);
   endfunction
 
   // Wide taps p7..q7 with the outer pixels repeated past either end
   function automatic logic [11:0] wide_sum(input wv_lf_line_t line, input int center);
-    logic [11:0] sum;
-    sum = 12'd8 + {3'b0, line[center], 1'b0};
+    logic [15:0][7:0] terms;
+    terms[0] = line[center];
+    terms[1] = line[center];
     for (int offset = 1; offset <= 7; offset++) begin
-      sum = sum + 12'(line[(center-offset<0)?0 : center-offset]);
-      sum = sum + 12'(line[(center+offset>15)?15 : center+offset]);
+      terms[2*offset]   = line[(center-offset<0)?0 : center-offset];
+      terms[2*offset+1] = line[(center+offset>15)?15 : center+offset];
     end
-    return sum;
+    return tree_sum16(terms) + 12'd8;
   endfunction
 
   // Eight-wide taps p3..q3 with p3 and q3 repeated
   function automatic logic [10:0] flat8_sum(input wv_lf_line_t line, input int center);
-    logic [10:0] sum;
-    sum = 11'd4 + {2'b0, line[center], 1'b0};
+    logic [7:0][7:0] terms;
+    terms[0] = line[center];
+    terms[1] = line[center];
     for (int offset = 1; offset <= 3; offset++) begin
-      sum = sum + 11'(line[(center-offset<P0-3)?P0-3 : center-offset]);
-      sum = sum + 11'(line[(center+offset>Q0+3)?Q0+3 : center+offset]);
+      terms[2*offset]   = line[(center-offset<P0-3)?P0-3 : center-offset];
+      terms[2*offset+1] = line[(center+offset>Q0+3)?Q0+3 : center+offset];
     end
-    return sum;
+    return tree_sum8(terms) + 11'd4;
   endfunction
 
   logic signed [10:0] p1;
   logic signed [10:0] p0;
   logic signed [10:0] q0;
   logic signed [10:0] q1;
-  logic signed [ 8:0] base;
-  logic signed [ 8:0] filt;
   logic signed [ 8:0] filt1;
   logic signed [ 8:0] filt2;
   logic signed [ 8:0] half;
@@ -147,10 +187,8 @@ module wv_lf_lane
   assign q1 = 11'(line_q[Q0+1]);
 
   always_comb begin
-    base = high_var_q ? clamp_s8(p1 - q1) : 9'sd0;
-    filt = clamp_s8(11'(base) + 11'sd3 * (q0 - p0));
-    filt1 = ((filt + 9'sd4 > 9'sd127) ? 9'sd127 : filt + 9'sd4) >>> 3;
-    filt2 = ((filt + 9'sd3 > 9'sd127) ? 9'sd127 : filt + 9'sd3) >>> 3;
+    filt1 = ((filt_q + 9'sd4 > 9'sd127) ? 9'sd127 : filt_q + 9'sd4) >>> 3;
+    filt2 = ((filt_q + 9'sd3 > 9'sd127) ? 9'sd127 : filt_q + 9'sd3) >>> 3;
     half = (filt1 + 9'sd1) >>> 1;
     narrow = line_q;
     narrow[P0] = clamp_u8(p0 + 11'(filt2));
