@@ -11,6 +11,7 @@ module wv_mem_wr_chan_chk
     input logic                   beat_take_i,
     input logic                   beat_valid_o,
     input logic [BUF_LEVEL_W-1:0] claimed_q,
+    input logic [BUF_LEVEL_W-1:0] unclaimed_q,
     input logic [BUF_LEVEL_W-1:0] buffer_level,
     input logic [   WR_OUT_W-1:0] outstanding_q,
     input logic                   resp_i,
@@ -20,6 +21,9 @@ module wv_mem_wr_chan_chk
   // Every beat promised to an AW is in the buffer
   claimed_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) claimed_q <= buffer_level);
+  // The unclaimed count tracks the level less the claimed beats
+  unclaimed_track :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unclaimed_q == buffer_level - claimed_q);
   take_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_take_i |-> beat_valid_o);
   take_claimed :

@@ -36,7 +36,8 @@ module wv_mem_wr_chan
   logic                            split_idle;
   logic          [BUF_LEVEL_W-1:0] buffer_level;
   logic          [BUF_LEVEL_W-1:0] claimed_q;
-  logic          [BUF_LEVEL_W-1:0] unclaimed;
+  logic          [BUF_LEVEL_W-1:0] unclaimed_q;
+  logic                            buffer_push;
   logic          [   WR_OUT_W-1:0] outstanding_q;
   logic                            buffer_ready;
   wv_mem_wbeat_t                   push_beat;
@@ -81,9 +82,22 @@ module wv_mem_wr_chan
       .level_o     (buffer_level)
   );
 
-  // AW goes out only when every beat of the burst is buffered
-  assign unclaimed     = buffer_level - claimed_q;
-  assign burst_valid_o = split_valid && (unclaimed >= BUF_LEVEL_W'(burst_o.beats));
+  // AW goes out only when every beat of the burst is buffered. The count of
+  // unclaimed beats is kept in its own register, equal to the buffer level
+  // less the claimed beats, to keep the subtraction off the arbiter path.
+  assign buffer_push   = data_valid_i && !stop_i && buffer_ready;
+  assign burst_valid_o = split_valid && (unclaimed_q >= BUF_LEVEL_W'(burst_o.beats));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unclaimed_q <= '0;
+    end else if (buffer_clear_i) begin
+      unclaimed_q <= '0;
+    end else if (buffer_push || burst_take_i) begin
+      unclaimed_q <= unclaimed_q + BUF_LEVEL_W'(buffer_push) -
+          (burst_take_i ? BUF_LEVEL_W'(burst_o.beats) : '0);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
