@@ -39,8 +39,14 @@ prediction in raster order, 32 pixels a beat. A block of N x N pixels takes
 max(1, N*N/32) beats, and a 4x4 block is one beat whose lanes 16 to 31 are
 zero. Requests are accepted back to back, one per cycle when the block has one
 beat, and the beats of successive requests follow each other without gaps.
-The first beat leaves four cycles after its request is accepted when the
+The first beat leaves five cycles after its request is accepted when the
 output is not stalled.
+
+The predictor has five pipeline stages: request capture, edge substitution,
+edge sums for DC in four partial sums per side, filtered edges with the DC
+value, and beat output. The source index of every lane is formed one cycle
+ahead, beside the beat counter, so that the output stage holds only the pixel
+select and the TM sum.
 
 The predictor applies the edge substitution of the VP9 decoder itself. The
 caller supplies the pixels and counts them (section 2.3), and never fills in
@@ -313,7 +319,10 @@ The unit spends 384 cycles copying the source bank, with the 8 line buffer
 reads overlapped, and then streams the transform blocks. Every transform
 block takes two passes of max(1, N*N/32) beats at one beat a cycle. With 256
 + 64 + 16 + 4 luma and 2 * (64 + 16 + 4 + 1) chroma transform blocks this is
-2,048 beats per SB, followed by a pipeline drain of about 20 cycles.
+2,048 beats per SB, followed by a pipeline drain of about 22 cycles. The SATD
+unit takes seven stages from residual to result: input, row transforms,
+column sums, magnitudes in sums of four, sums of two frequencies, sub-block
+sums and the block total.
 
 The figure measured by the test ie_random of make test is given in the
 following table. It counts from fctl_ie_pipe_start_i to ie_fctl_done_o over
@@ -323,7 +332,7 @@ model, and divides by the number of SBs.
 ==============================  ==============  ==========
 Figure                          Budget          Measured
 ==============================  ==============  ==========
-Cycles per SB, stage E share    about 3,000     2,323
+Cycles per SB, stage E share    about 3,000     2,325
 ==============================  ==============  ==========
 
 7. Verification

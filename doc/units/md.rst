@@ -370,11 +370,11 @@ for stage M is a mean of 8,000 cycles per SB with no SB above 12,000.
 Fixed size  Transform stand-in, mean per SB        wv_tq, mean per SB
             (make test, md_p<size>_128x128)        (make test, md_tq_p<size>_128x128)
 ==========  =====================================  =====================================
-64x64       2,219                                  6,613
-32x32       2,145                                  3,236
-16x16       2,060                                  4,260
-8x8         3,823                                  5,540
-4x4         6,969                                  10,980
+64x64       2,220                                  6,901
+32x32       2,145                                  3,332
+16x16       2,060                                  4,644
+8x8         3,825                                  5,604
+4x4         6,969                                  11,044
 ==========  =====================================  =====================================
 
 With wv_tq, the fixed partition of 4x4 misses the mean budget, while it

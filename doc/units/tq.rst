@@ -36,8 +36,32 @@ a lane. The 32-point DCT folds its inputs first (``x[n] + x[31-n]`` for even
 rows, ``x[n] - x[31-n]`` for odd rows), which keeps its sums exact. Only the
 exact sums of section 3 matter, so any other exact evaluation of them gives the
 same result. The inverse passes follow the decoder's butterfly network in
-eight stages, which alternate between multiplication (with its rounding) and
+eight steps, which alternate between multiplication (with its rounding) and
 addition.
+
+Each step of the long path is cut into pipeline stages that fit the clock of
+600 MHz. The stages of each part are given in the following table.
+
+==================  ======  ===================================================
+Part                Stages  Work
+==================  ======  ===================================================
+Forward pass        5       inputs and folded 32-point inputs, products, sums
+                            of four products, sums of pairs, final sum with
+                            rounding shift and saturation
+Quantizer           10      magnitude and step lookups, rounded magnitude, two
+                            partial products of the reciprocal, their sum,
+                            level and dequantized value, 16-bit limit and
+                            signs, scan position, largest position of four
+                            lanes, of sixteen lanes, running end of block
+Inverse pass        12      each of the four multiply steps in two stages (the
+                            two products of each output, then their sum and
+                            rounding), each of the four add steps in one
+==================  ======  ===================================================
+
+The quantizer puts its level beat into the level FIFO ten cycles after the
+coefficient beat enters it when nothing stalls. Consumers of the levels see only this delay
+change with the stage count, because every stage and FIFO of the path passes
+beats by valid and ready.
 
 Each transpose buffer has 32 banks of 64 words by 16 bits (wv_ram_1r1w) and
 holds two blocks, so that one block is written while the previous one is
@@ -314,8 +338,8 @@ Size       Latency, cycles  Throughput, samples a cycle
 =========  ===============  ===========================
 4x4        20               16.0
 8x8        30               32.0
-16x16      85               32.0
-32x32      205              32.0
+16x16      97               32.0
+32x32      217              32.0
 =========  ===============  ===========================
 
 A 4x4 block fills only half a beat, so 16 samples a cycle is its bound. In a
@@ -330,11 +354,11 @@ mean of 8,000 cycles per SB with no SB above 12,000.
 ==========  ================
 Fixed size  Cycles per SB
 ==========  ================
-64x64       6,613
-32x32       3,236
-16x16       4,260
-8x8         5,540
-4x4         10,980
+64x64       6,901
+32x32       3,332
+16x16       4,644
+8x8         5,604
+4x4         11,044
 ==========  ================
 
 The 4x4 partition still misses the mean budget, because each of the four
