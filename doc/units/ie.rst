@@ -319,10 +319,10 @@ The unit spends 384 cycles copying the source bank, with the 8 line buffer
 reads overlapped, and then streams the transform blocks. Every transform
 block takes two passes of max(1, N*N/32) beats at one beat a cycle. With 256
 + 64 + 16 + 4 luma and 2 * (64 + 16 + 4 + 1) chroma transform blocks this is
-2,048 beats per SB, followed by a pipeline drain of about 22 cycles. The SATD
-unit takes seven stages from residual to result: input, row transforms,
-column sums, magnitudes in sums of four, sums of two frequencies, sub-block
-sums and the block total.
+2,048 beats per SB, followed by a pipeline drain of about 23 cycles. The SATD
+unit takes eight stages from residual to result: input, row transforms,
+column sums, sub-block merge, magnitudes in sums of four, sums of two
+frequencies, sub-block sums and the block total.
 
 The figure measured by the test ie_random of make test is given in the
 following table. It counts from fctl_ie_pipe_start_i to ie_fctl_done_o over
@@ -332,7 +332,7 @@ model, and divides by the number of SBs.
 ==============================  ==============  ==========
 Figure                          Budget          Measured
 ==============================  ==============  ==========
-Cycles per SB, stage E share    about 3,000     2,325
+Cycles per SB, stage E share    about 3,000     2,326
 ==============================  ==============  ==========
 
 7. Verification

@@ -172,7 +172,6 @@ module wv_ie_satd
   hval_t       [3:0][7:0][7:0] acc_q;
   hval_t       [3:0][7:0][7:0] acc_d;
   hval_t       [3:0][7:0][7:0] snap_3_q;
-  hval_t       [3:0][7:0][7:0] merged_d;
   hval_t       [3:0][3:0]      col4_d;
   hval_t       [3:0][3:0]      col4_3_q;
   logic                        valid_3_q;
@@ -200,27 +199,6 @@ module wv_ie_satd
           end else begin
             acc_d[seg][freq][col] = acc_q[seg][freq][col] + row8_2_q[seg][col];
           end
-        end
-      end
-    end
-    // Sets of one 8x8 sub-block are added here, so that stage 4 only takes
-    // magnitudes and sums.
-    for (int blk = 0; blk < 4; blk++) begin
-      for (int freq = 0; freq < 8; freq++) begin
-        for (int col = 0; col < 8; col++) begin
-          unique case (tx_2_q)
-            TX_8X8: begin
-              merged_d[blk][freq][col] = (blk == 0) ? acc_d[0][freq][col] + acc_d[1][freq][col] +
-                  acc_d[2][freq][col] + acc_d[3][freq][col] : '0;
-            end
-            TX_16X16: begin
-              merged_d[blk][freq][col] = (blk < 2) ? acc_d[blk][freq][col] +
-                  acc_d[blk+2][freq][col] : '0;
-            end
-            default: begin
-              merged_d[blk][freq][col] = acc_d[blk][freq][col];
-            end
-          endcase
         end
       end
     end
@@ -257,24 +235,79 @@ module wv_ie_satd
       tx_3_q   <= tx_2_q;
       last_3_q <= last_2_q;
       tag_3_q  <= tag_2_q;
-      snap_3_q <= merged_d;
+      snap_3_q <= acc_d;
       col4_3_q <= col4_d;
     end
   end
 
   // ===========================================================================
-  // Stage 4: magnitudes and sums of four
+  // Stage 4: sub-block merge
+  // ===========================================================================
+  // The column sums of one 8x8 sub-block are added here, one stage after
+  // their last update, so that the update and the merge do not share a cycle.
+  logic                        valid_4_q;
+  wv_tx_size_e                 tx_4_q;
+  logic                        last_4_q;
+  wv_ie_tag_t                  tag_4_q;
+  hval_t       [3:0][7:0][7:0] merged_d;
+  hval_t       [3:0][7:0][7:0] merge_4_q;
+  hval_t       [3:0][3:0]      col4_4_q;
+
+  always_comb begin
+    for (int blk = 0; blk < 4; blk++) begin
+      for (int freq = 0; freq < 8; freq++) begin
+        for (int col = 0; col < 8; col++) begin
+          unique case (tx_3_q)
+            TX_8X8: begin
+              merged_d[blk][freq][col] = (blk == 0) ? snap_3_q[0][freq][col] +
+                  snap_3_q[1][freq][col] + snap_3_q[2][freq][col] + snap_3_q[3][freq][col] : '0;
+            end
+            TX_16X16: begin
+              merged_d[blk][freq][col] = (blk < 2) ? snap_3_q[blk][freq][col] +
+                  snap_3_q[blk+2][freq][col] : '0;
+            end
+            default: begin
+              merged_d[blk][freq][col] = snap_3_q[blk][freq][col];
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_4_q <= 1'b0;
+    end else if (clear_i) begin
+      valid_4_q <= 1'b0;
+    end else begin
+      valid_4_q <= valid_3_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_3_q) begin
+      tx_4_q    <= tx_3_q;
+      last_4_q  <= last_3_q;
+      tag_4_q   <= tag_3_q;
+      merge_4_q <= merged_d;
+      col4_4_q  <= col4_3_q;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 5: magnitudes and sums of four
   // ===========================================================================
   // A magnitude is taken as the value XOR its sign, and the signs are counted
   // into the same sum, so that no negation sits ahead of the adders.
-  logic                                           valid_4_q;
-  wv_tx_size_e                                    tx_4_q;
-  logic                                           last_4_q;
-  wv_ie_tag_t                                     tag_4_q;
+  logic                                           valid_5_q;
+  wv_tx_size_e                                    tx_5_q;
+  logic                                           last_5_q;
+  wv_ie_tag_t                                     tag_5_q;
   logic        [3:0][       7:0][1:0][PART_W-1:0] quad_d;
-  logic        [3:0][       7:0][1:0][PART_W-1:0] quad_4_q;
+  logic        [3:0][       7:0][1:0][PART_W-1:0] quad_5_q;
   logic        [3:0][PART_W-1:0]                  row_sum_d;
-  logic        [3:0][PART_W-1:0]                  row_sum_4_q;
+  logic        [3:0][PART_W-1:0]                  row_sum_5_q;
 
   function automatic logic [PART_W-1:0] magnitude_sum4(input hval_t [3:0] values);
     logic [PART_W-1:0] sum;
@@ -292,56 +325,13 @@ module wv_ie_satd
     for (int blk = 0; blk < 4; blk++) begin
       for (int freq = 0; freq < 8; freq++) begin
         for (int half = 0; half < 2; half++) begin
-          quad_d[blk][freq][half] = magnitude_sum4(snap_3_q[blk][freq][half*4+:4]);
+          quad_d[blk][freq][half] = magnitude_sum4(merge_4_q[blk][freq][half*4+:4]);
         end
       end
     end
     for (int row = 0; row < 4; row++) begin
-      row_sum_d[row] = magnitude_sum4(col4_3_q[row]);
+      row_sum_d[row] = magnitude_sum4(col4_4_q[row]);
     end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_4_q <= 1'b0;
-    end else if (clear_i) begin
-      valid_4_q <= 1'b0;
-    end else begin
-      valid_4_q <= valid_3_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (valid_3_q) begin
-      tx_4_q <= tx_3_q;
-      last_4_q <= last_3_q;
-      tag_4_q <= tag_3_q;
-      quad_4_q <= quad_d;
-      row_sum_4_q <= row_sum_d;
-    end
-  end
-
-  // ===========================================================================
-  // Stage 5: sums of two frequencies
-  // ===========================================================================
-  logic                                       valid_5_q;
-  wv_tx_size_e                                tx_5_q;
-  logic                                       last_5_q;
-  wv_ie_tag_t                                 tag_5_q;
-  logic        [       3:0][3:0][BLOCK_W-1:0] pair_d;
-  logic        [       3:0][3:0][BLOCK_W-1:0] pair_5_q;
-  logic        [PART_W-1:0]                   sum4_d;
-  logic        [PART_W-1:0]                   sum4_5_q;
-
-  always_comb begin
-    for (int blk = 0; blk < 4; blk++) begin
-      for (int pair = 0; pair < 4; pair++) begin
-        pair_d[blk][pair] = BLOCK_W'(quad_4_q[blk][2*pair][0]) +
-            BLOCK_W'(quad_4_q[blk][2*pair][1]) + BLOCK_W'(quad_4_q[blk][2*pair+1][0]) +
-            BLOCK_W'(quad_4_q[blk][2*pair+1][1]);
-      end
-    end
-    sum4_d = row_sum_4_q[0] + row_sum_4_q[1] + row_sum_4_q[2] + row_sum_4_q[3];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -356,29 +346,35 @@ module wv_ie_satd
 
   always_ff @(posedge clk_i) begin
     if (valid_4_q) begin
-      tx_5_q   <= tx_4_q;
+      tx_5_q <= tx_4_q;
       last_5_q <= last_4_q;
-      tag_5_q  <= tag_4_q;
-      pair_5_q <= pair_d;
-      sum4_5_q <= sum4_d;
+      tag_5_q <= tag_4_q;
+      quad_5_q <= quad_d;
+      row_sum_5_q <= row_sum_d;
     end
   end
 
   // ===========================================================================
-  // Stage 6: sub-block sums
+  // Stage 6: sums of two frequencies
   // ===========================================================================
-  logic                                   valid_6_q;
-  wv_tx_size_e                            tx_6_q;
-  logic                                   last_6_q;
-  wv_ie_tag_t                             tag_6_q;
-  logic        [        3:0][BLOCK_W-1:0] block_d;
-  logic        [        3:0][BLOCK_W-1:0] block_6_q;
-  logic        [BLOCK_W-1:0]              satd4_6_q;
+  logic                                       valid_6_q;
+  wv_tx_size_e                                tx_6_q;
+  logic                                       last_6_q;
+  wv_ie_tag_t                                 tag_6_q;
+  logic        [       3:0][3:0][BLOCK_W-1:0] pair_d;
+  logic        [       3:0][3:0][BLOCK_W-1:0] pair_6_q;
+  logic        [PART_W-1:0]                   sum4_d;
+  logic        [PART_W-1:0]                   sum4_6_q;
 
   always_comb begin
     for (int blk = 0; blk < 4; blk++) begin
-      block_d[blk] = pair_5_q[blk][0] + pair_5_q[blk][1] + pair_5_q[blk][2] + pair_5_q[blk][3];
+      for (int pair = 0; pair < 4; pair++) begin
+        pair_d[blk][pair] = BLOCK_W'(quad_5_q[blk][2*pair][0]) +
+            BLOCK_W'(quad_5_q[blk][2*pair][1]) + BLOCK_W'(quad_5_q[blk][2*pair+1][0]) +
+            BLOCK_W'(quad_5_q[blk][2*pair+1][1]);
+      end
     end
+    sum4_d = row_sum_5_q[0] + row_sum_5_q[1] + row_sum_5_q[2] + row_sum_5_q[3];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -393,16 +389,53 @@ module wv_ie_satd
 
   always_ff @(posedge clk_i) begin
     if (valid_5_q) begin
-      tx_6_q    <= tx_5_q;
-      last_6_q  <= last_5_q;
-      tag_6_q   <= tag_5_q;
-      block_6_q <= block_d;
-      satd4_6_q <= BLOCK_W'((BLOCK_W'(sum4_5_q) + 1'b1) >> 1);
+      tx_6_q   <= tx_5_q;
+      last_6_q <= last_5_q;
+      tag_6_q  <= tag_5_q;
+      pair_6_q <= pair_d;
+      sum4_6_q <= sum4_d;
     end
   end
 
   // ===========================================================================
-  // Stage 7: normalize and sum over the transform block
+  // Stage 7: sub-block sums
+  // ===========================================================================
+  logic                                   valid_7_q;
+  wv_tx_size_e                            tx_7_q;
+  logic                                   last_7_q;
+  wv_ie_tag_t                             tag_7_q;
+  logic        [        3:0][BLOCK_W-1:0] block_d;
+  logic        [        3:0][BLOCK_W-1:0] block_7_q;
+  logic        [BLOCK_W-1:0]              satd4_7_q;
+
+  always_comb begin
+    for (int blk = 0; blk < 4; blk++) begin
+      block_d[blk] = pair_6_q[blk][0] + pair_6_q[blk][1] + pair_6_q[blk][2] + pair_6_q[blk][3];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_7_q <= 1'b0;
+    end else if (clear_i) begin
+      valid_7_q <= 1'b0;
+    end else begin
+      valid_7_q <= valid_6_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_6_q) begin
+      tx_7_q    <= tx_6_q;
+      last_7_q  <= last_6_q;
+      tag_7_q   <= tag_6_q;
+      block_7_q <= block_d;
+      satd4_7_q <= BLOCK_W'((BLOCK_W'(sum4_6_q) + 1'b1) >> 1);
+    end
+  end
+
+  // ===========================================================================
+  // Stage 8: normalize and sum over the transform block
   // ===========================================================================
   logic [SATD_W-1:0] group_satd;
   logic [SATD_W-1:0] block_total_q;
@@ -411,9 +444,9 @@ module wv_ie_satd
   always_comb begin
     group_satd = '0;
     for (int blk = 0; blk < 4; blk++) begin
-      group_satd = group_satd + SATD_W'((SATD_W'(block_6_q[blk]) + SATD_W'(2)) >> 2);
+      group_satd = group_satd + SATD_W'((SATD_W'(block_7_q[blk]) + SATD_W'(2)) >> 2);
     end
-    total = (tx_6_q == TX_4X4) ? SATD_W'(satd4_6_q) : block_total_q + group_satd;
+    total = (tx_7_q == TX_4X4) ? SATD_W'(satd4_7_q) : block_total_q + group_satd;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -424,17 +457,17 @@ module wv_ie_satd
       valid_o       <= 1'b0;
       block_total_q <= '0;
     end else begin
-      valid_o <= valid_6_q && last_6_q;
-      if (valid_6_q) begin
-        block_total_q <= last_6_q ? '0 : total;
+      valid_o <= valid_7_q && last_7_q;
+      if (valid_7_q) begin
+        block_total_q <= last_7_q ? '0 : total;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_6_q && last_6_q) begin
+    if (valid_7_q && last_7_q) begin
       satd_o <= total;
-      tag_o  <= tag_6_q;
+      tag_o  <= tag_7_q;
     end
   end
 
