@@ -39,8 +39,10 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_design_rules -same_polarity -no_loops
 
 # Build buffer trees here rather than leave them to layout, so that the
-# netlist's own timing report agrees with the estimate.
-set_layout_estimate -figures {hand_over 0 pin_trees 4}
+# netlist's own timing report agrees with the estimate. Aim at 85% of the
+# period, because report_checks on the unplaced netlist times register paths
+# up to about 200 ps slower than the estimate that the build stops at.
+set_layout_estimate -figures {hand_over 0 pin_trees 4 aim 0.85}
 
 set_reset_inputs rst_ni
 read_rtl -top $top -ignore_assertions {*}[read_file_list $file_list]
