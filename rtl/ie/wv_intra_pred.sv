@@ -47,6 +47,7 @@ module wv_intra_pred
   logic filt_load;
 
   logic [BEAT_W-1:0] filt_beat_q;
+  logic [BEAT_W-1:0] next_beat_q;
   logic [BEAT_W-1:0] filt_last_beat;
 
   assign out_ready   = !out_valid_q || pred_ready_i;
@@ -70,6 +71,7 @@ module wv_intra_pred
       filt_valid_q <= 1'b0;
       out_valid_q  <= 1'b0;
       filt_beat_q  <= '0;
+      next_beat_q  <= BEAT_W'(1);
     end else if (clear_i) begin
       in_valid_q   <= 1'b0;
       edge_valid_q <= 1'b0;
@@ -77,6 +79,7 @@ module wv_intra_pred
       filt_valid_q <= 1'b0;
       out_valid_q  <= 1'b0;
       filt_beat_q  <= '0;
+      next_beat_q  <= BEAT_W'(1);
     end else begin
       if (in_ready) begin
         in_valid_q <= req_valid_i;
@@ -95,8 +98,10 @@ module wv_intra_pred
       end
       if (filt_load) begin
         filt_beat_q <= '0;
+        next_beat_q <= BEAT_W'(1);
       end else if (filt_emit) begin
-        filt_beat_q <= filt_beat_q + 1'b1;
+        filt_beat_q <= next_beat_q;
+        next_beat_q <= next_beat_q + 1'b1;
       end
     end
   end
@@ -328,17 +333,15 @@ module wv_intra_pred
   // Stage 5: beat output
   // ===========================================================================
   // The source index of each lane is registered with the beat counter, for
-  // the beat that the counter will hold next, so that only the pixel select
+  // the beat that the counter will hold next (next_beat_q), so that only the pixel select
   // sits between the filter registers and the output. The index of a new
   // block and that of the next beat are both formed ahead of the handshake,
   // which then only picks one.
-  logic [    BEAT_W-1:0]      next_beat;
   logic                       next_step;
   logic [PRED_LANES-1:0][7:0] beat_d;
   logic [PRED_LANES-1:0][7:0] out_beat_q;
   logic                       out_last_q;
 
-  assign next_beat = filt_beat_q + 1'b1;
   assign next_step = filt_load || filt_emit;
 
   for (genvar lane = 0; lane < PRED_LANES; lane++) begin : g_lane
@@ -372,7 +375,7 @@ module wv_intra_pred
     ) u_step (
         .kind_i   (filt_kind_q),
         .tx_size_i(filt_tx_q),
-        .beat_i   (next_beat),
+        .beat_i   (next_beat_q),
         .src_o    (step_src),
         .idx_o    (step_idx),
         .row_o    (step_row)
