@@ -381,11 +381,9 @@ the alignment of source and prediction beats, the selection slot of the
 8. Known limitations
 ====================
 
-* No make target synthesizes the unit yet. A trial synthesis of the whole
-  unit at the ASAP7 slow corner, with the RAM macros as black boxes, met the
-  600 MHz clock by the synthesis tool's layout estimate with almost no
-  margin. Its latest path runs from the transform size into the merge of
-  the SATD column sums.
+* The unit meets 600 MHz between registers in ``make synth`` with 156 ps to
+  spare (synthesis document). Its worst path runs from the merged SATD
+  column sums into the sums of four magnitudes.
 * Each SATD unit keeps 256 column sums and 256 merged sums in flops, which
   makes the five SATD units the larger part of the unit's registers. A
   time-multiplexed column transform would be smaller.

@@ -175,7 +175,10 @@ against the P-stage budget of 6,000.
 7 Known limits
 ==============
 
-* Timing at 600 MHz has been estimated only by synthesis runs made by hand,
-  which no make target repeats yet.
+* The unit meets 600 MHz between registers in ``make synth`` with 76 ps to
+  spare (synthesis document). Each lane forms the narrow filter value in its
+  first stage, beside the filter decisions, and the wide and flat sums as
+  balanced trees in its second, so an edge operation still takes three
+  cycles.
 * Frames whose blocks have different levels are not tested, because the
   subset never produces them (section 3).

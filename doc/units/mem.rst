@@ -96,6 +96,11 @@ write buffer and is not already promised to an earlier AW, so a started
 write always finishes. W bursts follow the order of the AW grants, and the
 first W beat may leave one cycle before its AW handshake.
 
+The splitter keeps the size of its current burst in a register beside the
+address and the remaining count, and each write client keeps its count of
+unpromised beats in a register, so that the arbiters see both from flops.
+Neither register adds a cycle to any transfer.
+
 3.2 Arbitration
 ---------------
 
