@@ -24,12 +24,18 @@ The following table lists the failing tests and the targets that the block misse
      - Mode decision waits for each 4x4 transform block's reconstruction before predicting the next,
        so the transform unit's 20-cycle short path sets the pace: 11,044 cycles per SB in
        ``md_tq_p4_128x128`` against the stage's 8,000 mean. Larger fixed sizes are within budget.
-   * - Clock of 600 MHz (1,667 ps) in trial synthesis, first attempt
-     - ``make synth`` misses the period register to register in wv_md with wv_tq (-283 ps, forward
-       column pass product to partial sum), wv_lf (-197 ps, filter lane), wv_ie (-164 ps, SATD adder
-       tree), wv_tok (-32 ps) and wv_mem (-14 ps), and from unit inputs in wv_ctrl (-20 ps). wv_bsw had
-       no result before its FIFO change, and the whole top did not finish in 15 minutes. The paths are
-       listed in the synthesis document and must be fixed in the RTL.
+   * - Clock of 600 MHz (1,667 ps) in the transform unit
+     - ``make synth`` meets the period register to register in every unit but wv_md, which misses it by
+       532 ps in the transform unit (second attempt). The short path (4x4 and 8x8) still forms the
+       products of a multiply step and their sum in one stage (-532 ps, row inverse), and the long path's
+       inverse add steps miss by 492 ps. The paths are listed in the synthesis document.
+   * - Clock of 600 MHz from unit inputs in wv_bsw
+     - The input ``fctl_bsw_wr_cfg_i`` reaches the boolean coder's range register with -93 ps under the
+       port budget of the top (500 ps). Its register paths meet the period with 69 ps to spare.
+   * - Synthesis of the whole top
+     - The run of ``wv_venc_top`` has given no result. It was stopped after 18 minutes at about 13 GB,
+       because the shared build machine ran short of memory (synthesis document, section 3.3). wv_md
+       alone took about 40 minutes and 14 GB.
    * - Layout of a unit with macros
      - The layout trial of wv_prob left 3,220 router violations against the macro power pins. Only wv_rc
        has been routed clean.
@@ -87,13 +93,16 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Weakness
      - Detail
    * - Transform unit area
-     - The forward transforms are defined as exact integer matrix products, which cost about 1.5 million
-       cells in trial synthesis. Butterfly transforms would be far smaller but change the results, so
-       they need a change of the transform document and the model together.
-   * - Transform unit timing
-     - In trial synthesis each inverse pass missed 1,667 ps by 57 ps at default effort and met it only
-       with synthesis set for speed. The short path for 4x4 and 8x8 uses multiplies by constants in one
-       stage each, as the long path does, and has not been synthesized.
+     - The forward transforms are defined as exact integer matrix products. wv_md, which holds the
+       transform unit, synthesizes to 2,668,660 cells and 410,453 square micrometres (``make synth``),
+       most of it in the forward passes. Butterfly transforms would be far smaller but change the results,
+       so they need a change of the transform document and the model together.
+   * - Synthesis margin
+     - Synthesis aims at 85% of the period, because its own estimate and the netlist's timing report
+       differed by up to about 200 ps. The margin costs area (wv_lf grew by 3.5%).
+   * - Tokenizer walk timing
+     - The path ``u_walk.walk_c_q`` to ``u_walk.a_q`` missed the period by 32 ps without the synthesis
+       margin and meets it by 249 ps with it. Its RTL was not changed.
    * - Mode decision neighbour gather
      - The gather of neighbour pixels is a 64-way byte select from the command into the predictor's
        input register. It has not been timed.

@@ -93,9 +93,10 @@ Mode decision alone measures 11,044 cycles per SB with fixed 4x4 blocks (`md_tq_
 stage's 8,000 mean. Search quality and rate control cannot be measured yet, because partition search and
 the bucket modes are not built.
 
-Trial synthesis of each unit at the slow corner (`make synth`, figures in `syn/README.rst`) misses
-1,667 ps in every large unit, by 14 ps (memory engine) to 283 ps (mode decision with the transform unit)
-register to register. Timing is not closed. The known issues document lists each miss.
+Synthesis of each unit at the slow corner (`make synth`, figures in `syn/README.rst`) meets 1,667 ps
+register to register in every unit but mode decision, whose transform unit misses it by 532 ps. Timing is
+not closed, and the whole top has not been synthesized to the end. The known issues document lists each
+miss.
 
 The SymbiYosys proofs (`make formal`, not in CI) and their depths are in `doc/verification/formal.rst`.
 `make mutants` runs the 30 rows of `dv/mutants/table.tsv`: 22 are caught and 8 survive, listed with their
