@@ -93,7 +93,8 @@ The build parameters are given below. A reduced build keeps every port.
      - 1
      - The layer words of the descriptor (LAYER_CTRL, PATTERN0 to PATTERN7,
        LAYER_KBPS0 to LAYER_KBPS2) read as zero and are ignored. Every frame
-       is layer 0.
+       is layer 0, takes its references from REF_CTRL and is never forced
+       error-resilient.
    * - ROI_EN
      - 1
      - The ROI words (ROI_CTRL, ROI0 to ROI6) read as zero and are ignored.
@@ -262,7 +263,10 @@ gives.
      - descriptor, 1 when error-resilient
      - descriptor, 1 when error-resilient
 
-An error-resilient frame resets all four saved contexts. Backward adaptation
+A frame is error-resilient when its descriptor's error_res bit is set, and
+also when it is an inter or intra-only frame whose layer is below the layer
+of the last frame in the speculative view (section 3.8). The table applies
+to either case. An error-resilient frame resets all four saved contexts. Backward adaptation
 takes its coefficient update factor from the committed flag that tells
 whether the last committed frame was a keyframe.
 
@@ -270,7 +274,8 @@ whether the last committed frame was a keyframe.
 -------------------
 
 The state below changes only in the cycle a frame commits. A frame that is
-dropped, aborted or fails leaves all of it unchanged.
+aborted or fails leaves all of it unchanged. A dropped frame changes only
+the layer pattern phase and the rate-control state, as the table says.
 
 .. list-table::
    :header-rows: 1
@@ -292,8 +297,12 @@ dropped, aborted or fails leaves all of it unchanged.
      - Toggled
    * - Four saved probability contexts
      - Reset rules, then refresh_frame_context
+   * - Layer pattern phase
+     - The frame's next phase (section 3.8), at commit and at a drop
+   * - Last frame's layer
+     - The frame's layer
    * - Rate-control state
-     - Actual bytes of the frame
+     - Actual bytes of the frame, at commit and at a drop (section 3.6)
 
 The speculative view seen by frame N+1 is the committed state with N's
 updates applied, except that the keyframe requests N serves are hidden.
@@ -329,26 +338,43 @@ its write phase, or the committed next half when none is in flight.
 3.6 Rate control
 ----------------
 
-Rate control is asked for the frame's qindex before the pipeline starts. In
-constant-QP mode (QP_CTRL.rc_mode 0) the frame qindex is base_qindex and
-segment s (1 to roi_count) takes base_qindex plus ROI s-1's qindex_delta,
-clamped to 0..255. Segment 0 takes base_qindex. Constant QP never drops a
-frame. The loop filter level is the descriptor's level when
-LF_CTRL.level_override is set, and otherwise the level that the loop
-filter's selection function gives for the frame qindex and frame type.
+Rate control is asked for the frame's qindex and loop filter level before
+the pipeline starts, and decides after the frame is written whether it is
+kept. In constant-QP mode (QP_CTRL.rc_mode 0) the frame qindex is
+base_qindex and no frame is dropped. In CBR (rc_mode 1) and capped VBR
+(rc_mode 2) each temporal layer has a leaky bucket. A frame's bits fill the
+bucket of its own layer and of every layer above it, and every bucket drains
+by its rate times FRAME_DUR once per frame time, whether the frame is kept
+or dropped. CBR drains at the target rate, and capped VBR drains at the peak
+rate while the qindex follows a second level that drains at the target rate.
+The bucket size and initial level are BUF_CTRL's times the drain rate. The
+qindex, the drop decision and the loop filter level are defined exactly in
+the rate control unit's document (Rate Control Unit, sections 1 to 6). The
+rules that software sees are as follows.
 
-The rules below are fixed now for the bucket modes and temporal layers,
-which are not built yet. CBR and VBR descriptors are accepted and are
-currently coded at constant QP.
-
-* A frame that would overflow its rate-control bucket is dropped after
-  writing and reported DROPPED. A keyframe that would overflow is dropped as
-  a declared drop, its request stays pending, and the next frame is coded as
-  a keyframe at a higher qindex.
-* With temporal layers, every frame that follows a frame of a higher layer is
-  coded error-resilient. Every keyframe is coded as layer 0 and restarts the
-  layer pattern.
-* A drop advances the layer pattern.
+* The qindex of a frame comes from the actual bytes of the frames that ended
+  before the previous frame and the estimate of the previous frame, whatever
+  the timing of the two frames in flight. It lies within min_qindex and
+  max_qindex.
+* A frame whose bits would overflow one of its buckets is dropped after
+  writing and ends with DROPPED and its byte count. It drains every bucket
+  by one frame time and advances the layer pattern. The next frame of its
+  layer is coded at least 16 qindex steps higher, up to max_qindex. A frame
+  in flight behind it is restarted.
+* A keyframe that would overflow is dropped in the same way, and its
+  keyframe request stays pending, so the next frame is a keyframe at the
+  higher qindex. A keyframe coded at max_qindex is never dropped.
+* Segment 0 takes the frame qindex, and segment s (1 to roi_count) takes it
+  plus ROI s-1's qindex_delta, limited to 0 to 255.
+* The loop filter level is LF_CTRL.level when LF_CTRL.level_override is set.
+  Otherwise it is the loop filter's selection function of the frame qindex
+  and frame type, which the bucket modes raise or lower by one according to
+  the coded bytes per superblock of the layer's last settled frame.
+* A change of the rate settings takes effect on the first frame whose
+  descriptor carries it, and its record shows the new qindex. A change of
+  rc_mode, BUF_CTRL or layers_m1 restarts every bucket from its initial
+  level and the rate model from base_qindex. A change of rates, frame
+  duration or pattern keeps the levels, clamped to the new bucket sizes.
 
 3.7 Region of interest
 ----------------------
@@ -358,6 +384,32 @@ segmentation with explicit coding (update_map 1, temporal_update 0,
 update_data 1, absolute ALT_Q data). An 8x8 block takes the segment of the
 highest-numbered rectangle that contains it (rectangle r is segment r+1), and
 segment 0 when none does.
+
+3.8 Temporal layers
+-------------------
+
+The layer pattern is active when TLAYER_EN is 1 and LAYER_CTRL's layers_m1
+or period_m1 is not zero. A frame's phase p is taken against the
+speculative view, whose phase is the committed phase, or the next phase of
+the frame in its write phase while there is one. The phase, layer and
+references of a frame are resolved as follows.
+
+* A keyframe is coded at phase 0 as layer 0, so it restarts the pattern.
+  It refreshes every slot.
+* Otherwise p is 0 when LAYER_CTRL.restart is set or the view's phase is
+  above period_m1, and the view's phase in any other case. The frame's layer
+  is PATTERN[p].layer, and an inter or intra-only frame takes its
+  ref_enable, slots and refresh_frame_flags from PATTERN[p] instead of
+  REF_CTRL.
+* The next phase is p + 1, or 0 when p equals period_m1. It becomes the
+  committed phase when the frame commits or is dropped. An aborted or failed
+  frame leaves the phase, so the frame after it takes the same phase.
+* An inter or intra-only frame whose layer is below the layer of the last
+  frame in the view is coded error-resilient (section 3.2), so a receiver
+  that drops the higher layers can decode it.
+
+With the pattern inactive every frame is layer 0 at phase 0 and takes its
+references from REF_CTRL. The layer is reported in the status record.
 
 4 Registers
 ===========
@@ -772,8 +824,7 @@ period_m1 + 1 frames.
      - refresh_flags
      - As REF_CTRL
 
-The layer pattern is not built yet. Until it is, every frame is layer 0 and
-takes its references from REF_CTRL.
+The phase sequencing is given in section 3.8.
 
 5.6 ROI rectangles
 ------------------
@@ -990,7 +1041,14 @@ use the frame's shadow and the speculative view.
   least 4.
 * fixed_part is 0 to 5 and rc_mode is 0 to 2.
 * base_qindex is not 0, and with rc_mode 1 or 2 min_qindex is not 0.
-* With TLAYER_EN, layers_m1 is 0 to 2.
+* With rc_mode 1 or 2, min_qindex is at most max_qindex, TARGET_KBPS and
+  FRAME_DUR are 1 to 1,048,575, BUF_CTRL's size_ms is not 0 and its
+  initial_ms is at most size_ms.
+* With rc_mode 2, MAX_KBPS is at least TARGET_KBPS and at most 1,048,575.
+* With TLAYER_EN, layers_m1 is 0 to 2. With the pattern active, every
+  PATTERN word from 0 to period_m1 has a layer of at most layers_m1, and
+  with rc_mode 1 or 2 LAYER_KBPS0 to LAYER_KBPS(layers_m1) are 1 to
+  1,048,575 and do not decrease.
 * An inter frame enables at least one reference, and every enabled reference
   slot holds a buffer of exactly the frame's width and height.
 * OUT_SIZE, RECON_BUF_SIZE, MVF_BUF_SIZE, SYM_HALF_SIZE and STG_SIZE meet

@@ -1,0 +1,417 @@
+==========================================
+Rate Control Unit
+==========================================
+
+Rate control (wv_rc) chooses the qindex and the loop filter level of every
+frame and decides, once a frame has been written, whether it is kept or
+dropped. In constant-QP mode it passes the descriptor's base_qindex through.
+In the bucket modes (CBR and capped VBR) it keeps one leaky bucket per
+temporal layer, a rate-model reference point per layer, and the estimate of
+the frame in its write phase. Every quantity is an integer, and the rules
+below fix each one exactly, so that a model reproduces the qindex, the drop
+decision, the layer and the loop filter level of every frame. The layer
+pattern itself is sequenced by the frame controller (Wompoo-VENC External
+Interface, section 3.8).
+
+1 Units and functions
+=====================
+
+1.1 Units
+---------
+
+Bits are counted in millibits (mb), because a rate in kbit/s times a
+duration in microseconds is then an exact integer. The quantities of a
+frame's configuration are given in the following table. The layer index l
+runs over 0 to layers_m1, where layers_m1 is 0 unless the pattern is active.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - Quantity
+     - Width
+     - Definition
+   * - r_l
+     - 21
+     - Target rate of bucket l in kbit/s: LAYER_KBPS_l when the pattern is
+       active, TARGET_KBPS otherwise (bucket 0 only)
+   * - a_l
+     - 21
+     - Drain rate of bucket l in kbit/s: r_l in CBR, r_l + MAX_KBPS -
+       TARGET_KBPS in capped VBR
+   * - D_l
+     - 48
+     - Drain per frame time, a_l x FRAME_DUR (mb)
+   * - Dt_l
+     - 48
+     - Target drain per frame time, r_l x FRAME_DUR (mb)
+   * - B_l
+     - 48
+     - Bucket size, size_ms x a_l x 1000 (mb)
+   * - Bt_l
+     - 48
+     - Target bucket size, size_ms x r_l x 1000 (mb)
+   * - I_l
+     - 48
+     - Initial level, initial_ms x a_l x 1000 (mb)
+   * - It_l
+     - 48
+     - Initial target level, initial_ms x r_l x 1000 (mb)
+   * - s_k
+     - 21
+     - Rate share of layer k, r_k - r_(k-1), with r_(-1) = 0
+   * - P
+     - 4
+     - Pattern period, period_m1 + 1 when the pattern is active, otherwise 1
+   * - n_k
+     - 4
+     - Number of phases 0 to period_m1 whose PATTERN word has layer k, taken
+       as 1 when it is 0 or the pattern is inactive
+   * - bits
+     - 48
+     - Size of a written frame, bytes x 8000 (mb)
+   * - sbs
+     - 12
+     - Superblocks of the frame, sb_cols x sb_rows
+
+The descriptor checks of the interface specification (section 8.4) keep
+every rate below 2^20 and every product above inside 48 bits.
+
+1.2 Logarithm and exponent
+--------------------------
+
+Rate-model arithmetic runs on a base-2 logarithm with four fraction bits,
+in units of 1/16 octave. For an unsigned x, LOG(0) is 0, and otherwise, with
+m the index of the highest set bit of x,
+
+    LOG(x) = 16 m + f
+
+where f is the four bits that follow the highest set bit: (x >> (m - 4)) & 15
+when m is 4 or more, and (x << (4 - m)) & 15 otherwise. LOG of a 49-bit value
+fits in 10 bits. The inverse used for estimates takes an l from 0 to 767,
+with m = l >> 4 and f = l & 15, and gives
+
+    EXP(l) = (16 + f) << (m - 4)   when m is 4 or more
+    EXP(l) = (16 + f) >> (4 - m)   otherwise
+
+which fits in 48 bits. The small table LOGN[n] gives 16 log2(n), rounded, for
+n from 0 to 8: 0, 0, 16, 25, 32, 37, 41, 45, 48.
+
+1.3 Frame budget
+----------------
+
+The budget of a frame of layer k, as a logarithm, is
+
+    LT = LOG(s_k x FRAME_DUR) + LOGN[P] - LOGN[n_k]
+
+that is, the layer's share of the rate spread over its frames of one
+period. Keyframes are layer 0. LT is at least 0 and at most 703.
+
+1.4 Level correction
+--------------------
+
+The correction C(X, B) of a level X against a size B is
+
+    C(X, B) = LOG(min(X, B) + (B >> 1)) - LOG(B)
+
+in 1/16 octave. It is about -16 for an empty bucket, 0 for a half-full one
+and about +9 for a full one, so a frame sees its budget scaled by
+B / (X + B/2). B is never 0 in a bucket mode.
+
+2 State
+=======
+
+Rate control holds the state below. The settled state S is what the frames
+that have settled (committed, or dropped) leave, except that the most recent
+committed frame is folded into S only when the next frame enters its write
+phase. W is the frame in the write phase, or the last committed frame while
+it is not yet folded. E is the grant of the frame in the encode phase.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Field
+     - Width
+     - Meaning
+   * - S.valid
+     - 1
+     - The bucket state holds levels
+   * - S.key
+     - 36
+     - rc_mode, size_ms, initial_ms and layers_m1 of the configuration the
+       levels were made for
+   * - S.F[l], l = 0 to 2
+     - 48 each
+     - Bucket levels (mb)
+   * - S.V[l]
+     - 48 each
+     - Target levels, capped VBR only (mb)
+   * - S.ref[l]
+     - 33 each
+     - Reference point of layer l: valid, qindex, LOG of its bits, intra
+       flag, sbs and floor flag
+   * - S_pend
+     - as S
+     - S with the committed frame W folded in, waiting for the next frame to
+       enter its write phase
+   * - W
+     - 21
+     - valid, layer, qindex, est_L (the grant's estimate, section 3.3).
+       Valid only for a frame granted in a bucket mode.
+   * - E
+     - 24
+     - The same for the frame in the encode phase, with its mode and a
+       re-initialization flag
+
+A frame is intra class when it is a keyframe or an intra-only frame, and
+inter class otherwise.
+
+3 Grant
+=======
+
+3.1 View
+--------
+
+When a frame F asks for its qindex, rate control forms the view from S. If W
+is valid, the view is S folded with W at the estimate EXP(W.est_L), with W's
+own configuration (section 5.1). Otherwise the view is S. The view is
+re-initialized (section 5.3) with F's configuration instead when S is not
+valid or S.key differs from F's key. The actual bytes of W are never used
+for F, even when W has already committed, so the result is the same however
+the writer's timing falls. The qindex of frame N+1 therefore comes from the
+actual bytes of frames up to N-1 and the estimate of N.
+
+3.2 Qindex
+----------
+
+Let k be F's layer and R = view.ref[k]. R is used when it is valid and
+R.sbs equals F's sbs. The reference's bits are carried across frame
+classes:
+
+    LR = R.log - 32   when R is intra class and F is inter class
+    LR = R.log + 32   when R is inter class and F is intra class
+    LR = R.log        otherwise
+
+The correction is c = C(view.F[k], B_k) in CBR, and the larger of
+C(view.V[k], Bt_k) and C(view.F[k], B_k) in capped VBR. The raw qindex is
+then
+
+    q_raw = R.q + 2 x (LR - LT + c)
+
+in signed 13-bit arithmetic. The rate model behind it doubles a frame's bits
+for every 32 qindex steps down. When R is not used, q_raw is base_qindex. The
+frame qindex is
+
+    q = min(max(q_raw, min_qindex), max_qindex)
+
+and when R is used and R.floor is set, q is then raised to at least
+min(R.q + 16, max_qindex).
+
+3.3 Estimate
+------------
+
+The grant records the estimate of the frame's own bits, as a logarithm:
+
+    est_L = min(max(LR + ((R.q - q) >>> 1), 0), 767)   when R is used
+    est_L = LT                                          otherwise
+
+where >>> is an arithmetic shift, so the difference is halved rounding down.
+
+3.4 Segment qindex
+------------------
+
+Segment 0 takes q. Segment s from 1 to roi_count takes q plus ROI s-1's
+qindex_delta, limited to 0 to 255, when the frame enables segmentation, and
+q otherwise.
+
+3.5 Loop filter level
+---------------------
+
+With LF_CTRL.level_override set the level is LF_CTRL.level. Otherwise the
+base level is the loop filter's selection function of q and the keyframe
+flag (Loop Filter Unit, section 2). In constant-QP mode the base level is
+the frame's level. In the bucket modes it is adjusted by a content measure,
+the coded size per superblock of the layer's reference point. When
+view.ref[k] is valid, whatever its sbs,
+
+    m = R.log - LOG(R.sbs)
+
+and the level is base + 1 when m is below 272 (about 16 bytes per
+superblock, where flat content shows blocking), base - 1 when m is 336 or
+more (about 256 bytes per superblock, where texture masks it), and base
+otherwise, limited to 0 to 63. Without a valid reference the level is the
+base level.
+
+4 Write phase
+=============
+
+4.1 Drop decision
+-----------------
+
+When frame W has been written, with its byte count n, rate control checks it
+against S, which by then holds every frame before W, with W's configuration.
+W overflows when, for some bucket l from W's layer k to layers_m1,
+
+    min(S.F[l], B_l) + bits(n) - D_l > B_l
+
+An overflowing frame is dropped, except a keyframe coded at max_qindex,
+which is kept so that a keyframe that cannot fit at any qindex does not
+repeat for ever. Its level is limited to B_l as any other, so this is the one
+overflow that is not a declared drop. Constant QP never drops a frame.
+
+4.2 Outcomes
+------------
+
+The outcome of W changes the state as the following table gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Outcome
+     - State change
+   * - Commit
+     - S_pend = S folded with W at bits(n), and ref[k] = {W's q, LOG(bits(n)),
+       class and sbs, floor 0}. W stays valid for the view.
+   * - Drop
+     - S = S folded with W at 0 bits (every bucket drains a frame time), and
+       ref[k] = {W's q, LOG(bits(n)), class and sbs, floor 1}. W becomes
+       invalid.
+   * - Abort, bus error, overflow
+     - W becomes invalid. S is unchanged.
+
+4.3 Entering the write phase
+----------------------------
+
+When a frame enters its write phase, S takes S_pend if it is valid. Then S
+is re-initialized with the frame's configuration if its grant was made on a
+re-initialized view, and S.valid is cleared if the frame is coded at constant
+QP. The frame's grant E moves to W. A stop makes E invalid, because the
+encode-phase frame then either restarts and asks again or ends.
+
+5 Bucket operations
+===================
+
+5.1 Fold
+--------
+
+Folding a frame of layer k with charge b (mb) into a state, under the
+frame's configuration, changes each bucket l from 0 to layers_m1 as below,
+where b_l is b for l of k or more and 0 below k.
+
+    F[l] = min(max(min(F[l], B_l) + b_l - D_l, 0), B_l)
+    V[l] = min(max(min(V[l], Bt_l) + b_l - Dt_l, 0), Bt_l)    (capped VBR)
+
+A level is clamped to the size of the configuration that reads it, so a
+lower rate never leaves a level above its bucket. Buckets above layers_m1
+are left as they are.
+
+5.2 Reference point
+-------------------
+
+LOG(bits) is taken of the frame's millibits. The intra flag, the sbs and the
+qindex are the frame's own. A reference with the floor flag set is the
+point of a dropped frame, and the next frame of its layer is coded at a
+higher qindex (section 3.2). A dropped keyframe leaves its request pending,
+so the next frame is a keyframe at that higher qindex.
+
+5.3 Initialization
+------------------
+
+A re-initialized state has F[l] = min(I_l, B_l) and V[l] = min(It_l, Bt_l)
+for l from 0 to layers_m1, zero above, every reference invalid, and the
+frame's key. The first frame after it is coded at base_qindex limited to
+min_qindex and max_qindex.
+
+6 Configuration changes, abort and reset
+========================================
+
+Rate settings travel in the descriptor and take effect on the first frame
+whose descriptor carries them. The effect of each change is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Change
+     - Effect on the state
+   * - TARGET_KBPS, MAX_KBPS, LAYER_KBPS, FRAME_DUR
+     - Levels are kept in millibits and clamped to the new sizes. References
+       are kept, so the new budget moves the qindex of the next frame.
+   * - PATTERN words
+     - Levels and references are kept. n_k is taken from the new pattern.
+   * - rc_mode, BUF_CTRL, layers_m1
+     - The key differs, so the state is re-initialized.
+   * - Frame size
+     - The frame is a keyframe. References of another sbs are not used for
+       the qindex, so it is coded at base_qindex. Levels are kept.
+   * - Constant QP frame
+     - Clears S.valid when it enters the write phase, so the next bucket-mode
+       frame starts from initial levels.
+
+An aborted frame and a frame that ends in error change nothing, and the
+frame after it is granted again on the same view. A dropped frame drains
+every bucket by one frame time, becomes its layer's reference with the
+floor set, and advances the layer pattern. A restarted frame is granted
+again on the view it then sees, which is S with the settled outcomes of
+every earlier frame and, when the frame before it committed, that frame's
+estimate. Reset clears S.valid, S_pend, W and E.
+
+7 Design
+========
+
+7.1 Structure
+-------------
+
+The modules are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Function
+   * - wv_rc
+     - Job sequencer, state S, S_pend, E and W, answers to the frame
+       controller
+   * - wv_rc_bucket
+     - One bucket step: sizes and drains from a rate, fold, overflow and
+       correction terms, two pipeline stages
+   * - wv_rc_log
+     - LOG and EXP
+
+The unit runs one job at a time: a grant, a drop decision, or a fold. A job
+walks the layers one per step through a shared multiplier, so a grant takes
+a few tens of cycles, which the frame controller absorbs in its E_RC and
+W_RC waits. The answers do not depend on that latency.
+
+7.2 Ports
+---------
+
+The ports to the frame controller are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - Timing
+   * - fctl_rc_req_i, fctl_rc_cfg_i
+     - Grant request with the encode slot's rate configuration, held until
+       the next frame starts
+   * - fctl_rc_wr_cfg_i
+     - Rate configuration of the write slot, which holds W until the next
+       frame enters the write phase
+   * - rc_fctl_ack_o
+     - One-cycle answer with qindex, segment qindex and loop filter level
+   * - fctl_rc_transfer_i
+     - A frame enters its write phase
+   * - fctl_rc_bytes_valid_i, fctl_rc_bytes_i
+     - The written frame's byte count
+   * - rc_fctl_drop_valid_o, rc_fctl_drop_o
+     - Drop decision
+   * - fctl_rc_commit_i, fctl_rc_drop_i, fctl_rc_discard_i
+     - Outcome of W: commit, DROPPED record, any other record of W
+   * - fctl_rc_stop_i
+     - Stop, cancels a grant in progress
