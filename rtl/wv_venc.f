@@ -1,6 +1,7 @@
 rtl/common/wv_pkg.sv
 rtl/common/wv_quant_pkg.sv
 rtl/ctrl/wv_ctrl_pkg.sv
+rtl/rc/wv_rc_pkg.sv
 rtl/mem/wv_mem_pkg.sv
 rtl/ie/wv_intra_pred_pkg.sv
 rtl/ie/wv_ie_pkg.sv
@@ -22,6 +23,7 @@ rtl/ctrl/wv_fctl.sv
 rtl/ctrl/wv_cmdq.sv
 rtl/ctrl/wv_reg.sv
 rtl/ctrl/wv_ctrl.sv
+rtl/rc/wv_rc_bucket.sv
 rtl/rc/wv_rc.sv
 rtl/common/wv_fifo.sv
 rtl/common/wv_bank_ctrl.sv

@@ -36,6 +36,15 @@ package wv_ctrl_pkg;
   localparam int unsigned MVF_SB_BYTES = 512;
   localparam int unsigned MIN_TILE_SB = 4;
 
+  // Layer pattern and rate limits
+  localparam int unsigned PHASE_W = 3;
+  localparam int unsigned RATE_W = 21;
+  localparam int unsigned KBPS_W = 20;
+  localparam int unsigned DUR_W = 20;
+  localparam int unsigned SBS_W = 12;
+  localparam int unsigned PHASES_W = 4;
+  localparam logic [31:0] KBPS_MAX = 32'd1048575;
+
   // ===========================================================================
   // STATUS register
   // ===========================================================================
@@ -64,6 +73,7 @@ package wv_ctrl_pkg;
     logic                                  last_show;
     logic                                  last_intra_only;
     logic                                  last_key;
+    logic [1:0]                            last_layer;
     logic [MVF_IDX_W-1:0]                  mvf_last;
     logic                                  sym_half;
   } wv_ref_state_t;
@@ -92,6 +102,8 @@ package wv_ctrl_pkg;
     logic [1:0]                  frame_ctx_idx;
     logic                        last_was_key;
     logic [1:0]                  layer;
+    logic [PHASE_W-1:0]          phase;
+    logic [PHASE_W-1:0]          next_phase;
     logic [2:0]                  ref_enable;
     logic [2:0][2:0]             ref_slot;
     logic [2:0][RECON_IDX_W-1:0] ref_buf;
@@ -122,14 +134,20 @@ package wv_ctrl_pkg;
     logic [QINDEX_W-1:0]              base_qindex;
     logic [QINDEX_W-1:0]              min_qindex;
     logic [QINDEX_W-1:0]              max_qindex;
-    logic [31:0]                      target_kbps;
-    logic [31:0]                      max_kbps;
+    logic [KBPS_W-1:0]                target_kbps;
+    logic [KBPS_W-1:0]                max_kbps;
     wv_desc_buf_ctrl_t                buf_ctrl;
-    logic [31:0]                      frame_dur;
+    logic [DUR_W-1:0]                 frame_dur;
     wv_frame_type_e                   frame_type;
     logic [1:0]                       layer;
-    wv_desc_layer_ctrl_t              layer_ctrl;
-    logic [LAYER_MAX-1:0][31:0]       layer_kbps;
+    logic                             pattern_active;
+    logic [1:0]                       layers_m1;
+    logic [PHASES_W-1:0]              period;
+    logic [LAYER_MAX-1:0][PHASES_W-1:0] layer_phases;
+    logic [LAYER_MAX-1:0][KBPS_W-1:0] layer_kbps;
+    logic [SBS_W-1:0]                 sbs;
+    logic                             lf_override;
+    logic [LF_LEVEL_W-1:0]            lf_level;
     logic                             seg_enable;
     logic [2:0]                       roi_count;
     logic [ROI_MAX-1:0][QINDEX_W-1:0] roi_qindex_delta;
@@ -149,29 +167,61 @@ package wv_ctrl_pkg;
     return {desc[DW_ROI0+2*index+1], desc[DW_ROI0+2*index]};
   endfunction
 
-  function automatic wv_rc_cfg_t rc_cfg(wv_desc_t desc, wv_frame_res_t res);
-    wv_desc_qp_ctrl_t  qp;
-    wv_desc_roi_ctrl_t roi_ctrl;
-    wv_desc_roi_t      roi;
-    wv_rc_cfg_t        cfg;
-    qp              = desc[DW_QP_CTRL];
-    roi_ctrl        = desc[DW_ROI_CTRL];
-    cfg.rc_mode     = qp.rc_mode;
-    cfg.base_qindex = qp.base_qindex;
-    cfg.min_qindex  = qp.min_qindex;
-    cfg.max_qindex  = qp.max_qindex;
-    cfg.target_kbps = desc[DW_TARGET_KBPS];
-    cfg.max_kbps    = desc[DW_MAX_KBPS];
-    cfg.buf_ctrl    = desc[DW_BUF_CTRL];
-    cfg.frame_dur   = desc[DW_FRAME_DUR];
-    cfg.frame_type  = res.frame_type;
-    cfg.layer       = res.layer;
-    cfg.layer_ctrl  = desc[DW_LAYER_CTRL];
-    for (int i = 0; i < LAYER_MAX; i++) begin
-      cfg.layer_kbps[i] = desc[DW_LAYER_KBPS0+i];
+  function automatic logic pattern_active(wv_desc_t desc, logic tlayer_en);
+    wv_desc_layer_ctrl_t layer_ctrl;
+    layer_ctrl = desc[DW_LAYER_CTRL];
+    return tlayer_en && ((layer_ctrl.layers_m1 != '0) || (layer_ctrl.period_m1 != '0));
+  endfunction
+
+  function automatic wv_rc_cfg_t rc_cfg(wv_desc_t desc, wv_frame_res_t res, wv_frame_geom_t geom,
+                                        logic tlayer_en);
+    wv_desc_qp_ctrl_t    qp;
+    wv_desc_lf_ctrl_t    lf_ctrl;
+    wv_desc_layer_ctrl_t layer_ctrl;
+    wv_desc_pattern_t    pattern;
+    wv_desc_roi_ctrl_t   roi_ctrl;
+    wv_desc_roi_t        roi;
+    wv_rc_cfg_t          cfg;
+    qp                 = desc[DW_QP_CTRL];
+    lf_ctrl            = desc[DW_LF_CTRL];
+    layer_ctrl         = desc[DW_LAYER_CTRL];
+    roi_ctrl           = desc[DW_ROI_CTRL];
+    cfg.rc_mode        = qp.rc_mode;
+    cfg.base_qindex    = qp.base_qindex;
+    cfg.min_qindex     = qp.min_qindex;
+    cfg.max_qindex     = qp.max_qindex;
+    cfg.target_kbps    = desc[DW_TARGET_KBPS][KBPS_W-1:0];
+    cfg.max_kbps       = desc[DW_MAX_KBPS][KBPS_W-1:0];
+    cfg.buf_ctrl       = desc[DW_BUF_CTRL];
+    cfg.frame_dur      = desc[DW_FRAME_DUR][DUR_W-1:0];
+    cfg.frame_type     = res.frame_type;
+    cfg.layer          = res.layer;
+    cfg.pattern_active = pattern_active(desc, tlayer_en);
+    cfg.layers_m1      = cfg.pattern_active ? layer_ctrl.layers_m1 : 2'd0;
+    cfg.period         = cfg.pattern_active ? PHASES_W'(layer_ctrl.period_m1) + 1'b1 : PHASES_W'(1);
+
+    // phases of each layer in one period
+    for (int l = 0; l < LAYER_MAX; l++) begin
+      cfg.layer_phases[l] = '0;
+      cfg.layer_kbps[l]   = cfg.pattern_active ? desc[DW_LAYER_KBPS0+l][KBPS_W-1:0]
+          : ((l == 0) ? cfg.target_kbps : '0);
     end
-    cfg.seg_enable = res.seg_enable;
-    cfg.roi_count  = roi_ctrl.count;
+    for (int p = 0; p < PATTERN_MAX; p++) begin
+      pattern = desc[DW_PATTERN0+p];
+      if (cfg.pattern_active && (p <= int'(layer_ctrl.period_m1))
+          && (pattern.layer < 2'(LAYER_MAX))) begin
+        cfg.layer_phases[pattern.layer] = cfg.layer_phases[pattern.layer] + 1'b1;
+      end
+    end
+    if (!cfg.pattern_active) begin
+      cfg.layer_phases[0] = PHASES_W'(1);
+    end
+
+    cfg.sbs         = SBS_W'(geom.sb_cols * geom.sb_rows);
+    cfg.lf_override = lf_ctrl.level_override;
+    cfg.lf_level    = lf_ctrl.level;
+    cfg.seg_enable  = res.seg_enable;
+    cfg.roi_count   = roi_ctrl.count;
     for (int i = 0; i < ROI_MAX; i++) begin
       roi                     = desc_roi(desc, i);
       cfg.roi_qindex_delta[i] = roi.qindex_delta;

@@ -38,6 +38,7 @@ module wv_fctl
     input  logic                                              rc_fctl_ack_i,
     input  logic           [      QINDEX_W-1:0]               rc_fctl_qindex_i,
     input  logic           [      SEGMENTS-1:0][QINDEX_W-1:0] rc_fctl_seg_qindex_i,
+    input  logic           [    LF_LEVEL_W-1:0]               rc_fctl_lf_level_i,
     output logic                                              fctl_prob_setup_o,
     input  logic                                              prob_fctl_setup_done_i,
     output logic                                              fctl_pipe_start_o,
@@ -55,10 +56,14 @@ module wv_fctl
     input  logic                                              bsw_fctl_done_i,
     input  logic           [              31:0]               bsw_fctl_bytes_i,
     input  logic                                              mem_fctl_wr_wr_idle_i,
+    output wv_rc_cfg_t                                        fctl_rc_wr_cfg_o,
+    output logic                                              fctl_rc_transfer_o,
     output logic                                              fctl_rc_bytes_valid_o,
     output logic           [              31:0]               fctl_rc_bytes_o,
     input  logic                                              rc_fctl_drop_valid_i,
     input  logic                                              rc_fctl_drop_i,
+    output logic                                              fctl_rc_drop_o,
+    output logic                                              fctl_rc_wr_discard_o,
     output logic                                              fctl_commit_o,
     output wv_frame_cfg_t                                     fctl_commit_cfg_o,
     output logic                                              fctl_discard_o,
@@ -171,6 +176,8 @@ module wv_fctl
   wv_ref_state_t                    committed;
   /* verilator lint_on UNUSEDSIGNAL */
   wv_ref_state_t                    view;
+  logic            [   PHASE_W-1:0] view_phase;
+  logic                             wr_dropped;
   logic            [RECON_BUFS-1:0] recon_held;
   logic            [  MVF_BUFS-1:0] mvf_held;
   wv_frame_geom_t                   geom;
@@ -183,15 +190,19 @@ module wv_fctl
   assign wr_busy  = (wr_state_q != W_IDLE);
   assign commit   = (wr_state_q == W_COMMIT);
 
-  wv_fctl_state u_state (
+  wv_fctl_state #(
+      .TLAYER_EN(TLAYER_EN)
+  ) u_state (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .commit_i    (commit),
+      .drop_i      (wr_dropped),
       .wr_busy_i   (wr_busy),
       .wr_res_i    (wr_res_q),
       .wr_geom_i   (wr_geom_q),
       .committed_o (committed),
       .view_o      (view),
+      .view_phase_o(view_phase),
       .recon_held_o(recon_held),
       .mvf_held_o  (mvf_held)
   );
@@ -205,12 +216,14 @@ module wv_fctl
   );
 
   wv_fctl_resolve #(
-      .ROI_EN(ROI_EN)
+      .TLAYER_EN(TLAYER_EN),
+      .ROI_EN   (ROI_EN)
   ) u_resolve (
       .desc_i      (enc_desc_q),
       .globals_i   (enc_globals_q),
       .geom_i      (enc_geom_q),
       .view_i      (view),
+      .view_phase_i(view_phase),
       .kf_pending_i(kf_pend_q),
       .recon_held_i(recon_held),
       .mvf_held_i  (mvf_held),
@@ -405,15 +418,6 @@ module wv_fctl
     end
   end
 
-  // Descriptor words decode as whole structs, so reserved fields go unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  wv_desc_lf_ctrl_t enc_lf_ctrl;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic             enc_keyframe;
-
-  assign enc_lf_ctrl  = enc_desc_q[DW_LF_CTRL];
-  assign enc_keyframe = (enc_res_q.frame_type == FRAME_KEY);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enc_quant_q       <= '0;
@@ -422,11 +426,8 @@ module wv_fctl
       enc_quant_valid_q <= 1'b0;
     end else if ((enc_state_q == E_RC) && rc_fctl_ack_i && !stop_go) begin
       enc_quant_q.base_qindex <= rc_fctl_qindex_i;
-      enc_quant_q.seg_qindex <= rc_fctl_seg_qindex_i;
-      enc_quant_q.lf_level    <= enc_lf_ctrl.level_override ? enc_lf_ctrl.level
-          : LF_LEVEL_W'(wv_lf_pkg::lf_level_from_qindex(
-          rc_fctl_qindex_i, enc_keyframe
-      ));
+      enc_quant_q.seg_qindex  <= rc_fctl_seg_qindex_i;
+      enc_quant_q.lf_level    <= rc_fctl_lf_level_i;
       enc_quant_valid_q <= 1'b1;
     end
   end
@@ -710,6 +711,12 @@ module wv_fctl
 
   assign halt_set = rec_push && (rec.outcome == OUTCOME_BUS_ERROR);
 
+  // Outcome of the write-phase frame for rate control
+  assign wr_dropped = (stop_state_q == S_OLD) && stop_old_wr_q && (stop_outcome_q == OUTCOME_DROPPED);
+  assign fctl_rc_drop_o = wr_dropped;
+  assign fctl_rc_wr_discard_o = (stop_state_q == S_OLD) && stop_old_wr_q
+      && (stop_outcome_q != OUTCOME_DROPPED);
+
   assign fctl_stat_push_o = rec_push;
   assign fctl_stat_rec_o = rec;
   assign fctl_reg_irq_set_o[IRQ_FRAME_DONE] = rec_push;
@@ -751,7 +758,9 @@ module wv_fctl
   assign fctl_enc_cfg_o = frame_cfg(enc_desc_q, enc_globals_q, enc_geom_q, enc_res_q, enc_quant_q);
   assign fctl_wr_cfg_o = frame_cfg(wr_desc_q, wr_globals_q, wr_geom_q, wr_res_q, wr_quant_q);
   assign fctl_commit_cfg_o = fctl_wr_cfg_o;
-  assign fctl_rc_cfg_o = rc_cfg(enc_desc_q, enc_res_q);
+  assign fctl_rc_cfg_o = rc_cfg(enc_desc_q, enc_res_q, enc_geom_q, TLAYER_EN);
+  assign fctl_rc_wr_cfg_o = rc_cfg(wr_desc_q, wr_res_q, wr_geom_q, TLAYER_EN);
+  assign fctl_rc_transfer_o = bsw_start_q;
   assign fctl_rc_req_o = rc_req_q;
   assign fctl_prob_setup_o = prob_setup_q;
   assign fctl_pipe_start_o = pipe_start_q;

@@ -39,6 +39,10 @@ module wv_fctl_geom
   logic                             field_error;
   logic                             lossless_error;
   logic                             buffer_error;
+  logic                             bucket_mode;
+  wv_desc_buf_ctrl_t                buf_ctrl;
+  logic                             rate_error;
+  logic                             layer_error;
 
   assign frame_ctrl = desc_i[DW_FRAME_CTRL];
   assign frame_size = desc_i[DW_FRAME_SIZE];
@@ -82,6 +86,46 @@ module wv_fctl_geom
   assign lossless_error = (qp_ctrl.base_qindex == '0)
       || (((qp_ctrl.rc_mode == RC_CBR) || (qp_ctrl.rc_mode == RC_VBR)) && (qp_ctrl.min_qindex == '0));
 
+  // Rate settings of the bucket modes
+  assign bucket_mode = (qp_ctrl.rc_mode == RC_CBR) || (qp_ctrl.rc_mode == RC_VBR);
+  assign buf_ctrl = desc_i[DW_BUF_CTRL];
+
+  assign rate_error = bucket_mode && ((qp_ctrl.min_qindex > qp_ctrl.max_qindex)
+      || (desc_i[DW_TARGET_KBPS] == '0) || (desc_i[DW_TARGET_KBPS] > KBPS_MAX)
+      || (desc_i[DW_FRAME_DUR] == '0) || (desc_i[DW_FRAME_DUR] > KBPS_MAX)
+      || (buf_ctrl.size_ms == '0) || (buf_ctrl.initial_ms > buf_ctrl.size_ms)
+      || ((qp_ctrl.rc_mode == RC_VBR) && ((desc_i[DW_MAX_KBPS] < desc_i[DW_TARGET_KBPS])
+      || (desc_i[DW_MAX_KBPS] > KBPS_MAX))));
+
+  if (TLAYER_EN) begin : g_layer_check
+    wv_desc_pattern_t pattern;
+    logic             active;
+
+    assign active = pattern_active(desc_i, 1'b1);
+
+    always_comb begin
+      layer_error = 1'b0;
+      for (int p = 0; p < PATTERN_MAX; p++) begin
+        pattern = desc_i[DW_PATTERN0+p];
+        if (active && (p <= int'(layer_ctrl.period_m1)) && (pattern.layer > layer_ctrl.layers_m1)) begin
+          layer_error = 1'b1;
+        end
+      end
+      for (int l = 0; l < LAYER_MAX; l++) begin
+        if (active && bucket_mode && (l <= int'(layer_ctrl.layers_m1))) begin
+          if ((desc_i[DW_LAYER_KBPS0+l] == '0) || (desc_i[DW_LAYER_KBPS0+l] > KBPS_MAX)) begin
+            layer_error = 1'b1;
+          end
+          if ((l > 0) && (desc_i[DW_LAYER_KBPS0+l] < desc_i[DW_LAYER_KBPS0+l-1])) begin
+            layer_error = 1'b1;
+          end
+        end
+      end
+    end
+  end else begin : g_no_layer_check
+    assign layer_error = 1'b0;
+  end
+
   assign buffer_error = (desc_i[DW_OUT_SIZE] < OUT_SIZE_MIN) || (desc_i[DW_OUT_SIZE][3:0] != '0)
       || (globals_i.recon_buf_size < recon_need) || (globals_i.recon_buf_size[3:0] != '0)
       || (globals_i.mvf_buf_size < mvf_need) || (globals_i.mvf_buf_size[3:0] != '0)
@@ -90,7 +134,7 @@ module wv_fctl_geom
 
   // Result
   assign geom_o.geom_error = size_error || align_error || stride_error || tile_error
-      || field_error || lossless_error || buffer_error;
+      || field_error || lossless_error || buffer_error || rate_error || layer_error;
   assign geom_o.mi_cols = mi_cols_sum[MI_COL_W+2:3];
   assign geom_o.mi_rows = mi_rows_sum[MI_ROW_W+2:3];
   assign geom_o.sb_cols = sb_cols;

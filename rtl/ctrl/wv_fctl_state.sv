@@ -7,15 +7,19 @@
 module wv_fctl_state
   import wv_pkg::*;
   import wv_ctrl_pkg::*;
-(
+#(
+    parameter bit TLAYER_EN = 1'b1
+) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            commit_i,
+    input  logic                            drop_i,
     input  logic                            wr_busy_i,
     input  wv_frame_res_t                   wr_res_i,
     input  wv_frame_geom_t                  wr_geom_i,
     output wv_ref_state_t                   committed_o,
     output wv_ref_state_t                   view_o,
+    output logic           [   PHASE_W-1:0] view_phase_o,
     output logic           [RECON_BUFS-1:0] recon_held_o,
     output logic           [  MVF_BUFS-1:0] mvf_held_o
 );
@@ -41,6 +45,7 @@ module wv_fctl_state
     applied.last_show       = wr_res_i.show_frame;
     applied.last_intra_only = (wr_res_i.frame_type == FRAME_INTRA_ONLY);
     applied.last_key        = (wr_res_i.frame_type == FRAME_KEY);
+    applied.last_layer      = wr_res_i.layer;
     applied.mvf_last        = wr_res_i.mvf_wr_buf;
     applied.sym_half        = !wr_res_i.sym_half;
   end
@@ -55,6 +60,23 @@ module wv_fctl_state
     end else if (commit_i) begin
       committed_q <= applied;
     end
+  end
+
+  // Pattern phase, advanced by a commit or a drop
+  if (TLAYER_EN) begin : g_phase
+    logic [PHASE_W-1:0] phase_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        phase_q <= '0;
+      end else if (commit_i || drop_i) begin
+        phase_q <= wr_res_i.next_phase;
+      end
+    end
+
+    assign view_phase_o = wr_busy_i ? wr_res_i.next_phase : phase_q;
+  end else begin : g_no_phase
+    assign view_phase_o = '0;
   end
 
   // Buffers held by the committed map or the write-phase frame. The

@@ -1,1 +1,3 @@
+rtl/rc/wv_rc_pkg.sv
+rtl/rc/wv_rc_bucket.sv
 rtl/rc/wv_rc.sv

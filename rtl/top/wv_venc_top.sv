@@ -93,6 +93,11 @@ module wv_venc_top
   logic                                                 rc_fctl_ack;
   logic                    [QINDEX_W-1:0]               rc_fctl_qindex;
   logic                    [SEGMENTS-1:0][QINDEX_W-1:0] rc_fctl_seg_qindex;
+  logic                    [LF_LEVEL_W-1:0]             rc_fctl_lf_level;
+  wv_ctrl_pkg::wv_rc_cfg_t                              fctl_rc_wr_cfg;
+  logic                                                 fctl_rc_transfer;
+  logic                                                 fctl_rc_drop;
+  logic                                                 fctl_rc_wr_discard;
   logic                                                 fctl_prob_setup;
   logic                                                 prob_fctl_setup_done;
   logic                                                 fctl_pipe_start;
@@ -156,6 +161,7 @@ module wv_venc_top
       .rc_fctl_ack_i         (rc_fctl_ack),
       .rc_fctl_qindex_i      (rc_fctl_qindex),
       .rc_fctl_seg_qindex_i  (rc_fctl_seg_qindex),
+      .rc_fctl_lf_level_i    (rc_fctl_lf_level),
       .fctl_prob_setup_o     (fctl_prob_setup),
       .prob_fctl_setup_done_i(prob_fctl_setup_done),
       .fctl_pipe_start_o     (fctl_pipe_start),
@@ -173,9 +179,13 @@ module wv_venc_top
       .bsw_fctl_bytes_i      (bsw_fctl_bytes),
       .mem_fctl_wr_wr_idle_i (mem_fctl_wr_wr_idle),
       .fctl_rc_bytes_valid_o (fctl_rc_bytes_valid),
+      .fctl_rc_wr_cfg_o      (fctl_rc_wr_cfg),
+      .fctl_rc_transfer_o    (fctl_rc_transfer),
       .fctl_rc_bytes_o       (fctl_rc_bytes),
       .rc_fctl_drop_valid_i  (rc_fctl_drop_valid),
       .rc_fctl_drop_i        (rc_fctl_drop),
+      .fctl_rc_drop_o        (fctl_rc_drop),
+      .fctl_rc_wr_discard_o  (fctl_rc_wr_discard),
       .fctl_commit_o         (fctl_commit),
       .fctl_commit_cfg_o     (fctl_commit_cfg),
       .fctl_discard_o        (fctl_discard),
@@ -203,12 +213,16 @@ module wv_venc_top
       .rc_fctl_ack_o        (rc_fctl_ack),
       .rc_fctl_qindex_o     (rc_fctl_qindex),
       .rc_fctl_seg_qindex_o (rc_fctl_seg_qindex),
+      .rc_fctl_lf_level_o   (rc_fctl_lf_level),
+      .fctl_rc_wr_cfg_i     (fctl_rc_wr_cfg),
+      .fctl_rc_transfer_i   (fctl_rc_transfer),
       .fctl_rc_bytes_valid_i(fctl_rc_bytes_valid),
       .fctl_rc_bytes_i      (fctl_rc_bytes),
       .rc_fctl_drop_valid_o (rc_fctl_drop_valid),
       .rc_fctl_drop_o       (rc_fctl_drop),
       .fctl_rc_commit_i     (fctl_commit),
-      .fctl_rc_discard_i    (fctl_discard)
+      .fctl_rc_drop_i       (fctl_rc_drop),
+      .fctl_rc_wr_discard_i (fctl_rc_wr_discard)
   );
 
   // ===========================================================================
