@@ -316,7 +316,10 @@ module wv_rc
     end
   end
 
-  assign est_sum = ref_log_q + ((CALC_W'(grant_ref.qindex) - CALC_W'(qindex_q)) >>> 1);
+  logic signed [CALC_W-1:0] qindex_step;
+
+  assign qindex_step = CALC_W'(grant_ref.qindex) - CALC_W'(qindex_q);
+  assign est_sum = ref_log_q + (qindex_step >>> 1);
   assign content = CALC_W'(grant_ref.log_bits) - CALC_W'(log_q[5]);
 
   always_comb begin
@@ -398,10 +401,8 @@ module wv_rc
             state_q  <= ST_XFER_PARAM;
             cfg_wr_q <= 1'b1;
           end else if (dec_pend_q) begin
-            if (wr_grant_q.valid) begin
-              state_q  <= ST_DEC_BITS;
-              cfg_wr_q <= 1'b1;
-            end
+            state_q  <= ST_DEC_BITS;
+            cfg_wr_q <= 1'b1;
           end else if (grant_pend_q) begin
             if (fctl_rc_cfg_i.rc_mode == RC_CQP) begin
               state_q <= ST_G_CALC;
@@ -511,7 +512,7 @@ module wv_rc
 
       if (fctl_rc_stop_i) begin
         dec_pend_q <= 1'b0;
-      end else if (fctl_rc_bytes_valid_i) begin
+      end else if (fctl_rc_bytes_valid_i && wr_grant_q.valid) begin
         dec_pend_q <= 1'b1;
       end else if ((state_q == ST_IDLE) && !xfer_pend_q && dec_pend_q) begin
         dec_pend_q <= 1'b0;
@@ -693,7 +694,7 @@ module wv_rc
     end
   end
 
-  // A frame granted at constant QP answers at once and never drops
+  // A frame granted at constant QP is answered in the next cycle and never dropped
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_valid_q <= 1'b0;
@@ -706,8 +707,7 @@ module wv_rc
           drop_q       <= overflow_q && !wr_key_at_max;
         end
       end
-      if ((state_q == ST_IDLE) && !xfer_pend_q && dec_pend_q && !wr_grant_q.valid
-          && !fctl_rc_stop_i) begin
+      if (fctl_rc_bytes_valid_i && !wr_grant_q.valid && !fctl_rc_stop_i) begin
         drop_valid_q <= 1'b1;
         drop_q       <= 1'b0;
       end

@@ -172,6 +172,7 @@ package ctrl_model_pkg;
       if (f.desc[DW_QP_CTRL][7:0] == 0) return 1;
       if (f.desc[DW_QP_CTRL][25:24] inside {1, 2} && f.desc[DW_QP_CTRL][15:8] == 0) return 1;
       if (tlayer_en && f.desc[DW_LAYER_CTRL][1:0] == 3) return 1;
+      if (rate_error(f)) return 1;
       if (f.desc[DW_OUT_SIZE] < 256 || (f.desc[DW_OUT_SIZE] % 16) != 0) return 1;
       need = longint'(sbc) * sbr * 6144;
       if (f.glob[2] < need || (f.glob[2] % 16) != 0) return 1;
@@ -179,6 +180,37 @@ package ctrl_model_pkg;
       if (f.glob[5] < need || (f.glob[5] % 16) != 0) return 1;
       if (f.glob[8] < 4096 || (f.glob[8] % 128) != 0) return 1;
       if (f.glob[11] < 4096 || (f.glob[11] % 16) != 0) return 1;
+      return 0;
+    endfunction
+
+    // Rate settings of the bucket modes and the layer pattern
+    function bit rate_error(ctrl_frame f);
+      int mode = f.desc[DW_QP_CTRL][25:24];
+      int layers_m1 = f.desc[DW_LAYER_CTRL][1:0];
+      int period_m1 = f.desc[DW_LAYER_CTRL][4:2];
+      bit active = tlayer_en && (layers_m1 != 0 || period_m1 != 0);
+      longint unsigned limit = 1048575;
+      if (mode inside {1, 2}) begin
+        if (f.desc[DW_QP_CTRL][15:8] > f.desc[DW_QP_CTRL][23:16]) return 1;
+        if (f.desc[DW_TARGET_KBPS] == 0 || f.desc[DW_TARGET_KBPS] > limit) return 1;
+        if (f.desc[DW_FRAME_DUR] == 0 || f.desc[DW_FRAME_DUR] > limit) return 1;
+        if (f.desc[DW_BUF_CTRL][15:0] == 0) return 1;
+        if (f.desc[DW_BUF_CTRL][31:16] > f.desc[DW_BUF_CTRL][15:0]) return 1;
+      end
+      if (mode == 2) begin
+        if (f.desc[DW_MAX_KBPS] < f.desc[DW_TARGET_KBPS] || f.desc[DW_MAX_KBPS] > limit) return 1;
+      end
+      if (active) begin
+        for (int p = 0; p <= period_m1; p++) begin
+          if (f.desc[DW_PATTERN0+p][1:0] > layers_m1) return 1;
+        end
+        if (mode inside {1, 2}) begin
+          for (int l = 0; l <= layers_m1; l++) begin
+            if (f.desc[DW_LAYER_KBPS0+l] == 0 || f.desc[DW_LAYER_KBPS0+l] > limit) return 1;
+            if (l > 0 && f.desc[DW_LAYER_KBPS0+l] < f.desc[DW_LAYER_KBPS0+l-1]) return 1;
+          end
+        end
+      end
       return 0;
     endfunction
 

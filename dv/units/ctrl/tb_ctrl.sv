@@ -58,6 +58,11 @@ module tb_ctrl_core #(
   logic                                          rc_ack;
   logic          [   QINDEX_W-1:0]               rc_qindex;
   logic          [   SEGMENTS-1:0][QINDEX_W-1:0] rc_seg_qindex;
+  logic          [ LF_LEVEL_W-1:0]               rc_lf_level;
+  wv_rc_cfg_t                                    rc_wr_cfg;
+  logic                                          rc_transfer;
+  logic                                          rc_wr_drop;
+  logic                                          rc_wr_discard;
   logic                                          prob_setup;
   logic                                          prob_setup_done = 1'b0;
   logic                                          pipe_start;
@@ -116,6 +121,7 @@ module tb_ctrl_core #(
       .rc_fctl_ack_i         (rc_ack),
       .rc_fctl_qindex_i      (rc_qindex),
       .rc_fctl_seg_qindex_i  (rc_seg_qindex),
+      .rc_fctl_lf_level_i    (rc_lf_level),
       .fctl_prob_setup_o     (prob_setup),
       .prob_fctl_setup_done_i(prob_setup_done),
       .fctl_pipe_start_o     (pipe_start),
@@ -133,7 +139,11 @@ module tb_ctrl_core #(
       .bsw_fctl_bytes_i      (bsw_bytes),
       .mem_fctl_wr_wr_idle_i (wr_wr_idle),
       .fctl_rc_bytes_valid_o (rc_bytes_valid),
+      .fctl_rc_wr_cfg_o      (rc_wr_cfg),
+      .fctl_rc_transfer_o    (rc_transfer),
       .fctl_rc_bytes_o       (rc_bytes),
+      .fctl_rc_drop_o        (rc_wr_drop),
+      .fctl_rc_wr_discard_o  (rc_wr_discard),
       .rc_fctl_drop_valid_i  (rc_drop_valid),
       .rc_fctl_drop_i        (rc_drop || drop_force),
       .fctl_commit_o         (commit),
@@ -160,12 +170,16 @@ module tb_ctrl_core #(
       .rc_fctl_ack_o        (rc_ack),
       .rc_fctl_qindex_o     (rc_qindex),
       .rc_fctl_seg_qindex_o (rc_seg_qindex),
+      .rc_fctl_lf_level_o   (rc_lf_level),
+      .fctl_rc_wr_cfg_i     (rc_wr_cfg),
+      .fctl_rc_transfer_i   (rc_transfer),
       .fctl_rc_bytes_valid_i(rc_bytes_valid),
       .fctl_rc_bytes_i      (rc_bytes),
       .rc_fctl_drop_valid_o (rc_drop_valid),
       .rc_fctl_drop_o       (rc_drop),
       .fctl_rc_commit_i     (commit),
-      .fctl_rc_discard_i    (discard)
+      .fctl_rc_drop_i       (rc_wr_drop),
+      .fctl_rc_wr_discard_i (rc_wr_discard)
   );
 
   // ===========================================================================
@@ -554,6 +568,9 @@ module tb_ctrl_core #(
     int stride;
     int out_size;
     int lf_override;
+    int target_kbps;
+    int layer_ctrl;
+    int pattern_layer;
 
     function new(int tag);
       this.tag = tag;
@@ -567,6 +584,7 @@ module tb_ctrl_core #(
       qindex = 100;
       out_size = 32'h0010_0000;
       lf_override = -1;
+      target_kbps = 1000;
     endfunction
   endclass
 
@@ -604,6 +622,14 @@ module tb_ctrl_core #(
     words[DW_OUT_SIZE] = s.out_size;
     words[DW_QP_CTRL] = {6'b0, 2'(s.rc_mode), 8'd255, 8'(s.min_qindex), 8'(s.qindex)};
     words[DW_LF_CTRL] = (s.lf_override >= 0) ? (32'h40 | 32'(s.lf_override)) : 32'h0;
+    if (s.rc_mode != RC_CQP) begin
+      words[DW_TARGET_KBPS] = s.target_kbps;
+      words[DW_MAX_KBPS]    = 2 * s.target_kbps;
+      words[DW_BUF_CTRL]    = {16'd500, 16'd1000};
+      words[DW_FRAME_DUR]   = 33333;
+    end
+    words[DW_LAYER_CTRL] = s.layer_ctrl;
+    words[DW_PATTERN0]   = s.pattern_layer;
     words[DW_ROI_CTRL] = {28'b0, 1'(s.roi_count != 0), 3'(s.roi_count)};
     for (int r = 0; r < ROI_MAX; r++) begin
       words[DW_ROI0+2*r]   = {4'b0, 8'(s.roi_delta[r]), 10'(r), 10'(r)};

@@ -600,6 +600,19 @@ task automatic case_config();
   s.rc_mode = RC_VBR;
   s.min_qindex = 1;
   push(s);
+
+  // Rate and layer settings
+  s = spec();
+  s.rc_mode = RC_CBR;
+  s.min_qindex = 1;
+  s.target_kbps = 0;
+  push(s);
+  if (TLAYER_EN) begin
+    s = spec();
+    s.layer_ctrl = 32'h4;
+    s.pattern_layer = 1;
+    push(s);
+  end
   wait_idle();
   s = spec();
   s.width = 512;
@@ -658,8 +671,8 @@ task automatic case_config();
   s = spec();
   s.ctx_idx = 2;
   push(s);
-  if (model.refused_count != 16)
-    finish_test($sformatf("%0d refusals, expected 16", model.refused_count));
+  if (model.refused_count != (TLAYER_EN ? 18 : 17))
+    finish_test($sformatf("%0d refusals, expected %0d", model.refused_count, TLAYER_EN ? 18 : 17));
   final_checks();
 endtask
 
