@@ -86,4 +86,21 @@ module wv_rc_chk
 
 endmodule : wv_rc_chk
 
-bind wv_rc wv_rc_chk u_wv_rc_chk (.*);
+bind wv_rc wv_rc_chk u_wv_rc_chk (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .fctl_rc_stop_i       (fctl_rc_stop_i),
+    .fctl_rc_req_i        (fctl_rc_req_i),
+    .fctl_rc_cfg_i        (fctl_rc_cfg_i),
+    .rc_fctl_ack_o        (rc_fctl_ack_o),
+    .rc_fctl_qindex_o     (rc_fctl_qindex_o),
+    .fctl_rc_transfer_i   (fctl_rc_transfer_i),
+    .fctl_rc_bytes_valid_i(fctl_rc_bytes_valid_i),
+    .rc_fctl_drop_valid_o (rc_fctl_drop_valid_o),
+    .fctl_rc_commit_i     (fctl_rc_commit_i),
+    .fctl_rc_drop_i       (fctl_rc_drop_i),
+    .grant_pend_q         (grant_pend_q),
+    .dec_pend_q           (dec_pend_q),
+    .xfer_pend_q          (xfer_pend_q),
+    .state_q              (4'(state_q))
+);

@@ -2,7 +2,7 @@
 # ctrl.mk : control and rate-control unit tests
 # =============================================================================
 
-CTRL_CASES := regs queue abort errors keyframe alloc config stat_full reset latency random
+CTRL_CASES := regs queue abort errors keyframe alloc config stat_full reset latency random layers
 
 define ctrl_case
 TESTS += ctrl_$(1)

@@ -35,6 +35,9 @@ package ctrl_model_pkg;
     bit          seg_enable;
     int          width;
     int          height;
+    int          layer;
+    int          phase;
+    int          next_phase;
 
     // Quantizer
     bit          quant_set;
@@ -70,6 +73,7 @@ package ctrl_model_pkg;
     bit last_show;
     bit last_intra;
     bit last_key;
+    int last_layer;
     int mvf_last;
     bit sym_half;
   } ref_state_t;
@@ -84,6 +88,7 @@ package ctrl_model_pkg;
     ctrl_frame      enc;
     ctrl_frame      wr;
     ref_state_t     committed;
+    int             committed_phase;
     bit             kf_pend;
     bit             abort_pend;
     bit             halted;
@@ -94,6 +99,9 @@ package ctrl_model_pkg;
     int             discards_expected;
     int             frames_committed;
     int             refused_count;
+    int             layer_count       [3];
+    int             forced_resilient;
+    int             drops_in_pattern;
 
     function new(bit roi_en, bit tlayer_en);
       this.roi_en    = roi_en;
@@ -109,6 +117,7 @@ package ctrl_model_pkg;
       enc        = null;
       wr         = null;
       committed  = '{default: 0};
+      committed_phase = 0;
       kf_pend    = 0;
       abort_pend = 0;
       halted     = 0;
@@ -138,6 +147,7 @@ package ctrl_model_pkg;
       n.last_show  = f.show;
       n.last_intra = (f.frame_type == 2);
       n.last_key   = (f.frame_type == 0);
+      n.last_layer = f.layer;
       n.mvf_last   = f.mvf_wr;
       n.sym_half   = !f.sym_half;
       return n;
@@ -228,6 +238,11 @@ package ctrl_model_pkg;
       int fc = f.desc[DW_FRAME_CTRL];
       int rc = f.desc[DW_REF_CTRL];
       int roi = f.desc[DW_ROI_CTRL];
+      logic [31:0] lc;
+      logic [31:0] pat;
+      bit active;
+      bit err_res;
+      int vphase;
       f.width = f.desc[DW_FRAME_SIZE][12:0];
       f.height = f.desc[DW_FRAME_SIZE][28:16];
       key = !v.valid || f.width != v.last_w || f.height != v.last_h || kf_pend || fc[16];
@@ -235,11 +250,29 @@ package ctrl_model_pkg;
       inter = !key && !fc[17];
       f.frame_type = key ? 0 : (intra ? 2 : 1);
       f.show = !intra;
-      f.error_res = fc[18];
-      f.reset_ctx = (intra && !fc[18]) ? fc[24:23] : 0;
-      f.refresh_ctx = fc[19] && !fc[18];
-      f.frame_parallel = fc[20] || fc[18];
-      f.ctx_idx = (inter && !fc[18]) ? fc[22:21] : 0;
+
+      // Layer pattern phase against the view
+      lc = f.desc[DW_LAYER_CTRL];
+      active = tlayer_en && (lc[1:0] != 0 || lc[4:2] != 0);
+      vphase = (wr != null) ? wr.next_phase : committed_phase;
+      f.phase = (!active || key || lc[5] || vphase > lc[4:2]) ? 0 : vphase;
+      f.next_phase = (!active || f.phase == lc[4:2]) ? 0 : f.phase + 1;
+      pat = f.desc[DW_PATTERN0+f.phase];
+      f.layer = (active && !key) ? pat[1:0] : 0;
+      if (active) begin
+        rc = {pat[21:14], pat[4:2], pat[13:11], pat[10:8], pat[7:5]};
+      end
+      err_res = fc[18] || (tlayer_en && !key && v.valid && f.layer < v.last_layer);
+      if (!geom_error(f)) begin
+        layer_count[f.layer]++;
+        if (err_res && !fc[18]) forced_resilient++;
+      end
+
+      f.error_res = err_res;
+      f.reset_ctx = (intra && !err_res) ? fc[24:23] : 0;
+      f.refresh_ctx = fc[19] && !err_res;
+      f.frame_parallel = fc[20] || err_res;
+      f.ctx_idx = (inter && !err_res) ? fc[22:21] : 0;
       f.last_was_key = v.last_key;
       f.refresh = key ? 8'hFF : rc[19:12];
       f.ref_enable = inter ? rc[11:9] : 0;
@@ -320,6 +353,11 @@ package ctrl_model_pkg;
         if (outcome != OUTCOME_DONE) discards_expected++;
       end
       if (outcome == OUTCOME_BUS_ERROR) halted = 1;
+      if (outcome == OUTCOME_DROPPED && f == wr) begin
+        committed_phase = f.next_phase;
+        if (f.next_phase != 0) drops_in_pattern++;
+      end
+      if (f.resolved && outcome != OUTCOME_CONFIG_ERROR) r.layer = 2'(f.layer);
       if (f.served) begin
         kf_pend  = 1;
         f.served = 0;
@@ -335,6 +373,7 @@ package ctrl_model_pkg;
       if (wr.fail >= 0 || wr.drop)
         fail($sformatf("tag %0d committed although it failed", wr.tag()));
       committed = apply(committed, wr);
+      committed_phase = wr.next_phase;
       wr.served = 0;
       push_record(wr, OUTCOME_DONE);
       frames_committed++;
@@ -437,6 +476,8 @@ package ctrl_model_pkg;
       if (int'(cfg.frame_type) != f.frame_type)
         fail($sformatf("tag %0d frame type %0d != %0d", f.tag(), cfg.frame_type, f.frame_type));
       if (cfg.show_frame != f.show) fail("show_frame");
+      if (int'(cfg.layer) != f.layer)
+        fail($sformatf("tag %0d layer %0d != %0d", f.tag(), cfg.layer, f.layer));
       if (cfg.error_res != f.error_res) fail("error_res");
       if (int'(cfg.reset_ctx) != f.reset_ctx) fail("reset_ctx");
       if (cfg.refresh_ctx != f.refresh_ctx) fail("refresh_ctx");

@@ -570,7 +570,7 @@ module tb_ctrl_core #(
     int lf_override;
     int target_kbps;
     int layer_ctrl;
-    int pattern_layer;
+    int pattern[8];
 
     function new(int tag);
       this.tag = tag;
@@ -629,7 +629,7 @@ module tb_ctrl_core #(
       words[DW_FRAME_DUR]   = 33333;
     end
     words[DW_LAYER_CTRL] = s.layer_ctrl;
-    words[DW_PATTERN0]   = s.pattern_layer;
+    for (int p = 0; p < 8; p++) words[DW_PATTERN0+p] = s.pattern[p];
     words[DW_ROI_CTRL] = {28'b0, 1'(s.roi_count != 0), 3'(s.roi_count)};
     for (int r = 0; r < ROI_MAX; r++) begin
       words[DW_ROI0+2*r]   = {4'b0, 8'(s.roi_delta[r]), 10'(r), 10'(r)};

@@ -610,7 +610,7 @@ task automatic case_config();
   if (TLAYER_EN) begin
     s = spec();
     s.layer_ctrl = 32'h4;
-    s.pattern_layer = 1;
+    s.pattern[0] = 1;
     push(s);
   end
   wait_idle();
@@ -844,6 +844,81 @@ task automatic case_random();
 endtask
 
 // ===========================================================================
+// Temporal layer pattern
+// ===========================================================================
+// One PATTERN word: layer, references and refresh of a phase
+function automatic int pattern_word(int layer, int ref_enable, int slot0, int slot1, int slot2,
+                                   int refresh);
+  return (refresh << 14) | (slot2 << 11) | (slot1 << 8) | (slot0 << 5) | (ref_enable << 2) | layer;
+endfunction
+
+task automatic case_layers();
+  logic [31:0] data;
+  int frames = 120;
+  int layers_m1 = 2;
+  int period_m1 = 3;
+  int pattern[8];
+  stage_delay_max = 30;
+  drain_max = 40;
+  // Three layers over four phases: 0 2 1 2, each layer refreshing its own slot
+  pattern = '{
+      pattern_word(0, 1, 0, 0, 0, 8'h01),
+      pattern_word(2, 3, 0, 1, 0, 8'h04),
+      pattern_word(1, 1, 0, 0, 0, 8'h02),
+      pattern_word(2, 5, 2, 0, 1, 8'h04),
+      pattern_word(1, 2, 0, 2, 0, 8'h10),
+      pattern_word(0, 1, 0, 0, 0, 8'h01),
+      pattern_word(2, 1, 1, 0, 0, 8'h08),
+      pattern_word(1, 1, 3, 0, 0, 8'h02)
+  };
+  for (int i = 0; i < frames; i++) begin
+    desc_spec_t s = spec();
+    int pick = $urandom_range(0, 99);
+
+    // The pattern changes now and then: period, layer count and restart
+    if ($urandom_range(0, 19) == 0) begin
+      period_m1 = $urandom_range(0, 7);
+      layers_m1 = $urandom_range(0, 2);
+    end
+    s.layer_ctrl = (($urandom_range(0, 24) == 0) ? 32'h20 : 32'h0) | (period_m1 << 2) | layers_m1;
+    foreach (pattern[p]) s.pattern[p] = (pattern[p] & ~3) | ((pattern[p] & 3) % (layers_m1 + 1));
+    s.intra_only = ($urandom_range(0, 14) == 0);
+    s.error_res = ($urandom_range(0, 14) == 0);
+    s.refresh_ctx = $urandom_range(0, 1);
+    s.ctx_idx = $urandom_range(0, 3);
+    axil_read(REG_STATUS, data);
+    if (data[5]) cmd(1 << CMD_ERR_CLEAR);
+    if (data[12:8] > 8) check_records();
+    while (data[3:0] >= 6) begin
+      wait_cycles(50);
+      axil_read(REG_STATUS, data);
+    end
+    push(s);
+    wait_cycles($urandom_range(0, 150));
+
+    // Drops advance the pattern, aborts do not, keyframes restart it
+    if (pick < 10) drop_force <= 1'b1;
+    else if (pick < 16) cmd(1 << CMD_ABORT);
+    else if (pick < 20) cmd(1 << CMD_KF_REQ);
+  end
+  forever begin
+    axil_read(REG_STATUS, data);
+    check_records();
+    if (data[3:0] == 0 && !data[6] && !data[7] && !data[13]) break;
+    wait_cycles(100);
+  end
+  drop_force <= 1'b0;
+  if (model.frames_committed < frames / 2) finish_test("too few frames committed");
+  $display("layers %0d %0d %0d, forced error-resilient %0d, drops inside the pattern %0d",
+           model.layer_count[0], model.layer_count[1], model.layer_count[2],
+           model.forced_resilient, model.drops_in_pattern);
+  if (model.layer_count[1] < 10 || model.layer_count[2] < 10 || model.forced_resilient < 10
+      || model.drops_in_pattern < 3)
+    finish_test("the pattern was not exercised");
+  final_checks();
+endtask
+
+// ===========================================================================
 // Dispatch
 // ===========================================================================
 task automatic run_case(input string name);
@@ -863,6 +938,7 @@ task automatic run_case(input string name);
     end
     "latency": case_latency();
     "random": case_random();
+    "layers": case_layers();
     default: finish_test($sformatf("unknown case %s", name));
   endcase
 endtask
