@@ -502,6 +502,14 @@ task automatic case_keyframe();
   auto_bsw = 1;
   wait_idle();
 
+  // A request survives a dropped keyframe, so the next frame is a keyframe
+  cmd(1 << CMD_KF_REQ);
+  drop_force <= 1'b1;
+  push(spec());
+  push(spec());
+  wait_idle();
+  if (model.frames_committed == 0) finish_test("no frame committed");
+
   // Rate change and keyframe request queued behind an aborted frame
   auto_bsw = 0;
   s = spec();
