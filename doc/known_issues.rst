@@ -64,11 +64,12 @@ The following features of the requirements are not built yet.
    * - Backward adaptation and compressed-header updates
      - Counts are kept by the tokenizer and not read. Frames must use refresh_frame_context 0 or
        frame_parallel_decoding_mode 1.
-   * - CBR and VBR rate control, drops
-     - Rate control runs constant QP. The bucket ports exist.
-   * - Temporal layers and ROI segmentation
-     - The TLAYER_EN and ROI_EN parameters remove registers only. The layer and keyframe-overflow rules
-       are in the interface specification. Segment ids are always 0.
+   * - ROI segmentation
+     - The ROI_EN parameter removes registers only. Segment ids are always 0.
+   * - Temporal layers at the top level
+     - The pattern, the per-layer buckets and the forced error resilience are built and unit tested, but
+       inter frames are not built, so no top-level test codes a frame of a layer above 0 or a reference
+       of the pattern.
    * - Intra-only frames
      - The frame controller resolves them, but the datapath codes keyframes only.
    * - Line and branch coverage, make synth and make pnr in CI
@@ -116,6 +117,15 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Scan tables held twice
      - The transform unit and the tokenizer each carry their own generated copy of the VP9 scan tables.
        One shared package would serve both.
+   * - Rate-control reference
+     - The rate-control unit test compares wv_rc with a reference written by its designer from the unit
+       document. The encoder model has no rate-control step yet, so no top-level test runs a bucket mode.
+   * - Rate-control accuracy
+     - The bitrate over 90 frames within 5 percent of the target has not been measured. The rate model
+       (32 qindex steps per doubling of bits) and the keyframe class step of 32 are first choices, not
+       fitted to measured frames.
+   * - Rate-control grant latency
+     - A bucket-mode grant takes about 80 cycles in E_RC, on the serial part of every frame.
    * - Simulator crash
      - One run with memory tracing ended in a crash of the simulator's foreign code. It was not
        reproduced.

@@ -4,7 +4,7 @@ Control and Rate Control Units
 
 The control unit (wv_ctrl) holds the register file, the descriptor queue, the
 status FIFO and the frame controller. Rate control (wv_rc) sits beside it at
-the top level. What software sees of both is specified in Wompoo-VENC
+the top level and is described in Rate Control Unit. What software sees of both is specified in Wompoo-VENC
 External Interface. This document covers the internal design, the ports to
 the other units and the unit tests.
 
@@ -44,7 +44,7 @@ The modules are listed below.
      - Unit types (descriptor, globals, reference state, resolution, rate
        request) and the functions that build wv_frame_cfg_t
    * - wv_rc
-     - Rate control, constant QP
+     - Rate control (Rate Control Unit)
 
 The register port takes a write when AWVALID and WVALID are both high and no
 B response is pending, and a read when no R response is pending. CMD bits
@@ -101,7 +101,7 @@ The states of the encode machine are given below, in order.
        E_REFUSED, any other pulses fctl_rc_req_o.
    * - E_RC
      - Waits for rc_fctl_ack_i, latches qindex, segment qindex and the loop
-       filter level, pulses fctl_prob_setup_o
+       filter level that rate control chose, pulses fctl_prob_setup_o
    * - E_SETUP
      - Waits for prob_fctl_setup_done_i, pulses fctl_pipe_start_o
    * - E_PIPE
@@ -124,7 +124,11 @@ bsw_fctl_done_i and takes bsw_fctl_bytes_i, waits for
 mem_fctl_wr_wr_idle_i, pulses fctl_rc_bytes_valid_o and waits for
 rc_fctl_drop_valid_i. Without a drop it enters W_COMMIT for one cycle, in
 which fctl_commit_o is high, the record is pushed and the committed state is
-written at the end of the cycle. A drop starts a stop instead.
+written at the end of the cycle. A drop starts a stop instead, so the
+younger frame restarts on the state that the drop leaves. When the DROPPED
+record is pushed, fctl_rc_drop_o pulses and the pattern phase takes the
+dropped frame's next phase. Any other record of the write-phase frame
+pulses fctl_rc_wr_discard_o.
 
 2.4 Stop
 --------
@@ -165,6 +169,15 @@ the committed last field or by the write-slot frame are excluded likewise.
 use_prev_mvs is set for inter frames that are not error-resilient when the
 last frame had the same size, was shown and was not intra-only.
 
+The layer pattern phase is kept beside the committed state, because a drop
+changes it as well as a commit. The view's phase is the write-phase frame's
+next phase while there is one, and the committed phase otherwise. The last
+frame's layer is part of the committed state. wv_fctl_resolve takes the
+phase, layer, references and refresh flags of the frame from the pattern
+and forces error resilience as the external interface specification gives.
+With TLAYER_EN at 0 the phase register, the pattern selection and the layer
+checks are not generated.
+
 Three flags track keyframe requests: requests not yet served (kf_pend), the
 ones the encode-slot frame serves and the ones the write-slot frame serves.
 The view sees only kf_pend. A commit clears the write-slot flag, and any other
@@ -187,7 +200,18 @@ their timing as built.
        stable from fctl_prob_setup_o until the next frame starts
    * - fctl_rc_req_o, fctl_rc_cfg_o
      - Pulse in the first cycle of E_RC. fctl_rc_cfg_o (wv_rc_cfg_t) holds
-       the descriptor's rate-control fields, ROI deltas, frame type and layer.
+       the descriptor's rate-control fields, the pattern's layer counts,
+       ROI deltas, frame type, layer, superblock count and LF_CTRL.
+   * - fctl_rc_wr_cfg_o
+     - The same for the write slot, valid until the next frame enters the
+       write phase
+   * - rc_fctl_lf_level_i
+     - Loop filter level with the answer, already overridden by LF_CTRL
+   * - fctl_rc_transfer_o
+     - Pulse in the first cycle of the write phase (same as fctl_bsw_start_o)
+   * - fctl_rc_drop_o, fctl_rc_wr_discard_o
+     - Pulse with the write-phase frame's record: DROPPED, or any other
+       outcome than DONE
    * - fctl_prob_setup_o, fctl_pipe_start_o, fctl_prob_end_o
      - One-cycle pulses on entry to E_SETUP, E_PIPE and E_END
    * - fctl_bsw_start_o
@@ -205,12 +229,10 @@ carries neither the rate targets nor the ROI deltas.
 4 Rate control
 ==============
 
-wv_rc answers a request one cycle later with qindex = base_qindex and segment
-qindex clamp(base_qindex + qindex_delta, 0, 255) for segments 1 to roi_count,
-base_qindex for the others. It answers rc_fctl_drop_valid_o one cycle after
-fctl_rc_bytes_valid_i with no drop. The commit and discard inputs and the
-byte count are taken but unused until the bucket modes are built. With ROI_EN
-at 0 every segment takes base_qindex.
+wv_rc is described in its own document (Rate Control Unit). It answers a
+constant-QP request seven cycles later with base_qindex, and a constant-QP
+drop question in the next cycle with no drop, so the control unit's timing
+is the same in that mode as before the bucket modes were built.
 
 5 Verification
 ==============
@@ -269,13 +291,15 @@ test-verilator use.
        frames in one cycle, a drop
    * - keyframe
      - A request served by one keyframe only, a request surviving an aborted
-       keyframe, a rate change and a keyframe request behind an aborted
+       keyframe and a dropped keyframe, a rate change and a keyframe request behind an aborted
        frame, a request written in the resolve cycle
    * - alloc
      - Keyframe refreshing all slots, four frames refreshing slots 0 to 3,
        then random refreshes and references with two frames in flight
    * - config
-     - Sixteen illegal descriptors and global settings, tile column limits
+     - Eighteen illegal descriptors and global settings (a bucket mode with
+       no target rate and a pattern layer above layers_m1 among them), tile
+       column limits
        at their edges and lossless qindex settings among them, each refused
        with no rate-control request, then ROI, loop filter override,
        intra-only and error-resilient context rules
@@ -290,6 +314,13 @@ test-verilator use.
    * - random
      - 120 random descriptors with random aborts, requests, errors,
        overflows, drops and flushes
+   * - layers
+     - 120 frames with a three-layer pattern whose period and layer count
+       change, restart bits, forced drops, aborts, keyframe requests,
+       intra-only and error-resilient frames. The model follows the phase,
+       layer, pattern references and forced error resilience, and the case
+       requires frames of every layer, forced error-resilient frames and
+       drops inside the pattern.
    * - reduced
      - regs and random on the build with TLAYER_EN and ROI_EN at 0
 
@@ -311,9 +342,9 @@ memory engine before a stopped frame ends.
 
 The following are not built or not tested yet:
 
-* Temporal layer patterns, the keyframe-overflow rule and the forced
-  error-resilient rule are specified but not built. Every frame is layer 0.
-* CBR and VBR are accepted and coded at constant QP.
+* The bucket modes reach the control unit's testbench through the config
+  case only. Their results are tested by the rate-control unit's
+  testbench.
 * A missing or differently sized reference cannot occur in the present
   subset, because every keyframe refreshes all slots and a size change forces
   a keyframe. The check is built but no test reaches it.

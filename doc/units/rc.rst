@@ -373,18 +373,49 @@ The modules are listed below.
    * - Module
      - Function
    * - wv_rc
-     - Job sequencer, state S, S_pend, E and W, answers to the frame
-       controller
+     - Job sequencer, the state S, S_pend, E and W, the grant arithmetic and
+       the answers to the frame controller
    * - wv_rc_bucket
-     - One bucket step: sizes and drains from a rate, fold, overflow and
-       correction terms, two pipeline stages
-   * - wv_rc_log
-     - LOG and EXP
+     - One bucket: drains, sizes and initial levels from the rates, and the
+       fold pipeline. One instance per layer, one in the TLAYER_EN=0 build.
+   * - wv_rc_pkg
+     - Widths, constants, LOG and EXP, the key and grant types
 
-The unit runs one job at a time: a grant, a drop decision, or a fold. A job
-walks the layers one per step through a shared multiplier, so a grant takes
-a few tens of cycles, which the frame controller absorbs in its E_RC and
-W_RC waits. The answers do not depend on that latency.
+A bucket forms its seven products (D_l, Dt_l, the budget product s_l x
+FRAME_DUR, and the sizes and initial levels before scaling) with bit-serial
+multipliers over 20 cycles, one 48-bit add each per cycle, then scales the
+sizes by 1000 in two steps (x 1024 - x 32, then + x 8). The fold is a
+four-stage pipeline: clamp to the size, add the charge, subtract the drain,
+limit and flag the overflow. A correction term reads the second stage with
+a charge of half the size.
+
+The sequencer runs one job at a time, in the priority order below. Each job
+reads S only, and S changes only between jobs, so the order of requests
+cannot change a result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Job
+     - Steps
+   * - Entry to the write phase
+     - Only when the grant was re-initialized: rates of the write slot,
+       initial fold into S. The moves of S_pend and the grants happen in the
+       cycle of fctl_rc_transfer_i itself.
+   * - Drop decision
+     - Bits from the byte count (two steps), rates of the write slot, fold at
+       the bits (S_pend and the overflow), fold at 0 bits (the drop result),
+       LOG of the bits
+   * - Grant
+     - With W valid and no re-initialization: rates of the write slot and the
+       view fold. Then rates of the encode slot, the initial fold when
+       re-initializing, the correction terms of layer k, six LOG steps and
+       six calculation steps
+
+A grant takes about 80 cycles, or about 50 without W, and a drop decision
+about 35. Constant QP answers a grant in 7 cycles and a decision in the
+cycle after fctl_rc_bytes_valid_i, as before the bucket modes were built.
 
 7.2 Ports
 ---------
@@ -406,12 +437,75 @@ The ports to the frame controller are listed below.
    * - rc_fctl_ack_o
      - One-cycle answer with qindex, segment qindex and loop filter level
    * - fctl_rc_transfer_i
-     - A frame enters its write phase
+     - A frame has entered its write phase (the cycle after the move)
    * - fctl_rc_bytes_valid_i, fctl_rc_bytes_i
      - The written frame's byte count
    * - rc_fctl_drop_valid_o, rc_fctl_drop_o
      - Drop decision
-   * - fctl_rc_commit_i, fctl_rc_drop_i, fctl_rc_discard_i
+   * - fctl_rc_commit_i, fctl_rc_drop_i, fctl_rc_wr_discard_i
      - Outcome of W: commit, DROPPED record, any other record of W
    * - fctl_rc_stop_i
-     - Stop, cancels a grant in progress
+     - Stop. Cancels a grant or a decision in progress, never an entry job.
+
+8 Verification
+==============
+
+8.1 Testbench
+-------------
+
+tb_rc drives wv_rc as the frame controller does, with two frames in
+flight. The write-phase frame ends by random choice before or after the next
+grant, so grants on an estimate and grants after the previous commit both
+occur. Frames are committed, dropped, or aborted in either phase, and a
+frame behind a drop or an abort is granted again. Byte counts are drawn
+around the grant's estimate, with a share many times above it to force
+drops. Every answer is compared with rc_ref, a reference written from
+sections 1 to 6 of this document. The configurations change during the
+stream (rates, frame duration, pattern, layer count, bucket size, frame
+size, mode), and every case checks counts that show its events happened.
+
+wv_rc_chk asserts single-pulse answers to open requests only, that a frame
+enters the write phase with no job pending on the settled state, that no
+outcome lands on a running grant, and that a bucket-mode qindex lies within
+its limits.
+
+The layer sequencing of the frame controller is tested by the control
+unit's testbench (Control and Rate Control Units, section 5).
+
+8.2 Cases
+---------
+
+The cases are listed below. Each passed in the simulator at the seeds of
+rc.mk.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Case
+     - Checks
+   * - rc_random
+     - 300 frames of random streams with reconfiguration, drops, restarts,
+       aborts and layer patterns. Requires grants on an estimate, grants
+       after a commit, re-initializations, drops and a binding drop floor.
+   * - rc_drops
+     - 200 frames with 30 percent heavy frames and no reconfiguration.
+       Requires a dropped keyframe and restarts.
+   * - rc_reconfig
+     - 300 frames with a change on 40 percent of them
+   * - rc_reduced_random
+     - rc_random on the build with TLAYER_EN and ROI_EN at 0
+
+8.3 Not covered
+---------------
+
+* The reference was written by the designer of the unit, from this
+  document. The encoder model carries no rate-control step yet, so no test
+  compares the unit with an independent implementation.
+* Inter frames are not built, so at the top level only keyframes and
+  intra-only frames pass through rate control, and the references of the
+  pattern are exercised only in the control unit's testbench.
+* The bitrate accuracy over 90 frames is a target of the model and has not
+  been measured.
+* The exact boundaries of the content thresholds (m of 271, 272, 335 and 336)
+  are not aimed at by any case.

@@ -39,12 +39,16 @@ What the RTL does now:
 - Frame control: an eight-descriptor queue, shadowed configuration, two frames in flight, ten recon
   buffers, committed reference and context state, abort, flush, keyframe requests, bus-error halt,
   configuration checks, a status FIFO and an interrupt.
-- Constant-QP rate control.
+- Rate control: constant QP through the top level. CBR and capped VBR over per-layer leaky buckets,
+  drops with restart of the frame behind, temporal-layer pattern sequencing with forced error
+  resilience, and a content-adjusted loop filter level are built and pass their unit tests, but no
+  top-level test runs them yet, because the encoder model has no rate-control step and inter frames
+  are not built. TLAYER_EN=0 removes the layer logic.
 
 Not built yet: inter frames and motion estimation, partition search and the budget guard, backward
-adaptation and compressed-header updates, CBR and VBR rate control, temporal layers and ROI
-segmentation (the build parameters TLAYER_EN and ROI_EN exist and reduce the register file only). The
-full list, with reasons, is in the known issues document (`doc/known_issues.rst`).
+adaptation and compressed-header updates, and ROI segmentation (the build parameter ROI_EN exists and
+reduces the register file only). The full list, with reasons, is in the known issues document
+(`doc/known_issues.rst`).
 
 ## Repository
 
