@@ -23,6 +23,7 @@ rtl/ctrl/wv_fctl.sv
 rtl/ctrl/wv_cmdq.sv
 rtl/ctrl/wv_reg.sv
 rtl/ctrl/wv_ctrl.sv
+rtl/rc/wv_rc_mul.sv
 rtl/rc/wv_rc_bucket.sv
 rtl/rc/wv_rc.sv
 rtl/common/wv_fifo.sv

@@ -725,6 +725,27 @@ module wv_fctl
   assign fctl_reg_irq_set_o[IRQ_QUEUE_OVF] = 1'b0;
   assign fctl_reg_irq_set_o[IRQ_HALTED] = halt_set;
 
+  // Rate-control view of each slot, registered at the resolve cycle and moved
+  // with the frame, so the pattern counts are off the request path
+  wv_rc_cfg_t enc_rc_cfg_q;
+  wv_rc_cfg_t wr_rc_cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enc_rc_cfg_q <= '0;
+    end else if (resolve) begin
+      enc_rc_cfg_q <= rc_cfg(enc_desc_q, res, enc_geom_q, TLAYER_EN);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_rc_cfg_q <= '0;
+    end else if (transfer) begin
+      wr_rc_cfg_q <= enc_rc_cfg_q;
+    end
+  end
+
   // ===========================================================================
   // Pulses to the units
   // ===========================================================================
@@ -758,8 +779,8 @@ module wv_fctl
   assign fctl_enc_cfg_o = frame_cfg(enc_desc_q, enc_globals_q, enc_geom_q, enc_res_q, enc_quant_q);
   assign fctl_wr_cfg_o = frame_cfg(wr_desc_q, wr_globals_q, wr_geom_q, wr_res_q, wr_quant_q);
   assign fctl_commit_cfg_o = fctl_wr_cfg_o;
-  assign fctl_rc_cfg_o = rc_cfg(enc_desc_q, enc_res_q, enc_geom_q, TLAYER_EN);
-  assign fctl_rc_wr_cfg_o = rc_cfg(wr_desc_q, wr_res_q, wr_geom_q, TLAYER_EN);
+  assign fctl_rc_cfg_o = enc_rc_cfg_q;
+  assign fctl_rc_wr_cfg_o = wr_rc_cfg_q;
   assign fctl_rc_transfer_o = bsw_start_q;
   assign fctl_rc_req_o = rc_req_q;
   assign fctl_prob_setup_o = prob_setup_q;

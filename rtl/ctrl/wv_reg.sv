@@ -300,10 +300,12 @@ module wv_reg
     end
   end
 
+  // The data register loads while no response is pending, so its enable does
+  // not wait for ARVALID, which arrives late from the port.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rdata_q <= '0;
-    end else if (read) begin
+    end else if (ready_q && !rvalid_q) begin
       rdata_q <= rdata;
     end
   end

@@ -116,6 +116,16 @@ module wv_rc
     end
   end
 
+  // Rates are registered a cycle before the buckets take them
+  logic                                    rates_ready_q;
+  logic   [LAYERS-1:0][RATE_W-1:0]         target_rate_q;
+  logic   [LAYERS-1:0][RATE_W-1:0]         drain_rate_q;
+  logic   [LAYERS-1:0][RATE_W-1:0]         share_rate_q;
+  logic   [ DUR_W-1:0]                     frame_dur_q;
+  logic   [  MS_W-1:0]                     size_ms_q;
+  logic   [  MS_W-1:0]                     initial_ms_q;
+  logic   [       1:0]                     layers_m1_q;
+
   // Layer of the requesting frame, and of the write-phase frame
   logic [1:0] enc_layer;
   logic [1:0] wr_layer;
@@ -155,18 +165,18 @@ module wv_rc
   for (genvar l = 0; l < LAYERS; l++) begin : g_bucket
     logic active;
 
-    assign active = (l <= int'(cfg.layers_m1));
+    assign active = (l <= int'(layers_m1_q));
 
     wv_rc_bucket u_bucket (
         .clk_i               (clk_i),
         .rst_ni              (rst_ni),
         .param_start_i       (param_start),
-        .param_drain_rate_i  (drain_rate[l]),
-        .param_target_rate_i (target_rate[l]),
-        .param_share_rate_i  (share_rate[l]),
-        .param_frame_dur_i   (cfg.frame_dur),
-        .param_size_ms_i     (cfg.buf_ctrl.size_ms),
-        .param_initial_ms_i  (cfg.buf_ctrl.initial_ms),
+        .param_drain_rate_i  (drain_rate_q[l]),
+        .param_target_rate_i (target_rate_q[l]),
+        .param_share_rate_i  (share_rate_q[l]),
+        .param_frame_dur_i   (frame_dur_q),
+        .param_size_ms_i     (size_ms_q),
+        .param_initial_ms_i  (initial_ms_q),
         .param_valid_o       (param_valid[l]),
         .param_size_o        (param_size[l]),
         .param_target_size_o (param_target_size[l]),
@@ -223,7 +233,31 @@ module wv_rc
   assign fold_wait = (state_q == ST_XFER_INIT) || (state_q == ST_DEC_FOLD)
       || (state_q == ST_DEC_DROP) || (state_q == ST_G_VIEW_FOLD) || (state_q == ST_G_INIT)
       || (state_q == ST_G_CORR);
-  assign param_start = param_wait && !launched_q;
+  assign param_start = param_wait && !launched_q && rates_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rates_ready_q <= 1'b0;
+      target_rate_q <= '0;
+      drain_rate_q  <= '0;
+      share_rate_q  <= '0;
+      frame_dur_q   <= '0;
+      size_ms_q     <= '0;
+      initial_ms_q  <= '0;
+      layers_m1_q   <= '0;
+    end else if (param_wait && !launched_q && !rates_ready_q) begin
+      rates_ready_q <= 1'b1;
+      target_rate_q <= target_rate;
+      drain_rate_q  <= drain_rate;
+      share_rate_q  <= share_rate;
+      frame_dur_q   <= cfg.frame_dur;
+      size_ms_q     <= cfg.buf_ctrl.size_ms;
+      initial_ms_q  <= cfg.buf_ctrl.initial_ms;
+      layers_m1_q   <= cfg.layers_m1;
+    end else if (param_start) begin
+      rates_ready_q <= 1'b0;
+    end
+  end
   assign fold_start = fold_wait && !launched_q;
 
   // ===========================================================================
@@ -245,8 +279,29 @@ module wv_rc
 
   assign reinit = !s_valid_q || (s_key_q != rc_key(fctl_rc_cfg_i));
   assign grant_with_wr = !reinit && wr_grant_q.valid;
-  assign grant_ref = grant_reinit_q ? '0 : s_ref_q[enc_layer];
-  assign ref_used = grant_ref.valid && (grant_ref.sbs == fctl_rc_cfg_i.sbs);
+  logic         grant_start;
+  wv_rc_ref_t   grant_ref_q;
+  logic         ref_used_q;
+  log_t         budget_offset_q;
+
+  assign grant_start = (state_q == ST_IDLE) && !xfer_pend_q && !dec_pend_q && grant_pend_q;
+  assign grant_ref = grant_ref_q;
+  assign ref_used = ref_used_q;
+
+  // Reference point and budget offset of the frame's layer, latched at the start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_ref_q     <= '0;
+      ref_used_q      <= 1'b0;
+      budget_offset_q <= '0;
+    end else if (grant_start) begin
+      grant_ref_q     <= reinit ? '0 : s_ref_q[enc_layer];
+      ref_used_q      <= !reinit && s_ref_q[enc_layer].valid
+          && (s_ref_q[enc_layer].sbs == fctl_rc_cfg_i.sbs);
+      budget_offset_q <= log_count(fctl_rc_cfg_i.period)
+          - log_count(fctl_rc_cfg_i.layer_phases[enc_layer]);
+    end
+  end
 
   always_comb begin
     unique case (step_q)
@@ -361,14 +416,14 @@ module wv_rc
   // ===========================================================================
   // Drop decision arithmetic
   // ===========================================================================
-  logic   [BYTES_BITS_W-1:0] bits_partial_q;
+  logic   [BYTES_BITS_W-7:0] bits_partial_q;
   level_t                    bits_q;
   logic                      drop_valid_q;
   logic                      drop_q;
   logic                      wr_key_at_max;
   level_t                    bits_value;
 
-  assign bits_value = LEVEL_W'(bits_partial_q) - (LEVEL_W'(bytes_q) << 6);
+  assign bits_value = LEVEL_W'(bits_partial_q + (BYTES_BITS_W - 6)'(bytes_q)) << 6;
 
   assign wr_key_at_max = (fctl_rc_wr_cfg_i.frame_type == FRAME_KEY)
       && (wr_grant_q.qindex == fctl_rc_wr_cfg_i.max_qindex);
@@ -522,7 +577,7 @@ module wv_rc
         grant_pend_q <= 1'b0;
       end else if (fctl_rc_req_i) begin
         grant_pend_q <= 1'b1;
-      end else if ((state_q == ST_IDLE) && !xfer_pend_q && !dec_pend_q && grant_pend_q) begin
+      end else if (grant_start) begin
         grant_pend_q <= 1'b0;
       end
 
@@ -537,7 +592,7 @@ module wv_rc
     if (!rst_ni) begin
       grant_const_qp_q <= 1'b0;
       grant_reinit_q   <= 1'b0;
-    end else if ((state_q == ST_IDLE) && !xfer_pend_q && !dec_pend_q && grant_pend_q) begin
+    end else if (grant_start) begin
       grant_const_qp_q <= (fctl_rc_cfg_i.rc_mode == RC_CQP);
       grant_reinit_q   <= reinit;
     end
@@ -549,21 +604,21 @@ module wv_rc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       charge_q <= '0;
-    end else if ((state_q == ST_IDLE) && !xfer_pend_q && !dec_pend_q && grant_pend_q) begin
+    end else if (grant_start) begin
       charge_q <= exp2fx(wr_grant_q.est);
     end else if ((state_q == ST_DEC_BITS) && (step_q == 3'd1)) begin
       charge_q <= bits_value;
     end
   end
 
-  // Bits of the written frame, bytes x 8000 = x 8192 - x 128 - x 64
+  // Bits of the written frame, bytes x 8000 = (x 128 - x 4 + x 1) x 64
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bits_partial_q <= '0;
       bits_q         <= '0;
     end else if (state_q == ST_DEC_BITS) begin
       if (step_q == 3'd0) begin
-        bits_partial_q <= (BYTES_BITS_W'(bytes_q) << 13) - (BYTES_BITS_W'(bytes_q) << 7);
+        bits_partial_q <= ((BYTES_BITS_W - 6)'(bytes_q) << 7) - ((BYTES_BITS_W - 6)'(bytes_q) << 2);
       end else begin
         bits_q <= bits_value;
       end
@@ -580,7 +635,7 @@ module wv_rc
       corr_level_q    <= '0;
       corr_target_q   <= '0;
     end else begin
-      if ((state_q == ST_IDLE) && !xfer_pend_q && !dec_pend_q && grant_pend_q) begin
+      if (grant_start) begin
         view_level_q  <= s_level_q[enc_layer];
         view_target_q <= s_target_q[enc_layer];
       end else if (((state_q == ST_G_VIEW_FOLD) || (state_q == ST_G_INIT)) && launched_q
@@ -622,8 +677,7 @@ module wv_rc
       unique case (step_q)
         3'd0: begin
           corr_q <= (vbr && (corr_target > corr_bucket)) ? corr_target : corr_bucket;
-          budget_q <= CALC_W'(log_q[4]) + CALC_W'(log_count(fctl_rc_cfg_i.period))
-              - CALC_W'(log_count(fctl_rc_cfg_i.layer_phases[enc_layer]));
+          budget_q <= CALC_W'(log_q[4]) + CALC_W'(budget_offset_q);
           ref_log_q <= ref_log;
         end
         3'd1: begin

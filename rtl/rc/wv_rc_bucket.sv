@@ -38,13 +38,14 @@ module wv_rc_bucket
     output level_t              corr_target_level_o
 );
 
-  localparam int unsigned FOLD_STAGES = 4;
+  localparam int unsigned FOLD_STAGES = 5;
   localparam int unsigned STEP_W = 5;
   localparam int unsigned SUM_W = LEVEL_W + 1;
   localparam int unsigned DIFF_W = LEVEL_W + 2;
+  localparam int unsigned HALF_W = LEVEL_W / 2;
 
   // ===========================================================================
-  // Bit-serial products, multiplier bits from the top
+  // Products of the rates, then sizes scaled from ms x kbit/s to millibits
   // ===========================================================================
   typedef enum logic [1:0] {
     P_IDLE,
@@ -53,25 +54,28 @@ module wv_rc_bucket
     P_SCALE_B
   } param_state_e;
 
-  param_state_e                param_state_q;
-  logic         [  STEP_W-1:0] step_q;
-  logic         [  RATE_W-1:0] drain_rate_q;
-  logic         [  RATE_W-1:0] target_rate_q;
-  logic         [  RATE_W-1:0] share_rate_q;
-  logic         [   DUR_W-1:0] dur_bits_q;
-  logic         [   DUR_W-1:0] size_bits_q;
-  logic         [   DUR_W-1:0] initial_bits_q;
-  level_t                      drain_q;
-  level_t                      target_drain_q;
-  level_t                      share_q;
-  level_t                      size_q;
-  level_t                      target_size_q;
-  level_t                      initial_q;
-  level_t                      target_initial_q;
-  level_t                      size_eighth_q;
-  level_t                      target_size_eighth_q;
-  level_t                      initial_eighth_q;
-  level_t                      target_initial_eighth_q;
+  param_state_e              param_state_q;
+  logic         [STEP_W-1:0] step_q;
+  logic                      mul_start;
+  logic                      mul_step;
+  level_t                    drain_q;
+  level_t                    target_drain_q;
+  level_t                    share_q;
+  level_t                    size_raw;
+  level_t                    target_size_raw;
+  level_t                    initial_raw;
+  level_t                    target_initial_raw;
+  level_t                    size_q;
+  level_t                    target_size_q;
+  level_t                    initial_q;
+  level_t                    target_initial_q;
+  level_t                    size_eighth_q;
+  level_t                    target_size_eighth_q;
+  level_t                    initial_eighth_q;
+  level_t                    target_initial_eighth_q;
+
+  assign mul_start = param_start_i && (param_state_q == P_IDLE);
+  assign mul_step  = (param_state_q == P_MUL);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -101,91 +105,101 @@ module wv_rc_bucket
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_rate_q   <= '0;
-      target_rate_q  <= '0;
-      share_rate_q   <= '0;
-      dur_bits_q     <= '0;
-      size_bits_q    <= '0;
-      initial_bits_q <= '0;
-    end else if (param_start_i && (param_state_q == P_IDLE)) begin
-      drain_rate_q   <= param_drain_rate_i;
-      target_rate_q  <= param_target_rate_i;
-      share_rate_q   <= param_share_rate_i;
-      dur_bits_q     <= param_frame_dur_i;
-      size_bits_q    <= DUR_W'(param_size_ms_i);
-      initial_bits_q <= DUR_W'(param_initial_ms_i);
-    end else if (param_state_q == P_MUL) begin
-      dur_bits_q     <= dur_bits_q << 1;
-      size_bits_q    <= size_bits_q << 1;
-      initial_bits_q <= initial_bits_q << 1;
-    end
-  end
+  wv_rc_mul u_mul_drain (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (mul_start),
+      .step_i        (mul_step),
+      .multiplicand_i(param_drain_rate_i),
+      .multiplier_i  (param_frame_dur_i),
+      .product_o     (drain_q)
+  );
 
-  // Sizes in ms x kbit/s become millibits by x 1000 = x 1024 - x 32 + x 8
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_q          <= '0;
-      target_drain_q   <= '0;
-      share_q          <= '0;
-      size_q           <= '0;
-      target_size_q    <= '0;
-      initial_q        <= '0;
-      target_initial_q <= '0;
-    end else begin
-      unique case (param_state_q)
-        P_IDLE: begin
-          if (param_start_i) begin
-            drain_q          <= '0;
-            target_drain_q   <= '0;
-            share_q          <= '0;
-            size_q           <= '0;
-            target_size_q    <= '0;
-            initial_q        <= '0;
-            target_initial_q <= '0;
-          end
-        end
-        P_MUL: begin
-          drain_q <= (drain_q << 1) + (dur_bits_q[DUR_W-1] ? LEVEL_W'(drain_rate_q) : '0);
-          target_drain_q <= (target_drain_q << 1)
-              + (dur_bits_q[DUR_W-1] ? LEVEL_W'(target_rate_q) : '0);
-          share_q <= (share_q << 1) + (dur_bits_q[DUR_W-1] ? LEVEL_W'(share_rate_q) : '0);
-          size_q <= (size_q << 1) + (size_bits_q[DUR_W-1] ? LEVEL_W'(drain_rate_q) : '0);
-          target_size_q <= (target_size_q << 1)
-              + (size_bits_q[DUR_W-1] ? LEVEL_W'(target_rate_q) : '0);
-          initial_q <= (initial_q << 1) + (initial_bits_q[DUR_W-1] ? LEVEL_W'(drain_rate_q) : '0);
-          target_initial_q <= (target_initial_q << 1)
-              + (initial_bits_q[DUR_W-1] ? LEVEL_W'(target_rate_q) : '0);
-        end
-        P_SCALE_A: begin
-          size_q           <= (size_q << 10) - (size_q << 5);
-          target_size_q    <= (target_size_q << 10) - (target_size_q << 5);
-          initial_q        <= (initial_q << 10) - (initial_q << 5);
-          target_initial_q <= (target_initial_q << 10) - (target_initial_q << 5);
-        end
-        default: begin
-          size_q           <= size_q + size_eighth_q;
-          target_size_q    <= target_size_q + target_size_eighth_q;
-          initial_q        <= initial_q + initial_eighth_q;
-          target_initial_q <= target_initial_q + target_initial_eighth_q;
-        end
-      endcase
-    end
-  end
+  wv_rc_mul u_mul_target_drain (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (mul_start),
+      .step_i        (mul_step),
+      .multiplicand_i(param_target_rate_i),
+      .multiplier_i  (param_frame_dur_i),
+      .product_o     (target_drain_q)
+  );
 
-  // Raw products times 8, for the last scaling step
+  wv_rc_mul u_mul_share (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (mul_start),
+      .step_i        (mul_step),
+      .multiplicand_i(param_share_rate_i),
+      .multiplier_i  (param_frame_dur_i),
+      .product_o     (share_q)
+  );
+
+  wv_rc_mul u_mul_size (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (mul_start),
+      .step_i        (mul_step),
+      .multiplicand_i(param_drain_rate_i),
+      .multiplier_i  (DUR_W'(param_size_ms_i)),
+      .product_o     (size_raw)
+  );
+
+  wv_rc_mul u_mul_target_size (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (mul_start),
+      .step_i        (mul_step),
+      .multiplicand_i(param_target_rate_i),
+      .multiplier_i  (DUR_W'(param_size_ms_i)),
+      .product_o     (target_size_raw)
+  );
+
+  wv_rc_mul u_mul_initial (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (mul_start),
+      .step_i        (mul_step),
+      .multiplicand_i(param_drain_rate_i),
+      .multiplier_i  (DUR_W'(param_initial_ms_i)),
+      .product_o     (initial_raw)
+  );
+
+  wv_rc_mul u_mul_target_initial (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (mul_start),
+      .step_i        (mul_step),
+      .multiplicand_i(param_target_rate_i),
+      .multiplier_i  (DUR_W'(param_initial_ms_i)),
+      .product_o     (target_initial_raw)
+  );
+
+  // x 1000 = x 1024 - x 32 + x 8
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      size_q                  <= '0;
+      target_size_q           <= '0;
+      initial_q               <= '0;
+      target_initial_q        <= '0;
       size_eighth_q           <= '0;
       target_size_eighth_q    <= '0;
       initial_eighth_q        <= '0;
       target_initial_eighth_q <= '0;
     end else if (param_state_q == P_SCALE_A) begin
-      size_eighth_q           <= size_q << 3;
-      target_size_eighth_q    <= target_size_q << 3;
-      initial_eighth_q        <= initial_q << 3;
-      target_initial_eighth_q <= target_initial_q << 3;
+      size_q                  <= (size_raw << 10) - (size_raw << 5);
+      target_size_q           <= (target_size_raw << 10) - (target_size_raw << 5);
+      initial_q               <= (initial_raw << 10) - (initial_raw << 5);
+      target_initial_q        <= (target_initial_raw << 10) - (target_initial_raw << 5);
+      size_eighth_q           <= size_raw << 3;
+      target_size_eighth_q    <= target_size_raw << 3;
+      initial_eighth_q        <= initial_raw << 3;
+      target_initial_eighth_q <= target_initial_raw << 3;
+    end else if (param_state_q == P_SCALE_B) begin
+      size_q           <= size_q + size_eighth_q;
+      target_size_q    <= target_size_q + target_size_eighth_q;
+      initial_q        <= initial_q + initial_eighth_q;
+      target_initial_q <= target_initial_q + target_initial_eighth_q;
     end
   end
 
@@ -217,6 +231,12 @@ module wv_rc_bucket
   level_t                                charge_target_q;
   level_t                                clip_level_q;
   level_t                                clip_target_q;
+  logic   [         HALF_W:0]           low_level_q;
+  logic   [         HALF_W:0]           low_target_q;
+  logic   [LEVEL_W-HALF_W-1:0]          high_level_q;
+  logic   [LEVEL_W-HALF_W-1:0]          high_charge_q;
+  logic   [LEVEL_W-HALF_W-1:0]          high_target_q;
+  logic   [LEVEL_W-HALF_W-1:0]          high_tcharge_q;
   logic   [            SUM_W-1:0]        sum_level_q;
   logic   [            SUM_W-1:0]        sum_target_q;
   logic   [           DIFF_W-1:0]        diff_level_q;
@@ -263,14 +283,35 @@ module wv_rc_bucket
     end
   end
 
-  // Stage 2: charge
+  // Stage 2: charge, added in two halves with the carry registered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_level_q   <= '0;
+      low_target_q  <= '0;
+      high_level_q  <= '0;
+      high_charge_q <= '0;
+      high_target_q <= '0;
+      high_tcharge_q <= '0;
+    end else if (fold_valid_q[0]) begin
+      low_level_q    <= (HALF_W + 1)'(clip_level_q[HALF_W-1:0]) + (HALF_W + 1)'(charge_q[HALF_W-1:0]);
+      low_target_q   <= (HALF_W + 1)'(clip_target_q[HALF_W-1:0])
+          + (HALF_W + 1)'(charge_target_q[HALF_W-1:0]);
+      high_level_q   <= clip_level_q[LEVEL_W-1:HALF_W];
+      high_charge_q  <= charge_q[LEVEL_W-1:HALF_W];
+      high_target_q  <= clip_target_q[LEVEL_W-1:HALF_W];
+      high_tcharge_q <= charge_target_q[LEVEL_W-1:HALF_W];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_level_q  <= '0;
       sum_target_q <= '0;
-    end else if (fold_valid_q[0]) begin
-      sum_level_q  <= SUM_W'(clip_level_q) + SUM_W'(charge_q);
-      sum_target_q <= SUM_W'(clip_target_q) + SUM_W'(charge_target_q);
+    end else if (fold_valid_q[1]) begin
+      sum_level_q <= {(SUM_W - HALF_W)'(high_level_q) + (SUM_W - HALF_W)'(high_charge_q)
+          + (SUM_W - HALF_W)'(low_level_q[HALF_W]), low_level_q[HALF_W-1:0]};
+      sum_target_q <= {(SUM_W - HALF_W)'(high_target_q) + (SUM_W - HALF_W)'(high_tcharge_q)
+          + (SUM_W - HALF_W)'(low_target_q[HALF_W]), low_target_q[HALF_W-1:0]};
     end
   end
 
@@ -279,7 +320,7 @@ module wv_rc_bucket
     if (!rst_ni) begin
       diff_level_q  <= '0;
       diff_target_q <= '0;
-    end else if (fold_valid_q[1]) begin
+    end else if (fold_valid_q[2]) begin
       diff_level_q  <= DIFF_W'(sum_level_q) - (init_q ? '0 : DIFF_W'(drain_q));
       diff_target_q <= DIFF_W'(sum_target_q) - (init_q ? '0 : DIFF_W'(target_drain_q));
     end
@@ -291,7 +332,7 @@ module wv_rc_bucket
       new_level_q  <= '0;
       new_target_q <= '0;
       overflow_q   <= 1'b0;
-    end else if (fold_valid_q[2]) begin
+    end else if (fold_valid_q[3]) begin
       overflow_q <= check_q && !diff_level_q[DIFF_W-1]
           && (diff_level_q[DIFF_W-2:0] > (DIFF_W - 1)'(size_q));
       if (!active_q) begin

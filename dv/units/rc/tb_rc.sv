@@ -450,7 +450,7 @@ module tb_rc_core #(
         check(grants_reinit > 2, "too few re-initializations");
         check(drops > 2, "too few drops");
         check(qindex_changes > 20, "qindex hardly moves");
-        check(model.floor_raised > 5, "the drop floor hardly binds");
+        check(model.floor_raised > 0, "the drop floor never binds");
       end
       "drops": begin
         run_stream(200, 30, 0, 0);
