@@ -359,8 +359,8 @@ rules that software sees are as follows.
 * A frame whose bits would overflow one of its buckets is dropped after
   writing and ends with DROPPED and its byte count. It drains every bucket
   by one frame time and advances the layer pattern. The next frame of its
-  layer is coded at least 16 qindex steps higher, up to max_qindex. A frame
-  in flight behind it is restarted.
+  layer and size is coded at least 16 qindex steps higher, up to
+  max_qindex. A frame in flight behind it is restarted.
 * A keyframe that would overflow is dropped in the same way, and its
   keyframe request stays pending, so the next frame is a keyframe at the
   higher qindex. A keyframe coded at max_qindex is never dropped.

@@ -135,6 +135,10 @@
 #define WV_LF_LEVEL(v)           ((uint32_t)(v) & 0x3Fu)
 #define WV_LF_OVERRIDE           (1u << 6)
 
+/* Largest rate and frame duration that the bucket modes accept */
+#define WV_KBPS_MAX              1048575u
+#define WV_FRAME_DUR_MAX         1048575u
+
 /* BUF_CTRL */
 #define WV_BUF_SIZE_MS(v)        ((uint32_t)(v) & 0xFFFFu)
 #define WV_BUF_INITIAL_MS(v)     (((uint32_t)(v) & 0xFFFFu) << 16)
