@@ -173,12 +173,34 @@ package wv_ctrl_pkg;
     return tlayer_en && ((layer_ctrl.layers_m1 != '0) || (layer_ctrl.period_m1 != '0));
   endfunction
 
+  // Phases of each layer in one period of the pattern
+  function automatic logic [LAYER_MAX-1:0][PHASES_W-1:0] layer_phases(wv_desc_t desc,
+                                                                     logic tlayer_en);
+    wv_desc_layer_ctrl_t                         layer_ctrl;
+    wv_desc_pattern_t                            pattern;
+    logic                [LAYER_MAX-1:0][PHASES_W-1:0] phases;
+    logic                                        active;
+    layer_ctrl = desc[DW_LAYER_CTRL];
+    active     = pattern_active(desc, tlayer_en);
+    phases     = '0;
+    for (int p = 0; p < PATTERN_MAX; p++) begin
+      pattern = desc[DW_PATTERN0+p];
+      if (active && (p <= int'(layer_ctrl.period_m1)) && (pattern.layer < 2'(LAYER_MAX))) begin
+        phases[pattern.layer] = phases[pattern.layer] + 1'b1;
+      end
+    end
+    if (!active) begin
+      phases[0] = PHASES_W'(1);
+    end
+    return phases;
+  endfunction
+
   function automatic wv_rc_cfg_t rc_cfg(wv_desc_t desc, wv_frame_res_t res, wv_frame_geom_t geom,
+                                        logic [LAYER_MAX-1:0][PHASES_W-1:0] phases,
                                         logic tlayer_en);
     wv_desc_qp_ctrl_t    qp;
     wv_desc_lf_ctrl_t    lf_ctrl;
     wv_desc_layer_ctrl_t layer_ctrl;
-    wv_desc_pattern_t    pattern;
     wv_desc_roi_ctrl_t   roi_ctrl;
     wv_desc_roi_t        roi;
     wv_rc_cfg_t          cfg;
@@ -200,21 +222,10 @@ package wv_ctrl_pkg;
     cfg.layers_m1      = cfg.pattern_active ? layer_ctrl.layers_m1 : 2'd0;
     cfg.period         = cfg.pattern_active ? PHASES_W'(layer_ctrl.period_m1) + 1'b1 : PHASES_W'(1);
 
-    // phases of each layer in one period
+    cfg.layer_phases   = phases;
     for (int l = 0; l < LAYER_MAX; l++) begin
-      cfg.layer_phases[l] = '0;
-      cfg.layer_kbps[l]   = cfg.pattern_active ? desc[DW_LAYER_KBPS0+l][KBPS_W-1:0]
+      cfg.layer_kbps[l] = cfg.pattern_active ? desc[DW_LAYER_KBPS0+l][KBPS_W-1:0]
           : ((l == 0) ? cfg.target_kbps : '0);
-    end
-    for (int p = 0; p < PATTERN_MAX; p++) begin
-      pattern = desc[DW_PATTERN0+p];
-      if (cfg.pattern_active && (p <= int'(layer_ctrl.period_m1))
-          && (pattern.layer < 2'(LAYER_MAX))) begin
-        cfg.layer_phases[pattern.layer] = cfg.layer_phases[pattern.layer] + 1'b1;
-      end
-    end
-    if (!cfg.pattern_active) begin
-      cfg.layer_phases[0] = PHASES_W'(1);
     end
 
     cfg.sbs         = SBS_W'(geom.sb_cols * geom.sb_rows);

@@ -727,14 +727,23 @@ module wv_fctl
 
   // Rate-control view of each slot, registered at the resolve cycle and moved
   // with the frame, so the pattern counts are off the request path
-  wv_rc_cfg_t enc_rc_cfg_q;
-  wv_rc_cfg_t wr_rc_cfg_q;
+  wv_rc_cfg_t                          enc_rc_cfg_q;
+  wv_rc_cfg_t                          wr_rc_cfg_q;
+  logic       [LAYER_MAX-1:0][PHASES_W-1:0] enc_phases_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enc_phases_q <= '0;
+    end else if (enc_state_q == E_GEOM) begin
+      enc_phases_q <= layer_phases(enc_desc_q, TLAYER_EN);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enc_rc_cfg_q <= '0;
     end else if (resolve) begin
-      enc_rc_cfg_q <= rc_cfg(enc_desc_q, res, enc_geom_q, TLAYER_EN);
+      enc_rc_cfg_q <= rc_cfg(enc_desc_q, res, enc_geom_q, enc_phases_q, TLAYER_EN);
     end
   end
 

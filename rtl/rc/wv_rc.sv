@@ -104,20 +104,26 @@ module wv_rc
   logic           [       LAYERS-1:0][RATE_W-1:0] share_rate;
   logic           [       RATE_W-1:0]             headroom;
 
+  // The rate fields are registered, then the rates, before the buckets take them
+  logic                                    fields_ready_q;
+  logic                                    rates_ready_q;
+  logic   [LAYERS-1:0][KBPS_W-1:0]         layer_kbps_q;
+  logic   [KBPS_W-1:0]                     target_kbps_q;
+  logic   [KBPS_W-1:0]                     max_kbps_q;
+  logic                                    vbr_q;
+
   assign cfg = cfg_wr_q ? fctl_rc_wr_cfg_i : fctl_rc_cfg_i;
   assign vbr = (cfg.rc_mode == RC_VBR);
-  assign headroom = RATE_W'(cfg.max_kbps) - RATE_W'(cfg.target_kbps);
+  assign headroom = RATE_W'(max_kbps_q) - RATE_W'(target_kbps_q);
 
   always_comb begin
     for (int l = 0; l < LAYERS; l++) begin
-      target_rate[l] = RATE_W'(cfg.layer_kbps[l]);
-      drain_rate[l]  = vbr ? target_rate[l] + headroom : target_rate[l];
-      share_rate[l]  = (l == 0) ? target_rate[l] : target_rate[l] - RATE_W'(cfg.layer_kbps[l-1]);
+      target_rate[l] = RATE_W'(layer_kbps_q[l]);
+      drain_rate[l]  = vbr_q ? target_rate[l] + headroom : target_rate[l];
+      share_rate[l]  = (l == 0) ? target_rate[l] : target_rate[l] - RATE_W'(layer_kbps_q[l-1]);
     end
   end
 
-  // Rates are registered a cycle before the buckets take them
-  logic                                    rates_ready_q;
   logic   [LAYERS-1:0][RATE_W-1:0]         target_rate_q;
   logic   [LAYERS-1:0][RATE_W-1:0]         drain_rate_q;
   logic   [LAYERS-1:0][RATE_W-1:0]         share_rate_q;
@@ -237,23 +243,43 @@ module wv_rc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rates_ready_q <= 1'b0;
-      target_rate_q <= '0;
-      drain_rate_q  <= '0;
-      share_rate_q  <= '0;
-      frame_dur_q   <= '0;
-      size_ms_q     <= '0;
-      initial_ms_q  <= '0;
-      layers_m1_q   <= '0;
-    end else if (param_wait && !launched_q && !rates_ready_q) begin
-      rates_ready_q <= 1'b1;
-      target_rate_q <= target_rate;
-      drain_rate_q  <= drain_rate;
-      share_rate_q  <= share_rate;
+      fields_ready_q <= 1'b0;
+      layer_kbps_q   <= '0;
+      target_kbps_q  <= '0;
+      max_kbps_q     <= '0;
+      vbr_q          <= 1'b0;
+      frame_dur_q    <= '0;
+      size_ms_q      <= '0;
+      initial_ms_q   <= '0;
+      layers_m1_q    <= '0;
+    end else if (param_wait && !launched_q && !fields_ready_q && !rates_ready_q) begin
+      fields_ready_q <= 1'b1;
+      for (int l = 0; l < LAYERS; l++) begin
+        layer_kbps_q[l] <= cfg.layer_kbps[l];
+      end
+      target_kbps_q <= cfg.target_kbps;
+      max_kbps_q    <= cfg.max_kbps;
+      vbr_q         <= vbr;
       frame_dur_q   <= cfg.frame_dur;
       size_ms_q     <= cfg.buf_ctrl.size_ms;
       initial_ms_q  <= cfg.buf_ctrl.initial_ms;
       layers_m1_q   <= cfg.layers_m1;
+    end else if (fields_ready_q) begin
+      fields_ready_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rates_ready_q <= 1'b0;
+      target_rate_q <= '0;
+      drain_rate_q  <= '0;
+      share_rate_q  <= '0;
+    end else if (fields_ready_q) begin
+      rates_ready_q <= 1'b1;
+      target_rate_q <= target_rate;
+      drain_rate_q  <= drain_rate;
+      share_rate_q  <= share_rate;
     end else if (param_start) begin
       rates_ready_q <= 1'b0;
     end
