@@ -318,7 +318,9 @@ it starts, and its descriptor's own kf_req. The requests it serves are hidden
 from the next frame's view, so a frame started while the keyframe is being
 written is not made a second keyframe. They are cleared when the keyframe
 commits and return to pending when it ends in any other way, so the next
-frame started or restarted is a keyframe. A request is never lost.
+frame started or restarted is a keyframe. A descriptor with kf_req set that
+ends with CONFIG_ERROR was resolved as a keyframe, so its own request also
+becomes pending. A request is never lost.
 
 3.5 Buffer allocation
 ---------------------

@@ -350,8 +350,12 @@ whose descriptor carries them. The effect of each change is given below.
      - Clears S.valid when it enters the write phase, so the next bucket-mode
        frame starts from initial levels.
 
-An aborted frame and a frame that ends in error change nothing, and the
-frame after it is granted again on the same view. A dropped frame drains
+A frame aborted or failed in its encode phase changes nothing, and it is
+granted again on the same view. A frame aborted or failed in its write
+phase makes W invalid, and what its entry to the write phase did to S
+stays: the previous frame folded in with its actual bytes, a
+re-initialization, or the clearing of S.valid by a constant-QP frame. The
+frame after it is then granted on S alone. A dropped frame drains
 every bucket by one frame time, becomes its layer's reference with the
 floor set, and advances the layer pattern. A restarted frame is granted
 again on the view it then sees, which is S with the settled outcomes of
