@@ -173,21 +173,27 @@ package wv_ctrl_pkg;
     return tlayer_en && ((layer_ctrl.layers_m1 != '0) || (layer_ctrl.period_m1 != '0));
   endfunction
 
-  // Phases of each layer in one period of the pattern
+  // Phases of each layer in one period of the pattern, counted by an adder tree
   function automatic logic [LAYER_MAX-1:0][PHASES_W-1:0] layer_phases(wv_desc_t desc,
                                                                      logic tlayer_en);
-    wv_desc_layer_ctrl_t                         layer_ctrl;
-    wv_desc_pattern_t                            pattern;
+    wv_desc_layer_ctrl_t                               layer_ctrl;
+    wv_desc_pattern_t                                  pattern;
+    logic                [LAYER_MAX-1:0][PATTERN_MAX-1:0] hit;
     logic                [LAYER_MAX-1:0][PHASES_W-1:0] phases;
-    logic                                        active;
+    logic                                              active;
     layer_ctrl = desc[DW_LAYER_CTRL];
     active     = pattern_active(desc, tlayer_en);
-    phases     = '0;
     for (int p = 0; p < PATTERN_MAX; p++) begin
       pattern = desc[DW_PATTERN0+p];
-      if (active && (p <= int'(layer_ctrl.period_m1)) && (pattern.layer < 2'(LAYER_MAX))) begin
-        phases[pattern.layer] = phases[pattern.layer] + 1'b1;
+      for (int l = 0; l < LAYER_MAX; l++) begin
+        hit[l][p] = active && (p <= int'(layer_ctrl.period_m1)) && (pattern.layer == 2'(l));
       end
+    end
+    for (int l = 0; l < LAYER_MAX; l++) begin
+      phases[l] = ((PHASES_W'(hit[l][0]) + PHASES_W'(hit[l][1]))
+          + (PHASES_W'(hit[l][2]) + PHASES_W'(hit[l][3])))
+          + ((PHASES_W'(hit[l][4]) + PHASES_W'(hit[l][5]))
+          + (PHASES_W'(hit[l][6]) + PHASES_W'(hit[l][7])));
     end
     if (!active) begin
       phases[0] = PHASES_W'(1);

@@ -36,7 +36,6 @@ module wv_rc
   localparam int unsigned LOG_STEPS = 6;
   localparam int unsigned STEP_W = 3;
   localparam int unsigned SUM_W = QINDEX_W + 2;
-  localparam int unsigned BYTES_BITS_W = 45;
 
   // ===========================================================================
   // Job sequencer states
@@ -112,6 +111,18 @@ module wv_rc
   logic   [KBPS_W-1:0]                     max_kbps_q;
   logic                                    vbr_q;
 
+  logic   [LAYERS-1:0][RATE_W-1:0]         target_rate_q;
+  logic   [LAYERS-1:0][RATE_W-1:0]         drain_rate_q;
+  logic   [LAYERS-1:0][RATE_W-1:0]         share_rate_q;
+  logic   [ DUR_W-1:0]                     frame_dur_q;
+  logic   [  MS_W-1:0]                     size_ms_q;
+  logic   [  MS_W-1:0]                     initial_ms_q;
+  logic   [RATE_W-1:0]                     headroom_q;
+  logic                                    drain_ready_q;
+  logic   [SCALED_MS_W-1:0]                size_scaled_q;
+  logic   [SCALED_MS_W-1:0]                initial_scaled_q;
+  logic   [       1:0]                     layers_m1_q;
+
   assign cfg = cfg_wr_q ? fctl_rc_wr_cfg_i : fctl_rc_cfg_i;
   assign vbr = (cfg.rc_mode == RC_VBR);
   assign headroom = RATE_W'(max_kbps_q) - RATE_W'(target_kbps_q);
@@ -119,18 +130,10 @@ module wv_rc
   always_comb begin
     for (int l = 0; l < LAYERS; l++) begin
       target_rate[l] = RATE_W'(layer_kbps_q[l]);
-      drain_rate[l]  = vbr_q ? target_rate[l] + headroom : target_rate[l];
       share_rate[l]  = (l == 0) ? target_rate[l] : target_rate[l] - RATE_W'(layer_kbps_q[l-1]);
+      drain_rate[l]  = vbr_q ? target_rate_q[l] + headroom_q : target_rate_q[l];
     end
   end
-
-  logic   [LAYERS-1:0][RATE_W-1:0]         target_rate_q;
-  logic   [LAYERS-1:0][RATE_W-1:0]         drain_rate_q;
-  logic   [LAYERS-1:0][RATE_W-1:0]         share_rate_q;
-  logic   [ DUR_W-1:0]                     frame_dur_q;
-  logic   [  MS_W-1:0]                     size_ms_q;
-  logic   [  MS_W-1:0]                     initial_ms_q;
-  logic   [       1:0]                     layers_m1_q;
 
   // Layer of the requesting frame, and of the write-phase frame
   logic [1:0] enc_layer;
@@ -181,8 +184,8 @@ module wv_rc
         .param_target_rate_i (target_rate_q[l]),
         .param_share_rate_i  (share_rate_q[l]),
         .param_frame_dur_i   (frame_dur_q),
-        .param_size_ms_i     (size_ms_q),
-        .param_initial_ms_i  (initial_ms_q),
+        .param_size_i        (size_scaled_q),
+        .param_initial_i     (initial_scaled_q),
         .param_valid_o       (param_valid[l]),
         .param_size_o        (param_size[l]),
         .param_target_size_o (param_target_size[l]),
@@ -239,7 +242,7 @@ module wv_rc
   assign fold_wait = (state_q == ST_XFER_INIT) || (state_q == ST_DEC_FOLD)
       || (state_q == ST_DEC_DROP) || (state_q == ST_G_VIEW_FOLD) || (state_q == ST_G_INIT)
       || (state_q == ST_G_CORR);
-  assign param_start = param_wait && !launched_q && rates_ready_q;
+  assign param_start = param_wait && !launched_q && drain_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,7 +255,8 @@ module wv_rc
       size_ms_q      <= '0;
       initial_ms_q   <= '0;
       layers_m1_q    <= '0;
-    end else if (param_wait && !launched_q && !fields_ready_q && !rates_ready_q) begin
+    end else if (param_wait && !launched_q && !fields_ready_q && !rates_ready_q
+                 && !drain_ready_q) begin
       fields_ready_q <= 1'b1;
       for (int l = 0; l < LAYERS; l++) begin
         layer_kbps_q[l] <= cfg.layer_kbps[l];
@@ -269,19 +273,39 @@ module wv_rc
     end
   end
 
+  // Target and share rates, headroom and sizes in ms x 1000 (x 1024 - x 32 + x 8)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rates_ready_q <= 1'b0;
-      target_rate_q <= '0;
-      drain_rate_q  <= '0;
-      share_rate_q  <= '0;
+      rates_ready_q    <= 1'b0;
+      target_rate_q    <= '0;
+      share_rate_q     <= '0;
+      headroom_q       <= '0;
+      size_scaled_q    <= '0;
+      initial_scaled_q <= '0;
     end else if (fields_ready_q) begin
-      rates_ready_q <= 1'b1;
-      target_rate_q <= target_rate;
-      drain_rate_q  <= drain_rate;
-      share_rate_q  <= share_rate;
-    end else if (param_start) begin
+      rates_ready_q    <= 1'b1;
+      target_rate_q    <= target_rate;
+      share_rate_q     <= share_rate;
+      headroom_q       <= headroom;
+      size_scaled_q    <= (SCALED_MS_W'(size_ms_q) << 10) - (SCALED_MS_W'(size_ms_q) << 5)
+          + (SCALED_MS_W'(size_ms_q) << 3);
+      initial_scaled_q <= (SCALED_MS_W'(initial_ms_q) << 10) - (SCALED_MS_W'(initial_ms_q) << 5)
+          + (SCALED_MS_W'(initial_ms_q) << 3);
+    end else if (rates_ready_q) begin
       rates_ready_q <= 1'b0;
+    end
+  end
+
+  // Drain rate of each bucket
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_ready_q <= 1'b0;
+      drain_rate_q  <= '0;
+    end else if (rates_ready_q) begin
+      drain_ready_q <= 1'b1;
+      drain_rate_q  <= drain_rate;
+    end else if (param_start) begin
+      drain_ready_q <= 1'b0;
     end
   end
   assign fold_start = fold_wait && !launched_q;
@@ -442,14 +466,29 @@ module wv_rc
   // ===========================================================================
   // Drop decision arithmetic
   // ===========================================================================
-  logic   [BYTES_BITS_W-7:0] bits_partial_q;
+  logic   [             5:0] bits_step_q;
+  level_t                    bits_product;
   level_t                    bits_q;
   logic                      drop_valid_q;
   logic                      drop_q;
   logic                      wr_key_at_max;
+  logic                      bits_done;
   level_t                    bits_value;
 
-  assign bits_value = LEVEL_W'(bits_partial_q + (BYTES_BITS_W - 6)'(bytes_q)) << 6;
+  assign bits_value = bits_product;
+
+  wv_rc_mul #(
+      .MULTIPLICAND_W(BITS_PER_BYTE_W),
+      .MULTIPLIER_W  (BYTES_W)
+  ) u_mul_bits (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       ((state_q == ST_DEC_BITS) && (bits_step_q == '0)),
+      .step_i        ((state_q == ST_DEC_BITS) && (bits_step_q != '0)),
+      .multiplicand_i(BITS_PER_BYTE_W'(MILLIBITS_PER_BYTE)),
+      .multiplier_i  (bytes_q),
+      .product_o     (bits_product)
+  );
 
   assign wr_key_at_max = (fctl_rc_wr_cfg_i.frame_type == FRAME_KEY)
       && (wr_grant_q.qindex == fctl_rc_wr_cfg_i.max_qindex);
@@ -515,10 +554,8 @@ module wv_rc
           end
         end
         ST_DEC_BITS: begin
-          step_q <= step_q + 1'b1;
-          if (step_q == 3'd1) begin
+          if (bits_done) begin
             state_q <= ST_DEC_PARAM;
-            step_q  <= '0;
           end
         end
         ST_DEC_FOLD: begin
@@ -632,22 +669,26 @@ module wv_rc
       charge_q <= '0;
     end else if (grant_start) begin
       charge_q <= exp2fx(wr_grant_q.est);
-    end else if ((state_q == ST_DEC_BITS) && (step_q == 3'd1)) begin
+    end else if (bits_done) begin
       charge_q <= bits_value;
     end
   end
 
-  // Bits of the written frame, bytes x 8000 = (x 128 - x 4 + x 1) x 64
+  // Bits of the written frame, bytes x 8000, one multiplier bit a cycle
+  assign bits_done = (state_q == ST_DEC_BITS) && (bits_step_q == 6'(BYTES_W + 1));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bits_partial_q <= '0;
-      bits_q         <= '0;
+      bits_step_q <= '0;
+      bits_q      <= '0;
     end else if (state_q == ST_DEC_BITS) begin
-      if (step_q == 3'd0) begin
-        bits_partial_q <= ((BYTES_BITS_W - 6)'(bytes_q) << 7) - ((BYTES_BITS_W - 6)'(bytes_q) << 2);
-      end else begin
-        bits_q <= bits_value;
+      bits_step_q <= bits_step_q + 1'b1;
+      if (bits_done) begin
+        bits_q      <= bits_value;
+        bits_step_q <= '0;
       end
+    end else begin
+      bits_step_q <= '0;
     end
   end
 

@@ -15,8 +15,8 @@ module wv_rc_bucket
     input  logic   [RATE_W-1:0] param_target_rate_i,
     input  logic   [RATE_W-1:0] param_share_rate_i,
     input  logic   [ DUR_W-1:0] param_frame_dur_i,
-    input  logic   [  MS_W-1:0] param_size_ms_i,
-    input  logic   [  MS_W-1:0] param_initial_ms_i,
+    input  logic   [SCALED_MS_W-1:0] param_size_i,
+    input  logic   [SCALED_MS_W-1:0] param_initial_i,
     output logic                param_valid_o,
     output level_t              param_size_o,
     output level_t              param_target_size_o,
@@ -45,173 +45,134 @@ module wv_rc_bucket
   localparam int unsigned HALF_W = LEVEL_W / 2;
 
   // ===========================================================================
-  // Products of the rates, then sizes scaled from ms x kbit/s to millibits
+  // Products of the rates, sizes already in ms x 1000
   // ===========================================================================
-  typedef enum logic [1:0] {
-    P_IDLE,
-    P_MUL,
-    P_SCALE_A,
-    P_SCALE_B
-  } param_state_e;
+  logic                   param_busy_q;
+  logic [STEP_W-1:0]      step_q;
+  logic                   mul_start;
+  logic                   mul_step;
+  level_t                 drain_q;
+  level_t                 target_drain_q;
+  level_t                 share_q;
+  level_t                 size_q;
+  level_t                 target_size_q;
+  level_t                 initial_q;
+  level_t                 target_initial_q;
+  logic                   param_valid_q;
 
-  param_state_e              param_state_q;
-  logic         [STEP_W-1:0] step_q;
-  logic                      mul_start;
-  logic                      mul_step;
-  level_t                    drain_q;
-  level_t                    target_drain_q;
-  level_t                    share_q;
-  level_t                    size_raw;
-  level_t                    target_size_raw;
-  level_t                    initial_raw;
-  level_t                    target_initial_raw;
-  level_t                    size_q;
-  level_t                    target_size_q;
-  level_t                    initial_q;
-  level_t                    target_initial_q;
-  level_t                    size_eighth_q;
-  level_t                    target_size_eighth_q;
-  level_t                    initial_eighth_q;
-  level_t                    target_initial_eighth_q;
-
-  assign mul_start = param_start_i && (param_state_q == P_IDLE);
-  assign mul_step  = (param_state_q == P_MUL);
+  assign mul_start = param_start_i && !param_busy_q;
+  assign mul_step  = param_busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      param_state_q <= P_IDLE;
+      param_busy_q  <= 1'b0;
       step_q        <= '0;
+      param_valid_q <= 1'b0;
     end else begin
-      unique case (param_state_q)
-        P_IDLE: begin
-          if (param_start_i) begin
-            param_state_q <= P_MUL;
-            step_q        <= '0;
-          end
+      param_valid_q <= 1'b0;
+      if (mul_start) begin
+        param_busy_q <= 1'b1;
+        step_q       <= '0;
+      end else if (param_busy_q) begin
+        step_q <= step_q + 1'b1;
+        if (step_q == STEP_W'(MUL_STEPS - 1)) begin
+          param_busy_q  <= 1'b0;
+          param_valid_q <= 1'b1;
         end
-        P_MUL: begin
-          step_q <= step_q + 1'b1;
-          if (step_q == STEP_W'(MUL_STEPS - 1)) begin
-            param_state_q <= P_SCALE_A;
-          end
-        end
-        P_SCALE_A: begin
-          param_state_q <= P_SCALE_B;
-        end
-        default: begin
-          param_state_q <= P_IDLE;
-        end
-      endcase
+      end
     end
   end
 
-  wv_rc_mul u_mul_drain (
+  wv_rc_mul #(
+      .MULTIPLICAND_W(RATE_W),
+      .MULTIPLIER_W  (SCALED_MS_W)
+  ) u_mul_drain (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (mul_start),
       .step_i        (mul_step),
       .multiplicand_i(param_drain_rate_i),
-      .multiplier_i  (param_frame_dur_i),
+      .multiplier_i  (SCALED_MS_W'(param_frame_dur_i)),
       .product_o     (drain_q)
   );
 
-  wv_rc_mul u_mul_target_drain (
+  wv_rc_mul #(
+      .MULTIPLICAND_W(RATE_W),
+      .MULTIPLIER_W  (SCALED_MS_W)
+  ) u_mul_target_drain (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (mul_start),
       .step_i        (mul_step),
       .multiplicand_i(param_target_rate_i),
-      .multiplier_i  (param_frame_dur_i),
+      .multiplier_i  (SCALED_MS_W'(param_frame_dur_i)),
       .product_o     (target_drain_q)
   );
 
-  wv_rc_mul u_mul_share (
+  wv_rc_mul #(
+      .MULTIPLICAND_W(RATE_W),
+      .MULTIPLIER_W  (SCALED_MS_W)
+  ) u_mul_share (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (mul_start),
       .step_i        (mul_step),
       .multiplicand_i(param_share_rate_i),
-      .multiplier_i  (param_frame_dur_i),
+      .multiplier_i  (SCALED_MS_W'(param_frame_dur_i)),
       .product_o     (share_q)
   );
 
-  wv_rc_mul u_mul_size (
+  wv_rc_mul #(
+      .MULTIPLICAND_W(RATE_W),
+      .MULTIPLIER_W  (SCALED_MS_W)
+  ) u_mul_size (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (mul_start),
       .step_i        (mul_step),
       .multiplicand_i(param_drain_rate_i),
-      .multiplier_i  (DUR_W'(param_size_ms_i)),
-      .product_o     (size_raw)
+      .multiplier_i  (param_size_i),
+      .product_o     (size_q)
   );
 
-  wv_rc_mul u_mul_target_size (
+  wv_rc_mul #(
+      .MULTIPLICAND_W(RATE_W),
+      .MULTIPLIER_W  (SCALED_MS_W)
+  ) u_mul_target_size (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (mul_start),
       .step_i        (mul_step),
       .multiplicand_i(param_target_rate_i),
-      .multiplier_i  (DUR_W'(param_size_ms_i)),
-      .product_o     (target_size_raw)
+      .multiplier_i  (param_size_i),
+      .product_o     (target_size_q)
   );
 
-  wv_rc_mul u_mul_initial (
+  wv_rc_mul #(
+      .MULTIPLICAND_W(RATE_W),
+      .MULTIPLIER_W  (SCALED_MS_W)
+  ) u_mul_initial (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (mul_start),
       .step_i        (mul_step),
       .multiplicand_i(param_drain_rate_i),
-      .multiplier_i  (DUR_W'(param_initial_ms_i)),
-      .product_o     (initial_raw)
+      .multiplier_i  (param_initial_i),
+      .product_o     (initial_q)
   );
 
-  wv_rc_mul u_mul_target_initial (
+  wv_rc_mul #(
+      .MULTIPLICAND_W(RATE_W),
+      .MULTIPLIER_W  (SCALED_MS_W)
+  ) u_mul_target_initial (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (mul_start),
       .step_i        (mul_step),
       .multiplicand_i(param_target_rate_i),
-      .multiplier_i  (DUR_W'(param_initial_ms_i)),
-      .product_o     (target_initial_raw)
+      .multiplier_i  (param_initial_i),
+      .product_o     (target_initial_q)
   );
-
-  // x 1000 = x 1024 - x 32 + x 8
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      size_q                  <= '0;
-      target_size_q           <= '0;
-      initial_q               <= '0;
-      target_initial_q        <= '0;
-      size_eighth_q           <= '0;
-      target_size_eighth_q    <= '0;
-      initial_eighth_q        <= '0;
-      target_initial_eighth_q <= '0;
-    end else if (param_state_q == P_SCALE_A) begin
-      size_q                  <= (size_raw << 10) - (size_raw << 5);
-      target_size_q           <= (target_size_raw << 10) - (target_size_raw << 5);
-      initial_q               <= (initial_raw << 10) - (initial_raw << 5);
-      target_initial_q        <= (target_initial_raw << 10) - (target_initial_raw << 5);
-      size_eighth_q           <= size_raw << 3;
-      target_size_eighth_q    <= target_size_raw << 3;
-      initial_eighth_q        <= initial_raw << 3;
-      target_initial_eighth_q <= target_initial_raw << 3;
-    end else if (param_state_q == P_SCALE_B) begin
-      size_q           <= size_q + size_eighth_q;
-      target_size_q    <= target_size_q + target_size_eighth_q;
-      initial_q        <= initial_q + initial_eighth_q;
-      target_initial_q <= target_initial_q + target_initial_eighth_q;
-    end
-  end
-
-  logic param_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      param_valid_q <= 1'b0;
-    end else begin
-      param_valid_q <= (param_state_q == P_SCALE_B);
-    end
-  end
 
   assign param_valid_o       = param_valid_q;
   assign param_size_o        = size_q;

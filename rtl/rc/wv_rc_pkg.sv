@@ -13,7 +13,11 @@ package wv_rc_pkg;
   localparam int unsigned LEVEL_W = 48;  // millibits
   localparam int unsigned LOG_W = 10;  // 1/16 octave
   localparam int unsigned MS_W = 16;
-  localparam int unsigned MUL_STEPS = DUR_W;
+  localparam int unsigned SCALED_MS_W = 26;  // ms x 1000
+  localparam int unsigned MUL_STEPS = SCALED_MS_W;
+  localparam int unsigned BYTES_W = 32;
+  localparam int unsigned BITS_PER_BYTE_W = 13;
+  localparam int unsigned MILLIBITS_PER_BYTE = 8000;
   localparam int unsigned CALC_W = 13;  // signed qindex arithmetic
   localparam int unsigned LOG_FRAC = 4;
 
