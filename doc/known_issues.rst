@@ -125,7 +125,8 @@ The following weaknesses were found by the unit designers, the verifiers or the 
        (32 qindex steps per doubling of bits) and the keyframe class step of 32 are first choices, not
        fitted to measured frames.
    * - Rate-control grant latency
-     - A bucket-mode grant takes about 80 cycles in E_RC, on the serial part of every frame.
+     - A bucket-mode grant took up to 124 cycles in E_RC in ``rc_random``, on the serial part of every
+       frame.
    * - Simulator crash
      - One run with memory tracing ended in a crash of the simulator's foreign code. It was not
        reproduced.

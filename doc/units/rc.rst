@@ -382,16 +382,21 @@ The modules are listed below.
    * - wv_rc_bucket
      - One bucket: drains, sizes and initial levels from the rates, and the
        fold pipeline. One instance per layer, one in the TLAYER_EN=0 build.
+   * - wv_rc_mul
+     - Shift-add multiplier, one multiplier bit a cycle, so each step adds
+       only the multiplicand's width
    * - wv_rc_pkg
      - Widths, constants, LOG and EXP, the key and grant types
 
-A bucket forms its seven products (D_l, Dt_l, the budget product s_l x
-FRAME_DUR, and the sizes and initial levels before scaling) with bit-serial
-multipliers over 20 cycles, one 48-bit add each per cycle, then scales the
-sizes by 1000 in two steps (x 1024 - x 32, then + x 8). The fold is a
-four-stage pipeline: clamp to the size, add the charge, subtract the drain,
-limit and flag the overflow. A correction term reads the second stage with
-a charge of half the size.
+The rate fields of the selected slot are registered, then the rates, the
+headroom and the sizes in ms x 1000, then the drain rates, so no add follows
+a port. A bucket forms its seven products (D_l, Dt_l, the budget product
+s_l x FRAME_DUR, the sizes and the initial levels) with seven multipliers
+over 26 cycles. The fold is a five-stage pipeline: clamp to the size, add
+the charge in two halves, subtract the drain, limit and flag the overflow.
+A correction term reads the charge sum with a charge of half the size. The
+frame's bits are formed by one more multiplier from the byte count in 32
+cycles.
 
 The sequencer runs one job at a time, in the priority order below. Each job
 reads S only, and S changes only between jobs, so the order of requests
@@ -417,9 +422,10 @@ cannot change a result.
        re-initializing, the correction terms of layer k, six LOG steps and
        six calculation steps
 
-A grant takes about 80 cycles, or about 50 without W, and a drop decision
-about 35. Constant QP answers a grant in 7 cycles and a decision in the
-cycle after fctl_rc_bytes_valid_i, as before the bucket modes were built.
+In rc_random the longest grant took 124 cycles and the longest drop
+decision 115, each including a wait behind another job. Constant QP
+answers a grant in 7 cycles and a decision in the cycle after
+fctl_rc_bytes_valid_i, as before the bucket modes were built.
 
 7.2 Ports
 ---------

@@ -91,6 +91,8 @@ module tb_rc_core #(
   int    qindex_changes = 0;
   int    last_qindex = -1;
   bit    wr_committed = 0;
+  int    grant_cycles_max = 0;
+  int    decision_cycles_max = 0;
 
   function automatic void check(bit ok, string what);
     if (!ok) begin
@@ -133,6 +135,7 @@ module tb_rc_core #(
         return;
       end
     end
+    if (waited + 1 > grant_cycles_max) grant_cycles_max = waited + 1;
     check(int'(qindex) == exp_q, $sformatf("grant %0d qindex %0d, expected %0d", grants, qindex,
                                            exp_q));
     check(int'(lf_level) == exp_lf, $sformatf("grant %0d lf_level %0d, expected %0d", grants,
@@ -181,6 +184,7 @@ module tb_rc_core #(
         return;
       end
     end
+    if (waited + 1 > decision_cycles_max) decision_cycles_max = waited + 1;
     check(drop == exp_drop, $sformatf("frame bytes %0d drop %0b, expected %0b", n, drop, exp_drop));
     dropped_frame = exp_drop;
   endtask
@@ -467,6 +471,8 @@ module tb_rc_core #(
     endcase
     $display("grants %0d (bucket %0d, on estimate %0d, after commit %0d, reinit %0d)", grants,
              grants_bucket, grants_on_estimate, grants_after_commit, grants_reinit);
+    $display("longest grant %0d cycles, longest drop decision %0d cycles", grant_cycles_max,
+             decision_cycles_max);
     $display("drops %0d (keyframes %0d, floor raised %0d), restarts %0d, aborts %0d", drops,
              key_drops, model.floor_raised, restarts, aborts);
     if (errors != 0) begin
