@@ -241,11 +241,14 @@ task automatic case_queue();
     @(negedge clk);
     if (rc_bytes_valid) break;
   end
-  @(posedge clk);
+  // The read is accepted in the second cycle of ARVALID
   @(posedge clk);
   araddr  <= REG_STATUS;
   arvalid <= 1'b1;
-  @(posedge clk);
+  forever begin
+    @(posedge clk);
+    if (arready) break;
+  end
   arvalid <= 1'b0;
   forever begin
     @(negedge clk);
