@@ -421,9 +421,8 @@ references from REF_CTRL. The layer is reported in the status record.
 
 The register port takes 32-bit accesses at word addresses. A write is
 accepted when AWVALID and WVALID are both high and no write response is
-pending. Its response follows one cycle later. A read is accepted in the
-second cycle of ARVALID at the earliest, when no read response is pending,
-and its data follows one cycle later. Writes apply
+pending. Its response follows one cycle later. A read is accepted when no
+read response is pending, and its data follows one cycle later. Writes apply
 WSTRB per byte. After a PUSH the descriptor is copied into the queue
 over 12 cycles, and a write that arrives meanwhile waits for its handshake.
 Reads do not wait. Every response is OKAY. Reads of unmapped addresses return 0

@@ -47,8 +47,7 @@ The modules are listed below.
      - Rate control (Rate Control Unit)
 
 The register port takes a write when AWVALID and WVALID are both high and no
-B response is pending, and a read in the second cycle of ARVALID when no R response
-is pending, from a registered address. CMD bits
+B response is pending, and a read when no R response is pending. CMD bits
 are registered and reach the queue and the frame controller as one-cycle
 pulses in the cycle after the write handshake.
 

@@ -67,20 +67,6 @@ module wv_reg
   logic [LITE_DATA_W-1:0] rdata_q;
   logic write;
   logic read;
-  logic arvalid_q;
-  logic [LITE_ADDR_W-1:0] araddr_q;
-
-  // The read address is registered and the read accepted a cycle later, so
-  // the read mux starts from a flop rather than from the port.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arvalid_q <= 1'b0;
-      araddr_q  <= '0;
-    end else if (ready_q) begin
-      arvalid_q <= s_axil_arvalid && !read;
-      araddr_q  <= s_axil_araddr;
-    end
-  end
 
   // Readiness comes from a flop that leaves reset one cycle after release, so
   // no channel is ready while reset is asserted.
@@ -94,7 +80,7 @@ module wv_reg
 
   // Writes wait while the queue copies a pushed descriptor out of staging
   assign write = ready_q && s_axil_awvalid && s_axil_wvalid && !bvalid_q && !cmdq_reg_busy_i;
-  assign read = ready_q && s_axil_arvalid && arvalid_q && !rvalid_q;
+  assign read = ready_q && s_axil_arvalid && !rvalid_q;
   assign s_axil_awready = write;
   assign s_axil_wready = write;
   assign s_axil_arready = read;
@@ -288,7 +274,7 @@ module wv_reg
   logic [             7:0][31:0] stat_words;
   logic [            63:0][31:0] desc_words;
 
-  assign raddr         = {araddr_q[LITE_ADDR_W-1:2], 2'b00};
+  assign raddr         = {s_axil_araddr[LITE_ADDR_W-1:2], 2'b00};
   assign rdesc_index   = DESC_INDEX_W'(raddr[LITE_ADDR_W-1:2] - REG_DESC_BASE[LITE_ADDR_W-1:2]);
   assign rglobal_index = 4'(raddr[LITE_ADDR_W-1:2] - REG_RECON_BASE_LO[LITE_ADDR_W-1:2]);
   assign stat_words    = stat_reg_valid_i ? (8 * 32)'(stat_reg_rec_i) : '0;

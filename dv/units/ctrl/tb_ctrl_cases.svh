@@ -241,14 +241,11 @@ task automatic case_queue();
     @(negedge clk);
     if (rc_bytes_valid) break;
   end
-  // The read is accepted in the second cycle of ARVALID
+  @(posedge clk);
   @(posedge clk);
   araddr  <= REG_STATUS;
   arvalid <= 1'b1;
-  forever begin
-    @(posedge clk);
-    if (arready) break;
-  end
+  @(posedge clk);
   arvalid <= 1'b0;
   forever begin
     @(negedge clk);
