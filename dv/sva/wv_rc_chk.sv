@@ -6,22 +6,22 @@ module wv_rc_chk
   import wv_pkg::*;
   import wv_ctrl_pkg::*;
 (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input logic                fctl_rc_stop_i,
-    input logic                fctl_rc_req_i,
-    input wv_rc_cfg_t          fctl_rc_cfg_i,
-    input logic                rc_fctl_ack_o,
-    input logic [QINDEX_W-1:0] rc_fctl_qindex_o,
-    input logic                fctl_rc_transfer_i,
-    input logic                fctl_rc_bytes_valid_i,
-    input logic                rc_fctl_drop_valid_o,
-    input logic                fctl_rc_commit_i,
-    input logic                fctl_rc_drop_i,
-    input logic                grant_pend_q,
-    input logic                dec_pend_q,
-    input logic                xfer_pend_q,
-    input logic [         3:0] state_q
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      fctl_rc_stop_i,
+    input logic                      fctl_rc_req_i,
+    input wv_rc_cfg_t                fctl_rc_cfg_i,
+    input logic                      rc_fctl_ack_o,
+    input logic       [QINDEX_W-1:0] rc_fctl_qindex_o,
+    input logic                      fctl_rc_transfer_i,
+    input logic                      fctl_rc_bytes_valid_i,
+    input logic                      rc_fctl_drop_valid_o,
+    input logic                      fctl_rc_commit_i,
+    input logic                      fctl_rc_drop_i,
+    input logic                      grant_pend_q,
+    input logic                      dec_pend_q,
+    input logic                      xfer_pend_q,
+    input logic       [         3:0] state_q
 );
 
   localparam logic [3:0] ST_IDLE = 4'd0;

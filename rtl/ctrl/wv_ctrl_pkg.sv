@@ -130,27 +130,27 @@ package wv_ctrl_pkg;
   // Rate-control request
   // ===========================================================================
   typedef struct packed {
-    wv_rc_mode_e                      rc_mode;
-    logic [QINDEX_W-1:0]              base_qindex;
-    logic [QINDEX_W-1:0]              min_qindex;
-    logic [QINDEX_W-1:0]              max_qindex;
-    logic [KBPS_W-1:0]                target_kbps;
-    logic [KBPS_W-1:0]                max_kbps;
-    wv_desc_buf_ctrl_t                buf_ctrl;
-    logic [DUR_W-1:0]                 frame_dur;
-    wv_frame_type_e                   frame_type;
-    logic [1:0]                       layer;
-    logic                             pattern_active;
-    logic [1:0]                       layers_m1;
-    logic [PHASES_W-1:0]              period;
+    wv_rc_mode_e                        rc_mode;
+    logic [QINDEX_W-1:0]                base_qindex;
+    logic [QINDEX_W-1:0]                min_qindex;
+    logic [QINDEX_W-1:0]                max_qindex;
+    logic [KBPS_W-1:0]                  target_kbps;
+    logic [KBPS_W-1:0]                  max_kbps;
+    wv_desc_buf_ctrl_t                  buf_ctrl;
+    logic [DUR_W-1:0]                   frame_dur;
+    wv_frame_type_e                     frame_type;
+    logic [1:0]                         layer;
+    logic                               pattern_active;
+    logic [1:0]                         layers_m1;
+    logic [PHASES_W-1:0]                period;
     logic [LAYER_MAX-1:0][PHASES_W-1:0] layer_phases;
-    logic [LAYER_MAX-1:0][KBPS_W-1:0] layer_kbps;
-    logic [SBS_W-1:0]                 sbs;
-    logic                             lf_override;
-    logic [LF_LEVEL_W-1:0]            lf_level;
-    logic                             seg_enable;
-    logic [2:0]                       roi_count;
-    logic [ROI_MAX-1:0][QINDEX_W-1:0] roi_qindex_delta;
+    logic [LAYER_MAX-1:0][KBPS_W-1:0]   layer_kbps;
+    logic [SBS_W-1:0]                   sbs;
+    logic                               lf_override;
+    logic [LF_LEVEL_W-1:0]              lf_level;
+    logic                               seg_enable;
+    logic [2:0]                         roi_count;
+    logic [ROI_MAX-1:0][QINDEX_W-1:0]   roi_qindex_delta;
   } wv_rc_cfg_t;
 
   // ===========================================================================
@@ -175,12 +175,12 @@ package wv_ctrl_pkg;
 
   // Phases of each layer in one period of the pattern, counted by an adder tree
   function automatic logic [LAYER_MAX-1:0][PHASES_W-1:0] layer_phases(wv_desc_t desc,
-                                                                     logic tlayer_en);
-    wv_desc_layer_ctrl_t                               layer_ctrl;
-    wv_desc_pattern_t                                  pattern;
+                                                                      logic tlayer_en);
+    wv_desc_layer_ctrl_t                                  layer_ctrl;
+    wv_desc_pattern_t                                     pattern;
     logic                [LAYER_MAX-1:0][PATTERN_MAX-1:0] hit;
-    logic                [LAYER_MAX-1:0][PHASES_W-1:0] phases;
-    logic                                              active;
+    logic                [LAYER_MAX-1:0][   PHASES_W-1:0] phases;
+    logic                                                 active;
     layer_ctrl = desc[DW_LAYER_CTRL];
     active     = pattern_active(desc, tlayer_en);
     for (int p = 0; p < PATTERN_MAX; p++) begin

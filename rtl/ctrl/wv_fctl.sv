@@ -727,8 +727,8 @@ module wv_fctl
 
   // Rate-control view of each slot, registered at the resolve cycle and moved
   // with the frame, so the pattern counts are off the request path
-  wv_rc_cfg_t                          enc_rc_cfg_q;
-  wv_rc_cfg_t                          wr_rc_cfg_q;
+  wv_rc_cfg_t                               enc_rc_cfg_q;
+  wv_rc_cfg_t                               wr_rc_cfg_q;
   logic       [LAYER_MAX-1:0][PHASES_W-1:0] enc_phases_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -267,38 +267,44 @@ module wv_reg
   // ===========================================================================
   // Read mux
   // ===========================================================================
-  logic [ LITE_DATA_W-1:0]       rdata;
-  logic [ LITE_ADDR_W-1:0]       raddr;
-  logic [DESC_INDEX_W-1:0]       rdesc_index;
-  logic [             3:0]       rglobal_index;
-  logic [             7:0][31:0] stat_words;
-  logic [            63:0][31:0] desc_words;
+  logic [LITE_DATA_W-1:0]       rdata;
+  logic [LITE_ADDR_W-1:0]       raddr;
+  logic [            7:0][31:0] stat_words;
+  logic [           63:0][31:0] desc_words;
 
-  assign raddr         = {s_axil_araddr[LITE_ADDR_W-1:2], 2'b00};
-  assign rdesc_index   = DESC_INDEX_W'(raddr[LITE_ADDR_W-1:2] - REG_DESC_BASE[LITE_ADDR_W-1:2]);
-  assign rglobal_index = 4'(raddr[LITE_ADDR_W-1:2] - REG_RECON_BASE_LO[LITE_ADDR_W-1:2]);
-  assign stat_words    = stat_reg_valid_i ? (8 * 32)'(stat_reg_rec_i) : '0;
-  assign desc_words    = (64 * 32)'(desc_q);
+  assign raddr      = {s_axil_araddr[LITE_ADDR_W-1:2], 2'b00};
+  assign stat_words = stat_reg_valid_i ? (8 * 32)'(stat_reg_rec_i) : '0;
+  assign desc_words = (64 * 32)'(desc_q);
+
+  // Groups are decoded from the high address bits and their words selected by
+  // the low bits in parallel, then OR-ed, to keep the port-to-flop path short
+  logic sel_desc;
+  logic sel_global;
+  logic sel_stat;
+  logic [LITE_DATA_W-1:0] single_word;
+
+  assign sel_desc = (raddr[LITE_ADDR_W-1:8] == REG_DESC_BASE[LITE_ADDR_W-1:8])
+      && (raddr[7:2] < 6'(DESC_WORDS));
+  assign sel_global = (raddr[LITE_ADDR_W-1:6] == REG_RECON_BASE_LO[LITE_ADDR_W-1:6])
+      && (raddr[5:2] <= REG_STG_SIZE[5:2]);
+  assign sel_stat = (raddr[LITE_ADDR_W-1:5] == REG_STAT_WORD0[LITE_ADDR_W-1:5])
+      && (raddr[4:2] <= REG_STAT_WORD4[4:2]);
 
   always_comb begin
-    rdata = '0;
-    if ((raddr >= REG_DESC_BASE) && (raddr < (REG_DESC_BASE + LITE_ADDR_W'(4 * DESC_WORDS)))) begin
-      rdata = desc_words[rdesc_index];
-    end else if ((raddr >= REG_RECON_BASE_LO) && (raddr <= REG_STG_SIZE)) begin
-      rdata = global_words[rglobal_index];
-    end else if ((raddr >= REG_STAT_WORD0) && (raddr <= REG_STAT_WORD4)) begin
-      rdata = stat_words[3'(raddr[4:2])];
-    end else begin
-      unique case (raddr)
-        REG_ID:         rdata = WV_ID_VALUE;
-        REG_VERSION:    rdata = WV_VERSION_VALUE;
-        REG_STATUS:     rdata = 32'(status_i);
-        REG_IRQ_STATUS: rdata = 32'(irq_status_q);
-        REG_IRQ_ENABLE: rdata = 32'(irq_enable_q);
-        default:        rdata = '0;
-      endcase
-    end
+    unique case (raddr)
+      REG_ID:         single_word = WV_ID_VALUE;
+      REG_VERSION:    single_word = WV_VERSION_VALUE;
+      REG_STATUS:     single_word = 32'(status_i);
+      REG_IRQ_STATUS: single_word = 32'(irq_status_q);
+      REG_IRQ_ENABLE: single_word = 32'(irq_enable_q);
+      default:        single_word = '0;
+    endcase
   end
+
+  assign rdata = ({LITE_DATA_W{sel_desc}} & desc_words[raddr[7:2]])
+      | ({LITE_DATA_W{sel_global}} & global_words[raddr[5:2]])
+      | ({LITE_DATA_W{sel_stat}} & stat_words[raddr[4:2]])
+      | single_word;
 
   // The data register loads while no response is pending, so its enable does
   // not wait for ARVALID, which arrives late from the port.

@@ -10,26 +10,26 @@ module wv_rc
     parameter bit TLAYER_EN = 1'b1,
     parameter bit ROI_EN    = 1'b1
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  logic                                    fctl_rc_stop_i,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      fctl_rc_stop_i,
     // Grant of the encode-phase frame
-    input  logic                                    fctl_rc_req_i,
-    input  wv_rc_cfg_t                              fctl_rc_cfg_i,
-    output logic                                    rc_fctl_ack_o,
-    output logic       [QINDEX_W-1:0]               rc_fctl_qindex_o,
-    output logic       [SEGMENTS-1:0][QINDEX_W-1:0] rc_fctl_seg_qindex_o,
-    output logic       [LF_LEVEL_W-1:0]             rc_fctl_lf_level_o,
+    input  logic                                      fctl_rc_req_i,
+    input  wv_rc_cfg_t                                fctl_rc_cfg_i,
+    output logic                                      rc_fctl_ack_o,
+    output logic       [  QINDEX_W-1:0]               rc_fctl_qindex_o,
+    output logic       [  SEGMENTS-1:0][QINDEX_W-1:0] rc_fctl_seg_qindex_o,
+    output logic       [LF_LEVEL_W-1:0]               rc_fctl_lf_level_o,
     // Write-phase frame
-    input  wv_rc_cfg_t                              fctl_rc_wr_cfg_i,
-    input  logic                                    fctl_rc_transfer_i,
-    input  logic                                    fctl_rc_bytes_valid_i,
-    input  logic       [        31:0]               fctl_rc_bytes_i,
-    output logic                                    rc_fctl_drop_valid_o,
-    output logic                                    rc_fctl_drop_o,
-    input  logic                                    fctl_rc_commit_i,
-    input  logic                                    fctl_rc_drop_i,
-    input  logic                                    fctl_rc_wr_discard_i
+    input  wv_rc_cfg_t                                fctl_rc_wr_cfg_i,
+    input  logic                                      fctl_rc_transfer_i,
+    input  logic                                      fctl_rc_bytes_valid_i,
+    input  logic       [          31:0]               fctl_rc_bytes_i,
+    output logic                                      rc_fctl_drop_valid_o,
+    output logic                                      rc_fctl_drop_o,
+    input  logic                                      fctl_rc_commit_i,
+    input  logic                                      fctl_rc_drop_i,
+    input  logic                                      fctl_rc_wr_discard_i
 );
 
   localparam int unsigned LAYERS = TLAYER_EN ? LAYER_MAX : 1;
@@ -58,36 +58,36 @@ module wv_rc
     ST_G_CALC
   } rc_state_e;
 
-  rc_state_e                                      state_q;
-  logic                                           launched_q;
-  logic           [       STEP_W-1:0]             step_q;
-  logic                                           cfg_wr_q;
+  rc_state_e                                  state_q;
+  logic                                       launched_q;
+  logic         [     STEP_W-1:0]             step_q;
+  logic                                       cfg_wr_q;
 
   // Pending jobs
-  logic                                           xfer_pend_q;
-  logic                                           dec_pend_q;
-  logic                                           grant_pend_q;
-  logic           [             31:0]             bytes_q;
+  logic                                       xfer_pend_q;
+  logic                                       dec_pend_q;
+  logic                                       grant_pend_q;
+  logic         [           31:0]             bytes_q;
 
   // Settled state, pending fold, drop result
-  logic                                           s_valid_q;
-  wv_rc_key_t                                     s_key_q;
-  level_t         [       LAYERS-1:0]             s_level_q;
-  level_t         [       LAYERS-1:0]             s_target_q;
-  wv_rc_ref_t     [       LAYERS-1:0]             s_ref_q;
-  logic                                           pend_valid_q;
-  level_t         [       LAYERS-1:0]             next_level_q;
-  level_t         [       LAYERS-1:0]             next_target_q;
-  level_t         [       LAYERS-1:0]             drop_level_q;
-  level_t         [       LAYERS-1:0]             drop_target_q;
-  wv_rc_ref_t                                     wr_ref_q;
-  logic                                           overflow_q;
+  logic                                       s_valid_q;
+  wv_rc_key_t                                 s_key_q;
+  level_t       [     LAYERS-1:0]             s_level_q;
+  level_t       [     LAYERS-1:0]             s_target_q;
+  wv_rc_ref_t   [     LAYERS-1:0]             s_ref_q;
+  logic                                       pend_valid_q;
+  level_t       [     LAYERS-1:0]             next_level_q;
+  level_t       [     LAYERS-1:0]             next_target_q;
+  level_t       [     LAYERS-1:0]             drop_level_q;
+  level_t       [     LAYERS-1:0]             drop_target_q;
+  wv_rc_ref_t                                 wr_ref_q;
+  logic                                       overflow_q;
 
   // Grants of the two frames in flight
-  wv_rc_grant_t                                   enc_grant_q;
+  wv_rc_grant_t                               enc_grant_q;
   // The mode flags of the write-phase grant are not read again
   /* verilator lint_off UNUSEDSIGNAL */
-  wv_rc_grant_t                                   wr_grant_q;
+  wv_rc_grant_t                               wr_grant_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -95,33 +95,33 @@ module wv_rc
   // ===========================================================================
   // Only the rate fields of the selected configuration are read
   /* verilator lint_off UNUSEDSIGNAL */
-  wv_rc_cfg_t                                     cfg;
+  wv_rc_cfg_t                                 cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                           vbr;
-  logic           [       LAYERS-1:0][RATE_W-1:0] target_rate;
-  logic           [       LAYERS-1:0][RATE_W-1:0] drain_rate;
-  logic           [       LAYERS-1:0][RATE_W-1:0] share_rate;
-  logic           [       RATE_W-1:0]             headroom;
+  logic                                       vbr;
+  logic         [     LAYERS-1:0][RATE_W-1:0] target_rate;
+  logic         [     LAYERS-1:0][RATE_W-1:0] drain_rate;
+  logic         [     LAYERS-1:0][RATE_W-1:0] share_rate;
+  logic         [     RATE_W-1:0]             headroom;
 
   // The rate fields are registered, then the rates, before the buckets take them
-  logic                                    fields_ready_q;
-  logic                                    rates_ready_q;
-  logic   [LAYERS-1:0][KBPS_W-1:0]         layer_kbps_q;
-  logic   [KBPS_W-1:0]                     target_kbps_q;
-  logic   [KBPS_W-1:0]                     max_kbps_q;
-  logic                                    vbr_q;
+  logic                                       fields_ready_q;
+  logic                                       rates_ready_q;
+  logic         [     LAYERS-1:0][KBPS_W-1:0] layer_kbps_q;
+  logic         [     KBPS_W-1:0]             target_kbps_q;
+  logic         [     KBPS_W-1:0]             max_kbps_q;
+  logic                                       vbr_q;
 
-  logic   [LAYERS-1:0][RATE_W-1:0]         target_rate_q;
-  logic   [LAYERS-1:0][RATE_W-1:0]         drain_rate_q;
-  logic   [LAYERS-1:0][RATE_W-1:0]         share_rate_q;
-  logic   [ DUR_W-1:0]                     frame_dur_q;
-  logic   [  MS_W-1:0]                     size_ms_q;
-  logic   [  MS_W-1:0]                     initial_ms_q;
-  logic   [RATE_W-1:0]                     headroom_q;
-  logic                                    drain_ready_q;
-  logic   [SCALED_MS_W-1:0]                size_scaled_q;
-  logic   [SCALED_MS_W-1:0]                initial_scaled_q;
-  logic   [       1:0]                     layers_m1_q;
+  logic         [     LAYERS-1:0][RATE_W-1:0] target_rate_q;
+  logic         [     LAYERS-1:0][RATE_W-1:0] drain_rate_q;
+  logic         [     LAYERS-1:0][RATE_W-1:0] share_rate_q;
+  logic         [      DUR_W-1:0]             frame_dur_q;
+  logic         [       MS_W-1:0]             size_ms_q;
+  logic         [       MS_W-1:0]             initial_ms_q;
+  logic         [     RATE_W-1:0]             headroom_q;
+  logic                                       drain_ready_q;
+  logic         [SCALED_MS_W-1:0]             size_scaled_q;
+  logic         [SCALED_MS_W-1:0]             initial_scaled_q;
+  logic         [            1:0]             layers_m1_q;
 
   assign cfg = cfg_wr_q ? fctl_rc_wr_cfg_i : fctl_rc_cfg_i;
   assign vbr = (cfg.rc_mode == RC_VBR);
@@ -145,31 +145,31 @@ module wv_rc
   // ===========================================================================
   // Buckets
   // ===========================================================================
-  logic                                param_start;
-  logic                                fold_start;
-  logic                                fold_init;
-  logic                                fold_corr;
-  logic                                fold_from_view;
-  logic                                fold_charged;
-  level_t                              fold_charge;
-  logic   [1:0]                        fold_layer;
-  level_t                              view_level_q;
-  level_t                              view_target_q;
-  level_t                              charge_q;
+  logic                param_start;
+  logic                fold_start;
+  logic                fold_init;
+  logic                fold_corr;
+  logic                fold_from_view;
+  logic                fold_charged;
+  level_t              fold_charge;
+  logic   [       1:0] fold_layer;
+  level_t              view_level_q;
+  level_t              view_target_q;
+  level_t              charge_q;
 
   // Every bucket runs in step, so bucket 0 alone paces the sequencer
   /* verilator lint_off UNUSEDSIGNAL */
-  logic   [LAYERS-1:0]                 param_valid;
-  logic   [LAYERS-1:0]                 fold_valid;
+  logic   [LAYERS-1:0] param_valid;
+  logic   [LAYERS-1:0] fold_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  level_t [LAYERS-1:0]                 param_size;
-  level_t [LAYERS-1:0]                 param_target_size;
-  level_t [LAYERS-1:0]                 param_share_bits;
-  level_t [LAYERS-1:0]                 fold_level;
-  level_t [LAYERS-1:0]                 fold_target_level;
-  logic   [LAYERS-1:0]                 fold_overflow;
-  level_t [LAYERS-1:0]                 corr_level;
-  level_t [LAYERS-1:0]                 corr_target_level;
+  level_t [LAYERS-1:0] param_size;
+  level_t [LAYERS-1:0] param_target_size;
+  level_t [LAYERS-1:0] param_share_bits;
+  level_t [LAYERS-1:0] fold_level;
+  level_t [LAYERS-1:0] fold_target_level;
+  logic   [LAYERS-1:0] fold_overflow;
+  level_t [LAYERS-1:0] corr_level;
+  level_t [LAYERS-1:0] corr_target_level;
 
   for (genvar l = 0; l < LAYERS; l++) begin : g_bucket
     logic active;
@@ -177,33 +177,33 @@ module wv_rc
     assign active = (l <= int'(layers_m1_q));
 
     wv_rc_bucket u_bucket (
-        .clk_i               (clk_i),
-        .rst_ni              (rst_ni),
-        .param_start_i       (param_start),
-        .param_drain_rate_i  (drain_rate_q[l]),
-        .param_target_rate_i (target_rate_q[l]),
-        .param_share_rate_i  (share_rate_q[l]),
-        .param_frame_dur_i   (frame_dur_q),
-        .param_size_i        (size_scaled_q),
-        .param_initial_i     (initial_scaled_q),
-        .param_valid_o       (param_valid[l]),
-        .param_size_o        (param_size[l]),
-        .param_target_size_o (param_target_size[l]),
-        .param_share_bits_o  (param_share_bits[l]),
-        .fold_start_i        (fold_start),
-        .fold_init_i         (fold_init),
-        .fold_corr_i         (fold_corr),
-        .fold_active_i       (active),
-        .fold_check_i        (active && (l >= int'(fold_layer))),
-        .fold_level_i        (fold_from_view ? view_level_q : s_level_q[l]),
-        .fold_target_level_i (fold_from_view ? view_target_q : s_target_q[l]),
-        .fold_charge_i       ((fold_charged && (l >= int'(fold_layer))) ? fold_charge : '0),
-        .fold_valid_o        (fold_valid[l]),
-        .fold_level_o        (fold_level[l]),
-        .fold_target_level_o (fold_target_level[l]),
-        .fold_overflow_o     (fold_overflow[l]),
-        .corr_level_o        (corr_level[l]),
-        .corr_target_level_o (corr_target_level[l])
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .param_start_i      (param_start),
+        .param_drain_rate_i (drain_rate_q[l]),
+        .param_target_rate_i(target_rate_q[l]),
+        .param_share_rate_i (share_rate_q[l]),
+        .param_frame_dur_i  (frame_dur_q),
+        .param_size_i       (size_scaled_q),
+        .param_initial_i    (initial_scaled_q),
+        .param_valid_o      (param_valid[l]),
+        .param_size_o       (param_size[l]),
+        .param_target_size_o(param_target_size[l]),
+        .param_share_bits_o (param_share_bits[l]),
+        .fold_start_i       (fold_start),
+        .fold_init_i        (fold_init),
+        .fold_corr_i        (fold_corr),
+        .fold_active_i      (active),
+        .fold_check_i       (active && (l >= int'(fold_layer))),
+        .fold_level_i       (fold_from_view ? view_level_q : s_level_q[l]),
+        .fold_target_level_i(fold_from_view ? view_target_q : s_target_q[l]),
+        .fold_charge_i      ((fold_charged && (l >= int'(fold_layer))) ? fold_charge : '0),
+        .fold_valid_o       (fold_valid[l]),
+        .fold_level_o       (fold_level[l]),
+        .fold_target_level_o(fold_target_level[l]),
+        .fold_overflow_o    (fold_overflow[l]),
+        .corr_level_o       (corr_level[l]),
+        .corr_target_level_o(corr_target_level[l])
     );
   end
 
@@ -283,10 +283,10 @@ module wv_rc
       size_scaled_q    <= '0;
       initial_scaled_q <= '0;
     end else if (fields_ready_q) begin
-      rates_ready_q    <= 1'b1;
-      target_rate_q    <= target_rate;
-      share_rate_q     <= share_rate;
-      headroom_q       <= headroom;
+      rates_ready_q <= 1'b1;
+      target_rate_q <= target_rate;
+      share_rate_q <= share_rate;
+      headroom_q <= headroom;
       size_scaled_q    <= (SCALED_MS_W'(size_ms_q) << 10) - (SCALED_MS_W'(size_ms_q) << 5)
           + (SCALED_MS_W'(size_ms_q) << 3);
       initial_scaled_q <= (SCALED_MS_W'(initial_ms_q) << 10) - (SCALED_MS_W'(initial_ms_q) << 5)
@@ -313,26 +313,26 @@ module wv_rc
   // ===========================================================================
   // Grant arithmetic
   // ===========================================================================
-  logic                         grant_const_qp_q;
-  logic                         grant_reinit_q;
-  logic                         grant_with_wr;
-  logic                         reinit;
-  wv_rc_ref_t                   grant_ref;
-  logic                         ref_used;
-  log_t       [LOG_STEPS-1:0]   log_q;
-  level_t                       log_in;
-  level_t                       size_k_q;
-  level_t                       target_size_k_q;
-  level_t                       share_bits_k_q;
-  level_t                       corr_level_q;
-  level_t                       corr_target_q;
+  logic                       grant_const_qp_q;
+  logic                       grant_reinit_q;
+  logic                       grant_with_wr;
+  logic                       reinit;
+  wv_rc_ref_t                 grant_ref;
+  logic                       ref_used;
+  log_t       [LOG_STEPS-1:0] log_q;
+  level_t                     log_in;
+  level_t                     size_k_q;
+  level_t                     target_size_k_q;
+  level_t                     share_bits_k_q;
+  level_t                     corr_level_q;
+  level_t                     corr_target_q;
 
   assign reinit = !s_valid_q || (s_key_q != rc_key(fctl_rc_cfg_i));
   assign grant_with_wr = !reinit && wr_grant_q.valid;
-  logic         grant_start;
-  wv_rc_ref_t   grant_ref_q;
-  logic         ref_used_q;
-  log_t         budget_offset_q;
+  logic       grant_start;
+  wv_rc_ref_t grant_ref_q;
+  logic       ref_used_q;
+  log_t       budget_offset_q;
 
   assign grant_start = (state_q == ST_IDLE) && !xfer_pend_q && !dec_pend_q && grant_pend_q;
   assign grant_ref = grant_ref_q;
@@ -345,11 +345,14 @@ module wv_rc
       ref_used_q      <= 1'b0;
       budget_offset_q <= '0;
     end else if (grant_start) begin
-      grant_ref_q     <= reinit ? '0 : s_ref_q[enc_layer];
+      grant_ref_q <= reinit ? '0 : s_ref_q[enc_layer];
       ref_used_q      <= !reinit && s_ref_q[enc_layer].valid
           && (s_ref_q[enc_layer].sbs == fctl_rc_cfg_i.sbs);
-      budget_offset_q <= log_count(fctl_rc_cfg_i.period)
-          - log_count(fctl_rc_cfg_i.layer_phases[enc_layer]);
+      budget_offset_q <= log_count(
+          fctl_rc_cfg_i.period
+      ) - log_count(
+          fctl_rc_cfg_i.layer_phases[enc_layer]
+      );
     end
   end
 
@@ -365,30 +368,30 @@ module wv_rc
   end
 
   // Calculation registers
-  logic signed [CALC_W-1:0]               corr_q;
-  logic signed [CALC_W-1:0]               budget_q;
-  logic signed [CALC_W-1:0]               ref_log_q;
-  logic signed [CALC_W-1:0]               qindex_raw_q;
-  logic        [QINDEX_W-1:0]             qindex_q;
-  log_t                                   est_q;
-  logic        [LF_LEVEL_W-1:0]           lf_base_q;
-  logic        [LF_LEVEL_W-1:0]           lf_level_q;
-  logic        [SEGMENTS-1:0][QINDEX_W-1:0] seg_qindex_q;
-  logic                                   ack_q;
+  logic signed [    CALC_W-1:0]               corr_q;
+  logic signed [    CALC_W-1:0]               budget_q;
+  logic signed [    CALC_W-1:0]               ref_log_q;
+  logic signed [    CALC_W-1:0]               qindex_raw_q;
+  logic        [  QINDEX_W-1:0]               qindex_q;
+  log_t                                       est_q;
+  logic        [LF_LEVEL_W-1:0]               lf_base_q;
+  logic        [LF_LEVEL_W-1:0]               lf_level_q;
+  logic        [  SEGMENTS-1:0][QINDEX_W-1:0] seg_qindex_q;
+  logic                                       ack_q;
 
-  logic signed [CALC_W-1:0]               corr_bucket;
-  logic signed [CALC_W-1:0]               corr_target;
-  logic signed [CALC_W-1:0]               ref_log;
-  logic signed [CALC_W-1:0]               clamped;
-  logic signed [CALC_W-1:0]               floor_qindex;
-  logic signed [CALC_W-1:0]               est_sum;
-  logic signed [CALC_W-1:0]               content;
-  logic signed [CALC_W-1:0]               lf_adjusted;
-  logic                                   grant_intra;
-  logic                                   grant_key;
+  logic signed [    CALC_W-1:0]               corr_bucket;
+  logic signed [    CALC_W-1:0]               corr_target;
+  logic signed [    CALC_W-1:0]               ref_log;
+  logic signed [    CALC_W-1:0]               clamped;
+  logic signed [    CALC_W-1:0]               floor_qindex;
+  logic signed [    CALC_W-1:0]               est_sum;
+  logic signed [    CALC_W-1:0]               content;
+  logic signed [    CALC_W-1:0]               lf_adjusted;
+  logic                                       grant_intra;
+  logic                                       grant_key;
 
   assign grant_intra = (fctl_rc_cfg_i.frame_type != FRAME_INTER);
-  assign grant_key = (fctl_rc_cfg_i.frame_type == FRAME_KEY);
+  assign grant_key   = (fctl_rc_cfg_i.frame_type == FRAME_KEY);
   assign corr_bucket = CALC_W'(log_q[0]) - CALC_W'(log_q[1]);
   assign corr_target = CALC_W'(log_q[2]) - CALC_W'(log_q[3]);
 
@@ -466,14 +469,14 @@ module wv_rc
   // ===========================================================================
   // Drop decision arithmetic
   // ===========================================================================
-  logic   [             5:0] bits_step_q;
-  level_t                    bits_product;
-  level_t                    bits_q;
-  logic                      drop_valid_q;
-  logic                      drop_q;
-  logic                      wr_key_at_max;
-  logic                      bits_done;
-  level_t                    bits_value;
+  logic   [5:0] bits_step_q;
+  level_t       bits_product;
+  level_t       bits_q;
+  logic         drop_valid_q;
+  logic         drop_q;
+  logic         wr_key_at_max;
+  logic         bits_done;
+  level_t       bits_value;
 
   assign bits_value = bits_product;
 
@@ -852,9 +855,9 @@ module wv_rc
       // Entry to the write phase: fold the committed frame, move the grant
       if (fctl_rc_transfer_i) begin
         if (pend_valid_q) begin
-          s_level_q          <= next_level_q;
-          s_target_q         <= next_target_q;
-          s_ref_q[wr_layer]  <= wr_ref_q;
+          s_level_q         <= next_level_q;
+          s_target_q        <= next_target_q;
+          s_ref_q[wr_layer] <= wr_ref_q;
         end
         pend_valid_q <= 1'b0;
         wr_grant_q   <= enc_grant_q;

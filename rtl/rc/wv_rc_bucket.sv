@@ -7,35 +7,35 @@ module wv_rc_bucket
   import wv_ctrl_pkg::*;
   import wv_rc_pkg::*;
 (
-    input  logic                clk_i,
-    input  logic                rst_ni,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
     // Sizes and drains from the rates
-    input  logic                param_start_i,
-    input  logic   [RATE_W-1:0] param_drain_rate_i,
-    input  logic   [RATE_W-1:0] param_target_rate_i,
-    input  logic   [RATE_W-1:0] param_share_rate_i,
-    input  logic   [ DUR_W-1:0] param_frame_dur_i,
+    input  logic                     param_start_i,
+    input  logic   [     RATE_W-1:0] param_drain_rate_i,
+    input  logic   [     RATE_W-1:0] param_target_rate_i,
+    input  logic   [     RATE_W-1:0] param_share_rate_i,
+    input  logic   [      DUR_W-1:0] param_frame_dur_i,
     input  logic   [SCALED_MS_W-1:0] param_size_i,
     input  logic   [SCALED_MS_W-1:0] param_initial_i,
-    output logic                param_valid_o,
-    output level_t              param_size_o,
-    output level_t              param_target_size_o,
-    output level_t              param_share_bits_o,
+    output logic                     param_valid_o,
+    output level_t                   param_size_o,
+    output level_t                   param_target_size_o,
+    output level_t                   param_share_bits_o,
     // Fold of one frame
-    input  logic                fold_start_i,
-    input  logic                fold_init_i,
-    input  logic                fold_corr_i,
-    input  logic                fold_active_i,
-    input  logic                fold_check_i,
-    input  level_t              fold_level_i,
-    input  level_t              fold_target_level_i,
-    input  level_t              fold_charge_i,
-    output logic                fold_valid_o,
-    output level_t              fold_level_o,
-    output level_t              fold_target_level_o,
-    output logic                fold_overflow_o,
-    output level_t              corr_level_o,
-    output level_t              corr_target_level_o
+    input  logic                     fold_start_i,
+    input  logic                     fold_init_i,
+    input  logic                     fold_corr_i,
+    input  logic                     fold_active_i,
+    input  logic                     fold_check_i,
+    input  level_t                   fold_level_i,
+    input  level_t                   fold_target_level_i,
+    input  level_t                   fold_charge_i,
+    output logic                     fold_valid_o,
+    output level_t                   fold_level_o,
+    output level_t                   fold_target_level_o,
+    output logic                     fold_overflow_o,
+    output level_t                   corr_level_o,
+    output level_t                   corr_target_level_o
 );
 
   localparam int unsigned FOLD_STAGES = 5;
@@ -47,18 +47,18 @@ module wv_rc_bucket
   // ===========================================================================
   // Products of the rates, sizes already in ms x 1000
   // ===========================================================================
-  logic                   param_busy_q;
-  logic [STEP_W-1:0]      step_q;
-  logic                   mul_start;
-  logic                   mul_step;
-  level_t                 drain_q;
-  level_t                 target_drain_q;
-  level_t                 share_q;
-  level_t                 size_q;
-  level_t                 target_size_q;
-  level_t                 initial_q;
-  level_t                 target_initial_q;
-  logic                   param_valid_q;
+  logic                param_busy_q;
+  logic   [STEP_W-1:0] step_q;
+  logic                mul_start;
+  logic                mul_step;
+  level_t              drain_q;
+  level_t              target_drain_q;
+  level_t              share_q;
+  level_t              size_q;
+  level_t              target_size_q;
+  level_t              initial_q;
+  level_t              target_initial_q;
+  logic                param_valid_q;
 
   assign mul_start = param_start_i && !param_busy_q;
   assign mul_step  = param_busy_q;
@@ -182,31 +182,31 @@ module wv_rc_bucket
   // ===========================================================================
   // Fold pipeline
   // ===========================================================================
-  logic   [FOLD_STAGES-1:0]              fold_valid_q;
-  logic                                  init_q;
-  logic                                  active_q;
-  logic                                  check_q;
-  level_t                                keep_level_q;
-  level_t                                keep_target_q;
-  level_t                                charge_q;
-  level_t                                charge_target_q;
-  level_t                                clip_level_q;
-  level_t                                clip_target_q;
-  logic   [         HALF_W:0]           low_level_q;
-  logic   [         HALF_W:0]           low_target_q;
-  logic   [LEVEL_W-HALF_W-1:0]          high_level_q;
-  logic   [LEVEL_W-HALF_W-1:0]          high_charge_q;
-  logic   [LEVEL_W-HALF_W-1:0]          high_target_q;
-  logic   [LEVEL_W-HALF_W-1:0]          high_tcharge_q;
-  logic   [            SUM_W-1:0]        sum_level_q;
-  logic   [            SUM_W-1:0]        sum_target_q;
-  logic   [           DIFF_W-1:0]        diff_level_q;
-  logic   [           DIFF_W-1:0]        diff_target_q;
-  level_t                                new_level_q;
-  level_t                                new_target_q;
-  logic                                  overflow_q;
-  level_t                                stage1_level;
-  level_t                                stage1_target;
+  logic   [   FOLD_STAGES-1:0] fold_valid_q;
+  logic                        init_q;
+  logic                        active_q;
+  logic                        check_q;
+  level_t                      keep_level_q;
+  level_t                      keep_target_q;
+  level_t                      charge_q;
+  level_t                      charge_target_q;
+  level_t                      clip_level_q;
+  level_t                      clip_target_q;
+  logic   [          HALF_W:0] low_level_q;
+  logic   [          HALF_W:0] low_target_q;
+  logic   [LEVEL_W-HALF_W-1:0] high_level_q;
+  logic   [LEVEL_W-HALF_W-1:0] high_charge_q;
+  logic   [LEVEL_W-HALF_W-1:0] high_target_q;
+  logic   [LEVEL_W-HALF_W-1:0] high_tcharge_q;
+  logic   [         SUM_W-1:0] sum_level_q;
+  logic   [         SUM_W-1:0] sum_target_q;
+  logic   [        DIFF_W-1:0] diff_level_q;
+  logic   [        DIFF_W-1:0] diff_target_q;
+  level_t                      new_level_q;
+  level_t                      new_target_q;
+  logic                        overflow_q;
+  level_t                      stage1_level;
+  level_t                      stage1_target;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,19 +247,19 @@ module wv_rc_bucket
   // Stage 2: charge, added in two halves with the carry registered
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      low_level_q   <= '0;
-      low_target_q  <= '0;
-      high_level_q  <= '0;
+      low_level_q <= '0;
+      low_target_q <= '0;
+      high_level_q <= '0;
       high_charge_q <= '0;
       high_target_q <= '0;
       high_tcharge_q <= '0;
     end else if (fold_valid_q[0]) begin
-      low_level_q    <= (HALF_W + 1)'(clip_level_q[HALF_W-1:0]) + (HALF_W + 1)'(charge_q[HALF_W-1:0]);
+      low_level_q <= (HALF_W + 1)'(clip_level_q[HALF_W-1:0]) + (HALF_W + 1)'(charge_q[HALF_W-1:0]);
       low_target_q   <= (HALF_W + 1)'(clip_target_q[HALF_W-1:0])
           + (HALF_W + 1)'(charge_target_q[HALF_W-1:0]);
-      high_level_q   <= clip_level_q[LEVEL_W-1:HALF_W];
-      high_charge_q  <= charge_q[LEVEL_W-1:HALF_W];
-      high_target_q  <= clip_target_q[LEVEL_W-1:HALF_W];
+      high_level_q <= clip_level_q[LEVEL_W-1:HALF_W];
+      high_charge_q <= charge_q[LEVEL_W-1:HALF_W];
+      high_target_q <= clip_target_q[LEVEL_W-1:HALF_W];
       high_tcharge_q <= charge_target_q[LEVEL_W-1:HALF_W];
     end
   end
@@ -269,10 +269,16 @@ module wv_rc_bucket
       sum_level_q  <= '0;
       sum_target_q <= '0;
     end else if (fold_valid_q[1]) begin
-      sum_level_q <= {(SUM_W - HALF_W)'(high_level_q) + (SUM_W - HALF_W)'(high_charge_q)
-          + (SUM_W - HALF_W)'(low_level_q[HALF_W]), low_level_q[HALF_W-1:0]};
-      sum_target_q <= {(SUM_W - HALF_W)'(high_target_q) + (SUM_W - HALF_W)'(high_tcharge_q)
-          + (SUM_W - HALF_W)'(low_target_q[HALF_W]), low_target_q[HALF_W-1:0]};
+      sum_level_q <= {
+        (SUM_W - HALF_W)'(high_level_q) + (SUM_W - HALF_W)'(high_charge_q)
+          + (SUM_W - HALF_W)'(low_level_q[HALF_W]),
+        low_level_q[HALF_W-1:0]
+      };
+      sum_target_q <= {
+        (SUM_W - HALF_W)'(high_target_q) + (SUM_W - HALF_W)'(high_tcharge_q)
+          + (SUM_W - HALF_W)'(low_target_q[HALF_W]),
+        low_target_q[HALF_W-1:0]
+      };
     end
   end
 

@@ -8,13 +8,13 @@ module wv_rc_mul
     parameter int unsigned MULTIPLICAND_W = 21,
     parameter int unsigned MULTIPLIER_W   = 26
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      start_i,
-    input  logic                      step_i,
-    input  logic [MULTIPLICAND_W-1:0] multiplicand_i,
-    input  logic [  MULTIPLIER_W-1:0] multiplier_i,
-    output level_t                    product_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        start_i,
+    input  logic                        step_i,
+    input  logic   [MULTIPLICAND_W-1:0] multiplicand_i,
+    input  logic   [  MULTIPLIER_W-1:0] multiplier_i,
+    output level_t                      product_o
 );
 
   localparam int unsigned HIGH_W = MULTIPLICAND_W + 1;

@@ -94,9 +94,9 @@ package wv_rc_pkg;
 
   // Inverse of log2fx for 0 to EST_MAX
   function automatic level_t exp2fx(log_t value);
-    logic   [LOG_FRAC:0] mantissa;
-    level_t              wide;
-    int unsigned         msb;
+    logic        [LOG_FRAC:0] mantissa;
+    level_t                   wide;
+    int unsigned              msb;
     mantissa = {1'b1, value[LOG_FRAC-1:0]};
     msb      = int'(value[LOG_W-1:LOG_FRAC]);
     wide     = LEVEL_W'(mantissa);

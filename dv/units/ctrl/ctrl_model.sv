@@ -114,13 +114,13 @@ package ctrl_model_pkg;
       expected.delete();
       plan.delete();
       plan_outcome.delete();
-      enc        = null;
-      wr         = null;
-      committed  = '{default: 0};
+      enc             = null;
+      wr              = null;
+      committed       = '{default: 0};
       committed_phase = 0;
-      kf_pend    = 0;
-      abort_pend = 0;
-      halted     = 0;
+      kf_pend         = 0;
+      abort_pend      = 0;
+      halted          = 0;
     endfunction
 
     function void fail(string msg);

@@ -43,14 +43,14 @@ package rc_ref_pkg;
 
     bit              s_valid;
     longint unsigned s_key;
-    longint          lvl[3];
-    longint          tgt[3];
-    ref_point_t      refs[3];
+    longint          lvl          [3];
+    longint          tgt          [3];
+    ref_point_t      refs         [3];
     bit              pend_valid;
-    longint          next_lvl[3];
-    longint          next_tgt[3];
-    longint          drop_lvl[3];
-    longint          drop_tgt[3];
+    longint          next_lvl     [3];
+    longint          next_tgt     [3];
+    longint          drop_lvl     [3];
+    longint          drop_tgt     [3];
     ref_point_t      wr_ref;
     grant_t          enc;
     grant_t          wr;
@@ -68,8 +68,8 @@ package rc_ref_pkg;
       enc = '{default: 0};
       wr = '{default: 0};
       foreach (lvl[l]) begin
-        lvl[l] = 0;
-        tgt[l] = 0;
+        lvl[l]  = 0;
+        tgt[l]  = 0;
         refs[l] = '{default: 0};
       end
     endfunction
@@ -122,14 +122,14 @@ package rc_ref_pkg;
 
     function bucket_t bucket(wv_rc_cfg_t c, int l);
       bucket_t k;
-      k.r = c.layer_kbps[l];
-      k.a = (c.rc_mode == RC_VBR) ? k.r + longint'(c.max_kbps) - longint'(c.target_kbps) : k.r;
-      k.s = (l == 0) ? k.r : k.r - longint'(c.layer_kbps[l-1]);
-      k.d = k.a * c.frame_dur;
+      k.r  = c.layer_kbps[l];
+      k.a  = (c.rc_mode == RC_VBR) ? k.r + longint'(c.max_kbps) - longint'(c.target_kbps) : k.r;
+      k.s  = (l == 0) ? k.r : k.r - longint'(c.layer_kbps[l-1]);
+      k.d  = k.a * c.frame_dur;
       k.dt = k.r * c.frame_dur;
-      k.b = longint'(c.buf_ctrl.size_ms) * k.a * 1000;
+      k.b  = longint'(c.buf_ctrl.size_ms) * k.a * 1000;
       k.bt = longint'(c.buf_ctrl.size_ms) * k.r * 1000;
-      k.i = longint'(c.buf_ctrl.initial_ms) * k.a * 1000;
+      k.i  = longint'(c.buf_ctrl.initial_ms) * k.a * 1000;
       k.it = longint'(c.buf_ctrl.initial_ms) * k.r * 1000;
       return k;
     endfunction
@@ -139,9 +139,9 @@ package rc_ref_pkg;
       bit over = 0;
       for (int l = 0; l <= layers_m1(c); l++) begin
         bucket_t bk = bucket(c, l);
-        longint b = (l >= k) ? charge : 0;
-        longint nf = min64(f[l], bk.b) + b - bk.d;
-        longint nv = min64(v[l], bk.bt) + b - bk.dt;
+        longint  b = (l >= k) ? charge : 0;
+        longint  nf = min64(f[l], bk.b) + b - bk.d;
+        longint  nv = min64(v[l], bk.bt) + b - bk.dt;
         if (l >= k && nf > bk.b) over = 1;
         f[l] = min64(max64(nf, 0), bk.b);
         v[l] = min64(max64(nv, 0), bk.bt);
@@ -183,9 +183,9 @@ package rc_ref_pkg;
       int base_lf;
       bucket_t bk;
       if (c.rc_mode == RC_CQP) begin
-        q = c.base_qindex;
+        q   = c.base_qindex;
         enc = '{valid: 0, cqp: 1, reinit: 0, layer: k, q: q, est: 0};
-        lf = c.lf_override ? int'(c.lf_level) : int'(wv_lf_pkg::lf_level_from_qindex(8'(q), key));
+        lf  = c.lf_override ? int'(c.lf_level) : int'(wv_lf_pkg::lf_level_from_qindex(8'(q), key));
         seg_q(c, q, seg);
         return;
       end
@@ -203,8 +203,8 @@ package rc_ref_pkg;
       if (r.intra && !intra) lr -= 32;
       else if (!r.intra && intra) lr += 32;
       bk = bucket(c, k);
-      lt = log16(bk.s * c.frame_dur) + logn(int'(c.period))
-          - logn((c.layer_phases[k] == 0) ? 1 : int'(c.layer_phases[k]));
+      lt = log16(bk.s * c.frame_dur) + logn(int'(c.period)) -
+          logn((c.layer_phases[k] == 0) ? 1 : int'(c.layer_phases[k]));
       cc = corr(f[k], bk.b);
       if (c.rc_mode == RC_VBR && corr(v[k], bk.bt) > cc) cc = corr(v[k], bk.bt);
       qraw = used ? r.q + 2 * (lr - lt + cc) : int'(c.base_qindex);
@@ -268,7 +268,7 @@ package rc_ref_pkg;
         init_levels(wr_cfg, lvl, tgt);
         foreach (refs[l]) refs[l] = '{default: 0};
         s_valid = 1;
-        s_key = key_of(wr_cfg);
+        s_key   = key_of(wr_cfg);
       end
     endfunction
 
@@ -282,8 +282,14 @@ package rc_ref_pkg;
       drop_lvl = lvl;
       drop_tgt = tgt;
       void'(fold(wr_cfg, wr.layer, 0, drop_lvl, drop_tgt));
-      wr_ref = '{valid: 1, q: wr.q, lg: log16(bits), intra: wr_cfg.frame_type != FRAME_INTER,
-                 sbs: wr_cfg.sbs, floor: 0};
+      wr_ref = '{
+          valid: 1,
+          q: wr.q,
+          lg: log16(bits),
+          intra: wr_cfg.frame_type != FRAME_INTER,
+          sbs: wr_cfg.sbs,
+          floor: 0
+      };
       if (wr_cfg.frame_type == FRAME_KEY && wr.q == int'(wr_cfg.max_qindex)) return 0;
       return over;
     endfunction

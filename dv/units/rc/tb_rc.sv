@@ -33,22 +33,22 @@ module tb_rc_core #(
   // ===========================================================================
   // Device
   // ===========================================================================
-  logic                                   stop = 1'b0;
-  logic                                   req = 1'b0;
-  wv_rc_cfg_t                             enc_cfg = '0;
-  logic                                   ack;
-  logic       [QINDEX_W-1:0]              qindex;
-  logic       [SEGMENTS-1:0][QINDEX_W-1:0] seg_qindex;
-  logic       [LF_LEVEL_W-1:0]            lf_level;
-  wv_rc_cfg_t                             wr_cfg = '0;
-  logic                                   transfer = 1'b0;
-  logic                                   bytes_valid = 1'b0;
-  logic       [31:0]                      bytes = '0;
-  logic                                   drop_valid;
-  logic                                   drop;
-  logic                                   commit = 1'b0;
-  logic                                   dropped = 1'b0;
-  logic                                   discard = 1'b0;
+  logic                                      stop = 1'b0;
+  logic                                      req = 1'b0;
+  wv_rc_cfg_t                                enc_cfg = '0;
+  logic                                      ack;
+  logic       [  QINDEX_W-1:0]               qindex;
+  logic       [  SEGMENTS-1:0][QINDEX_W-1:0] seg_qindex;
+  logic       [LF_LEVEL_W-1:0]               lf_level;
+  wv_rc_cfg_t                                wr_cfg = '0;
+  logic                                      transfer = 1'b0;
+  logic                                      bytes_valid = 1'b0;
+  logic       [          31:0]               bytes = '0;
+  logic                                      drop_valid;
+  logic                                      drop;
+  logic                                      commit = 1'b0;
+  logic                                      dropped = 1'b0;
+  logic                                      discard = 1'b0;
 
   wv_rc #(
       .TLAYER_EN(TLAYER_EN),
@@ -136,12 +136,13 @@ module tb_rc_core #(
       end
     end
     if (waited + 1 > grant_cycles_max) grant_cycles_max = waited + 1;
-    check(int'(qindex) == exp_q, $sformatf("grant %0d qindex %0d, expected %0d", grants, qindex,
-                                           exp_q));
-    check(int'(lf_level) == exp_lf, $sformatf("grant %0d lf_level %0d, expected %0d", grants,
-                                              lf_level, exp_lf));
+    check(int'(qindex) == exp_q, $sformatf(
+          "grant %0d qindex %0d, expected %0d", grants, qindex, exp_q));
+    check(int'(lf_level) == exp_lf, $sformatf(
+          "grant %0d lf_level %0d, expected %0d", grants, lf_level, exp_lf));
     for (int s = 0; s < SEGMENTS; s++) begin
-      check(int'(seg_qindex[s]) == exp_seg[s], $sformatf("grant %0d segment %0d qindex", grants, s));
+      check(int'(seg_qindex[s]) == exp_seg[s], $sformatf("grant %0d segment %0d qindex", grants, s
+            ));
     end
     if (last_qindex >= 0 && int'(qindex) != last_qindex) qindex_changes++;
     last_qindex = int'(qindex);
@@ -282,10 +283,12 @@ module tb_rc_core #(
   endfunction
 
   function automatic void reconfigure();
-    unique case ($urandom_range(0, 7))
+    unique case ($urandom_range(
+        0, 7
+    ))
       0, 1, 2: begin
         st.target = $urandom_range(200, 20000);
-        st.peak = st.target + $urandom_range(0, st.target);
+        st.peak   = st.target + $urandom_range(0, st.target);
         new_layers();
       end
       3: st.dur = $urandom_range(10000, 100000);
@@ -316,7 +319,7 @@ module tb_rc_core #(
     c.layers_m1 = active ? 2'(st.layers_m1) : 2'd0;
     c.period = active ? PHASES_W'(st.period_m1 + 1) : PHASES_W'(1);
     for (int l = 0; l < 3; l++) begin
-      c.layer_kbps[l] = active ? KBPS_W'(st.layer_kbps[l]) : ((l == 0) ? KBPS_W'(st.target) : '0);
+      c.layer_kbps[l]   = active ? KBPS_W'(st.layer_kbps[l]) : ((l == 0) ? KBPS_W'(st.target) : '0);
       c.layer_phases[l] = '0;
     end
     if (active) begin
