@@ -87,7 +87,7 @@ m the index of the highest set bit of x,
     LOG(x) = 16 m + f
 
 where f is the four bits that follow the highest set bit: (x >> (m - 4)) & 15
-when m is 4 or more, and (x << (4 - m)) & 15 otherwise. LOG of a 49-bit value
+when m is 4 or more, and (x << (4 - m)) & 15 otherwise. LOG of a 48-bit value
 fits in 10 bits. The inverse used for estimates takes an l from 0 to 767,
 with m = l >> 4 and f = l & 15, and gives
 
