@@ -27,12 +27,12 @@ The following table lists the failing tests and the targets that the block misse
    * - Clock of 600 MHz (1,667 ps) in trial synthesis, first attempt
      - ``make synth`` misses the period register to register in wv_md with wv_tq (-283 ps, forward
        column pass product to partial sum), wv_lf (-197 ps, filter lane), wv_ie (-164 ps, SATD adder
-       tree), wv_tok (-32 ps) and wv_mem (-14 ps), and from unit inputs in wv_ctrl (-20 ps). wv_bsw had
+       tree), wv_tok (-32 ps) and wv_mem (-14 ps). wv_bsw had
        no result before its FIFO change, and the whole top did not finish in 15 minutes. The paths are
        listed in the synthesis document and must be fixed in the RTL.
    * - Layout of a unit with macros
-     - The layout trial of wv_prob left 3,220 router violations against the macro power pins. Only wv_rc
-       has been routed clean.
+     - The layout trial of wv_prob left 3,220 router violations against the macro power pins. Only the
+       constant-QP wv_rc has been routed clean, and the bucket rate control has not been laid out.
    * - Mutants without a killing test
      - Eight rows of the mutant table survive, each listed with its reason in
        ``dv/mutants/open_survivors.txt``. Most change reset or default values that are reloaded before
