@@ -253,7 +253,10 @@ which frames start, resolve, move, retire and stop. The model computes every
 expected value itself: the frame configuration at fctl_rc_req_o, the
 quantizer at fctl_prob_setup_o, the outcome of every stop, and the status
 records, which are read back through the register port and compared record by
-record with the cycle counts masked. It also fails a cycle in which the
+record with the cycle counts masked. The rate-control reference of the rate
+control unit's testbench follows the pulses between wv_fctl and wv_rc and
+predicts every answer of wv_rc, and the model checks that the drop and
+discard pulses come with the records they belong to. It also fails a cycle in which the
 oldest frame has a cause to stop and no stop is taken, and checks the queue
 level every cycle.
 
@@ -321,6 +324,11 @@ test-verilator use.
        layer, pattern references and forced error resilience, and the case
        requires frames of every layer, forced error-resilient frames and
        drops inside the pattern.
+   * - rate
+     - 100 CBR and capped VBR frames through wv_fctl and wv_rc together, with
+       a rate change, a three-layer pattern, a size change, aborts, keyframe
+       requests and written sizes that cause drops. Requires a bucket-mode
+       grant for every frame and at least three drops.
    * - reduced
      - regs and random on the build with TLAYER_EN and ROI_EN at 0
 

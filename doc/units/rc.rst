@@ -479,8 +479,9 @@ enters the write phase with no job pending on the settled state, that no
 outcome lands on a running grant, and that a bucket-mode qindex lies within
 its limits.
 
-The layer sequencing of the frame controller is tested by the control
-unit's testbench (Control and Rate Control Units, section 5).
+The layer sequencing of the frame controller, and wv_rc driven by the real
+frame controller, are tested by the control unit's testbench (Control and
+Rate Control Units, section 5), which runs the same reference beside it.
 
 8.2 Cases
 ---------

@@ -2,7 +2,7 @@
 # ctrl.mk : control and rate-control unit tests
 # =============================================================================
 
-CTRL_CASES := regs queue abort errors keyframe alloc config stat_full reset latency random layers
+CTRL_CASES := regs queue abort errors keyframe alloc config stat_full reset latency random layers rate
 
 define ctrl_case
 TESTS += ctrl_$(1)

@@ -10,6 +10,7 @@ module tb_ctrl_core #(
   import wv_pkg::*;
   import wv_ctrl_pkg::*;
   import ctrl_model_pkg::*;
+  import rc_ref_pkg::*;
 
   // ===========================================================================
   // Clock, reset and watchdog
@@ -283,7 +284,7 @@ module tb_ctrl_core #(
           bsw_pending = 0;
         end else if (bsw_count == 1) begin
           bsw_done  <= 1'b1;
-          bsw_bytes <= $urandom_range(1000, 200000);
+          bsw_bytes <= $urandom_range(1000, bsw_bytes_max);
           bsw_count = 0;
         end else if (bsw_count > 1) bsw_count--;
       end
@@ -319,6 +320,17 @@ module tb_ctrl_core #(
   int frames_started;
   bit no_start_expected;
 
+  // Rate control mirrored from the frame controller's pulses
+  rc_ref rate = new(TLAYER_EN, ROI_EN);
+  bit rate_grant_open;
+  int rate_q;
+  int rate_lf;
+  int rate_seg[SEGMENTS];
+  bit rate_drop;
+  int rate_grants_bucket;
+  int rate_drops;
+  int bsw_bytes_max = 200000;
+
   function automatic bit word_kept(int index);
     if (!TLAYER_EN && index >= DW_LAYER_CTRL && index < DW_ROI_CTRL) return 0;
     if (!ROI_EN && index >= DW_ROI_CTRL && index < DW_ROI0 + 2 * ROI_MAX) return 0;
@@ -328,8 +340,40 @@ module tb_ctrl_core #(
   always @(negedge clk) begin
     if (!rst_n) begin
       model.reset();
+      rate.reset();
+      rate_grant_open = 0;
     end else begin
       automatic int level = int'(u_dut.cmdq_reg_level);
+
+      // Rate control: an answer (which may meet the stop that discards it), entry
+      // to the write phase, stop, outcomes, then requests
+      if (rc_ack) begin
+        if (!rate_grant_open) model.fail("rate-control answer with no request");
+        if (int'(rc_qindex) != rate_q)
+          model.fail($sformatf("rate qindex %0d, expected %0d", rc_qindex, rate_q));
+        if (int'(rc_lf_level) != rate_lf)
+          model.fail($sformatf("rate lf_level %0d, expected %0d", rc_lf_level, rate_lf));
+        rate_grant_open = 0;
+      end
+      if (rc_transfer) rate.transfer(rc_wr_cfg);
+      if (stop) begin
+        rate.stop();
+        rate_grant_open = 0;
+      end
+      if (commit) rate.commit();
+      if (rc_wr_drop) rate.dropped();
+      if (rc_wr_discard) rate.discard();
+      if (rc_req) begin
+        rate.grant(rc_cfg, rc_wr_cfg, rate_q, rate_seg, rate_lf);
+        rate_grant_open = 1;
+        if (rc_cfg.rc_mode != RC_CQP) rate_grants_bucket++;
+      end
+      if (rc_bytes_valid) rate_drop = rate.decide(rc_wr_cfg, rc_bytes);
+      if (rc_drop_valid) begin
+        if (rc_drop != rate_drop) model.fail($sformatf("rate drop %0b, expected %0b", rc_drop, rate_drop));
+        if (rc_drop) rate_drops++;
+      end
+
       if (level != model.queue.size()) begin
         model.fail($sformatf("queue level %0d != model %0d", level, model.queue.size()));
       end
@@ -343,6 +387,11 @@ module tb_ctrl_core #(
       if (rc_drop_valid && (rc_drop || drop_force) && model.wr != null) model.wr.drop = 1;
       if (prob_setup && model.enc != null) begin
         model.quant(model.enc);
+        if (model.enc.desc[DW_QP_CTRL][25:24] != RC_CQP) begin
+          model.enc.qindex = rate_q;
+          model.enc.lf_level = rate_lf;
+          foreach (rate_seg[i]) model.enc.seg_q[i] = rate_seg[i];
+        end
         model.check_quant(model.enc, enc_cfg);
       end
       if (rc_req) model.check_cfg(model.enc, enc_cfg);
@@ -383,8 +432,15 @@ module tb_ctrl_core #(
         if (u_dut.reg_fctl_abort) abort_at_commit++;
         model.commit();
       end else if (u_dut.u_fctl.rec_push) begin
-        if (u_dut.u_fctl.stopping) model.stop_record();
-        else model.retire_refused();
+        if (u_dut.u_fctl.stopping) begin
+          automatic bit of_wr = (model.plan.size() != 0) && (model.plan[0] == model.wr);
+          automatic bit dropped_wr = of_wr && (model.plan_outcome[0] == OUTCOME_DROPPED);
+          if (rc_wr_drop != dropped_wr) model.fail("rate-control drop pulse");
+          if (rc_wr_discard != (of_wr && !dropped_wr)) model.fail("rate-control discard pulse");
+          model.stop_record();
+        end else model.retire_refused();
+      end else if (rc_wr_drop || rc_wr_discard) begin
+        model.fail("rate-control outcome pulse without a record");
       end
 
       // Encode to write phase
@@ -571,6 +627,7 @@ module tb_ctrl_core #(
     int target_kbps;
     int layer_ctrl;
     int pattern[8];
+    int layer_kbps[3];
 
     function new(int tag);
       this.tag = tag;
@@ -630,6 +687,7 @@ module tb_ctrl_core #(
     end
     words[DW_LAYER_CTRL] = s.layer_ctrl;
     for (int p = 0; p < 8; p++) words[DW_PATTERN0+p] = s.pattern[p];
+    for (int l = 0; l < 3; l++) words[DW_LAYER_KBPS0+l] = s.layer_kbps[l];
     words[DW_ROI_CTRL] = {28'b0, 1'(s.roi_count != 0), 3'(s.roi_count)};
     for (int r = 0; r < ROI_MAX; r++) begin
       words[DW_ROI0+2*r]   = {4'b0, 8'(s.roi_delta[r]), 10'(r), 10'(r)};

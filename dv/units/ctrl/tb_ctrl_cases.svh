@@ -927,6 +927,55 @@ task automatic case_layers();
 endtask
 
 // ===========================================================================
+// Bucket rate control through the frame controller
+// ===========================================================================
+task automatic case_rate();
+  logic [31:0] data;
+  int frames = 100;
+  stage_delay_max = 30;
+  drain_max = 40;
+  bsw_bytes_max = 150000;
+  for (int i = 0; i < frames; i++) begin
+    desc_spec_t s = spec();
+    int pick = $urandom_range(0, 99);
+    s.rc_mode = ($urandom_range(0, 2) == 0) ? RC_VBR : RC_CBR;
+    s.min_qindex = 10;
+    s.target_kbps = (i < 50) ? 8000 : 4000;
+    if (TLAYER_EN && i >= 30) begin
+      s.layer_ctrl = (3 << 2) | 2;
+      s.pattern = '{
+          pattern_word(0, 1, 0, 0, 0, 8'h01),
+          pattern_word(2, 1, 0, 0, 0, 8'h04),
+          pattern_word(1, 1, 0, 0, 0, 8'h02),
+          pattern_word(2, 1, 2, 0, 0, 8'h04),
+          0, 0, 0, 0
+      };
+      s.layer_kbps = '{s.target_kbps / 2, s.target_kbps * 3 / 4, s.target_kbps};
+    end
+    if (i == 70) s.width = 64;
+    axil_read(REG_STATUS, data);
+    if (data[12:8] > 8) check_records();
+    while (data[3:0] >= 6) begin
+      wait_cycles(50);
+      axil_read(REG_STATUS, data);
+    end
+    push(s);
+    wait_cycles($urandom_range(0, 150));
+    if (pick < 6) cmd(1 << CMD_ABORT);
+    else if (pick < 10) cmd(1 << CMD_KF_REQ);
+  end
+  forever begin
+    axil_read(REG_STATUS, data);
+    check_records();
+    if (data[3:0] == 0 && !data[6] && !data[7] && !data[13]) break;
+    wait_cycles(100);
+  end
+  $display("bucket grants %0d, rate drops %0d", rate_grants_bucket, rate_drops);
+  if (rate_grants_bucket < frames || rate_drops < 3) finish_test("rate control was not exercised");
+  final_checks();
+endtask
+
+// ===========================================================================
 // Dispatch
 // ===========================================================================
 task automatic run_case(input string name);
@@ -947,6 +996,7 @@ task automatic run_case(input string name);
     "latency": case_latency();
     "random": case_random();
     "layers": case_layers();
+    "rate": case_rate();
     default: finish_test($sformatf("unknown case %s", name));
   endcase
 endtask
