@@ -42,6 +42,30 @@ struct FrameConfig {
     int roi_enable      = 0;
     int roi_count       = 0;
 
+    // REF_CTRL
+    int last_slot       = 0;
+    int golden_slot     = 0;
+    int altref_slot     = 0;
+    int ref_enable      = 0;
+    int refresh_flags   = 0;
+
+    // Rate control and layers
+    int target_kbps     = 0;
+    int max_kbps        = 0;
+    int bucket_ms       = 0;
+    int initial_ms      = 0;
+    int frame_dur_us    = 0;
+    int layers_m1       = 0;
+    int period_m1       = 0;
+    int layer_restart   = 0;
+    int pattern[8]      = {0, 0, 0, 0, 0, 0, 0, 0};
+    int layer_kbps[3]   = {0, 0, 0};
+
+    // Events of this descriptor only, never copied to the next one
+    int abort           = 0;
+    int kf_reg          = 0;
+    int hold            = 0;
+
     // Model options, not descriptor fields
     int debug_candidates = 0;
     int recon_full = 0;
@@ -165,14 +189,55 @@ struct SymRecord {
 // ----------------------------------------------------------------------------
 
 // ----------------------------------------------------------------------------
-// Probability context, the adaptable tables the coder uses
+// Probability context in the flat layout of the Probability Engine Unit,
+// section 2. The model fills coef and skip. Every other field is carried
+// through unchanged, because key and intra-only frames neither code nor
+// adapt it.
 // ----------------------------------------------------------------------------
 
+constexpr int kProbOfsTx8   = 0;
+constexpr int kProbOfsTx16  = 2;
+constexpr int kProbOfsTx32  = 6;
+constexpr int kProbOfsCoef  = 12;
+constexpr int kProbOfsSkip  = 1740;
+constexpr int kProbCtxSize  = 2039;
+
+constexpr int kCountWords     = 1024;
+constexpr int kCountFields    = 5;
+constexpr int kCountSkipWord  = 576;
+
 struct ProbContext {
-    uint8_t coef[4][2][2][6][6][3];
-    uint8_t skip[3];
+    uint8_t p[kProbCtxSize];
 
     void set_defaults();
+    static int coef_offset(int tx, int ptype, int ref, int band, int ctx) {
+        return kProbOfsCoef + ((((tx * 2 + ptype) * 2 + ref) * 6 + band) * 6 + ctx) * 3;
+    }
+    uint8_t *coef(int tx, int ptype, int ref, int band, int ctx) {
+        return &p[coef_offset(tx, ptype, ref, band, ctx)];
+    }
+    const uint8_t *coef(int tx, int ptype, int ref, int band, int ctx) const {
+        return &p[coef_offset(tx, ptype, ref, band, ctx)];
+    }
+    uint8_t *skip() { return &p[kProbOfsSkip]; }
+    const uint8_t *skip() const { return &p[kProbOfsSkip]; }
+};
+
+// Context fields of one frame, derived as the decoder derives them
+struct ContextRules {
+    int frame_type      = 0;   // 0 key, 1 inter, 2 intra-only
+    int error_res       = 0;
+    int reset_ctx       = 0;   // coded reset_frame_context
+    int refresh_ctx     = 0;   // effective refresh_frame_context
+    int frame_parallel  = 0;   // effective frame_parallel_decoding_mode
+    int ctx_idx         = 0;   // coded and used frame_context_idx
+};
+
+// Compressed-header probability updates of one frame
+struct ProbUpdates {
+    int coef_update[4] = {0, 0, 0, 0};   // update_coef_probs flag per transform size
+    ProbContext before;                  // probabilities as loaded
+    ProbContext after;                   // probabilities the frame codes with
 };
 
 struct FrameState {
@@ -181,13 +246,16 @@ struct FrameState {
     int qindex = 0;
     int lf_level = 0;
     bool keyframe = true;
+    int show_frame = 1;
+    int layer = 0;
+    ContextRules rules;
+    ProbUpdates updates;
     Picture source;
     Picture recon;
     std::vector<SbItems> sbs;
     std::vector<LfBlock> lf_blocks;
     std::vector<std::vector<SymRecord>> tile_records;
     std::vector<uint8_t> frame_bytes;
-    ProbContext context;
     FILE *dump_candidates = nullptr;
     FILE *dump_ie_table = nullptr;
 };
@@ -199,27 +267,81 @@ bool ie_candidates(const FrameState &frame, int mi_row, int mi_col, int block_si
                    BlockCandidates &candidates, std::string &error);
 bool md_encode_frame(FrameState &frame, std::string &error);
 int lf_level_from_qindex(int qindex, bool keyframe, bool &defined);
-void prob_setup_frame(FrameState &frame);
 void tok_frame(FrameState &frame);
 void tok_counts(const FrameState &frame, std::vector<uint32_t> &counts);
 void bsw_write_frame(FrameState &frame);
+
+// ----------------------------------------------------------------------------
+// Probability contexts, adaptation and delta updates
+// ----------------------------------------------------------------------------
+
+ContextRules derive_context_rules(const FrameConfig &config, int frame_type);
+
+// The four saved contexts as the decoder holds them after the frame's resets
+void apply_context_resets(const ContextRules &rules, ProbContext saved[4]);
+
+// Backward adaptation of a key or intra-only frame. pre is the loaded
+// context, coded the probabilities after the delta updates.
+void adapt_intra_context(const ProbContext &pre, const ProbContext &coded,
+                         const std::vector<uint32_t> &counts, ProbContext &out);
+
+// Context saved by a refreshing frame
+void pending_context(const FrameState &frame, const std::vector<uint32_t> &counts,
+                     ProbContext &out);
+
+// Chooses the compressed-header updates from the counts
+void choose_updates(const ProbContext &loaded, const std::vector<uint32_t> &counts,
+                    ProbUpdates &updates);
+
+// Compressed header of a key or intra-only frame
+std::vector<uint8_t> compressed_header(const ProbUpdates &updates);
+
+// Delta coding of one probability: the index the decoder maps back to
+// new_prob, the probability it derives from an index, and the bits of the
+// index's term-subexp code
+int delta_index(int new_prob, int old_prob);
+int delta_decode(int d, int old_prob);
+int delta_bits(int d);
 
 // ----------------------------------------------------------------------------
 // Whole encoder
 // ----------------------------------------------------------------------------
 
 struct FrameStatus {
-    int tag;
+    int tag = 0;
     std::string outcome;
-    int bytes;
-    int qindex;
-    int lf_level;
-    int keyframe;
+    int bytes = 0;
+    int qindex = 0;
+    int lf_level = 0;
+    int keyframe = 0;
+    int frame_type = 0;
+    int layer = 0;
+    int show = 0;
+};
+
+// State that changes only when a frame commits
+struct RefSlot {
+    int width  = 0;
+    int height = 0;
+};
+
+struct CommittedState {
+    int frames_committed = 0;
+    int last_width = 0;
+    int last_height = 0;
+    int last_keyframe = 0;
+    int last_show = 0;
+    int last_intra_only = 0;
+    int kf_pending = 0;
+    RefSlot slots[8];
+    ProbContext contexts[4];
 };
 
 class Encoder {
 public:
+    Encoder();
     void set_config(const FrameConfig &config) { config_ = config; }
+    const CommittedState &committed() const { return state_; }
 
     bool encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
                 std::vector<uint8_t> &recon_nv12, std::vector<uint8_t> &recon_buffer,
@@ -227,9 +349,7 @@ public:
 
 private:
     FrameConfig config_;
-    int frames_committed_ = 0;
-    int last_width_ = 0;
-    int last_height_ = 0;
+    CommittedState state_;
 };
 
 int encode_files(const std::string &config_path, const std::string &input_path,

@@ -70,7 +70,7 @@ static void put_coef(BoolEncoder &coder, const ProbContext &context, const SymRe
     const int ref = group & 1;
     const int ptype = (group >> 1) & 1;
     const int tx = group >> 2;
-    const uint8_t *p = context.coef[tx][ptype][ref][band_ctx / 6][band_ctx % 6];
+    const uint8_t *p = context.coef(tx, ptype, ref, band_ctx / 6, band_ctx % 6);
 
     if (rec.kind == kSymEob) {
         coder.put(0, p[0]);
@@ -159,7 +159,7 @@ static std::vector<uint8_t> code_tile(const ProbContext &context,
             break;
         }
         case kSymSkip:
-            coder.put(rec.value, context.skip[rec.ctx]);
+            coder.put(rec.value, context.skip()[rec.ctx]);
             break;
         case kSymKfYMode:
             put_intra_mode(coder, rec.value, kf_y_mode_probs(rec.ctx / 10, rec.ctx % 10));
@@ -186,49 +186,50 @@ static std::vector<uint8_t> code_tile(const ProbContext &context,
 // Headers
 // ----------------------------------------------------------------------------
 
-static std::vector<uint8_t> compressed_header() {
-    BoolEncoder coder;
-    coder.put_literal(3, 2);    // tx_mode ALLOW_32X32
-    coder.put(0, 128);          // not TX_MODE_SELECT
-    for (int tx = 0; tx < 4; tx++) {
-        coder.put(0, 128);      // no coefficient probability update
-    }
-    for (int k = 0; k < 3; k++) {
-        coder.put(0, 252);      // no skip probability update
-    }
-    if (!coder.finish()) {
-        std::fprintf(stderr, "wv_model: the header flush dropped a nonzero byte\n");
-        std::abort();
-    }
-    return coder.bytes();
-}
-
 static void uncompressed_header(const FrameState &frame, int compressed_size, BitWriter &bits) {
     const FrameConfig &config = frame.config;
     const Geometry &geometry = frame.geometry;
+
+    const ContextRules &rules = frame.rules;
+    const bool keyframe = rules.frame_type == 0;
+    const bool intra_only = rules.frame_type == 2;
 
     bits.put(2, 2);             // frame_marker
     bits.put(0, 1);             // profile_low_bit
     bits.put(0, 1);             // profile_high_bit
     bits.put(0, 1);             // show_existing_frame
-    bits.put(0, 1);             // frame_type KEY_FRAME
-    bits.put(1, 1);             // show_frame
-    bits.put(config.error_res, 1);
+    bits.put(keyframe ? 0 : 1, 1);
+    bits.put(frame.show_frame, 1);
+    bits.put(rules.error_res, 1);
 
-    bits.put(0x49, 8);          // frame_sync_code
-    bits.put(0x83, 8);
-    bits.put(0x42, 8);
-    bits.put(1, 3);             // color_space CS_BT_601
-    bits.put(0, 1);             // color_range studio
+    if (keyframe) {
+        bits.put(0x49, 8);      // frame_sync_code
+        bits.put(0x83, 8);
+        bits.put(0x42, 8);
+        bits.put(1, 3);         // color_space CS_BT_601
+        bits.put(0, 1);         // color_range studio
+    } else {
+        if (!frame.show_frame) {
+            bits.put(intra_only ? 1 : 0, 1);
+        }
+        if (!rules.error_res) {
+            bits.put(rules.reset_ctx, 2);
+        }
+        // Profile 0 intra-only frames carry the sync code and no color config
+        bits.put(0x49, 8);
+        bits.put(0x83, 8);
+        bits.put(0x42, 8);
+        bits.put(config.refresh_flags, 8);
+    }
     bits.put(geometry.width - 1, 16);
     bits.put(geometry.height - 1, 16);
     bits.put(0, 1);             // render_and_frame_size_different
 
-    if (!config.error_res) {
-        bits.put(config.refresh_ctx, 1);
-        bits.put(config.frame_parallel, 1);
+    if (!rules.error_res) {
+        bits.put(rules.refresh_ctx, 1);
+        bits.put(rules.frame_parallel, 1);
     }
-    bits.put(0, 2);             // frame_context_idx
+    bits.put(rules.ctx_idx, 2);
 
     bits.put(frame.lf_level, 6);
     bits.put(0, 3);             // sharpness
@@ -265,7 +266,7 @@ static void uncompressed_header(const FrameState &frame, int compressed_size, Bi
 }
 
 void bsw_write_frame(FrameState &frame) {
-    const std::vector<uint8_t> compressed = compressed_header();
+    const std::vector<uint8_t> compressed = compressed_header(frame.updates);
     BitWriter bits;
     uncompressed_header(frame, static_cast<int>(compressed.size()), bits);
 
@@ -275,7 +276,7 @@ void bsw_write_frame(FrameState &frame) {
 
     const int tiles = static_cast<int>(frame.tile_records.size());
     for (int t = 0; t < tiles; t++) {
-        const std::vector<uint8_t> tile = code_tile(frame.context, frame.tile_records[t]);
+        const std::vector<uint8_t> tile = code_tile(frame.updates.after, frame.tile_records[t]);
         if (t < tiles - 1) {
             const uint32_t size = static_cast<uint32_t>(tile.size());
             out.push_back(static_cast<uint8_t>(size >> 24));

@@ -151,6 +151,33 @@ bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, st
         {"level_override", &config.lf_override},
         {"roi_enable", &config.roi_enable},
         {"roi_count", &config.roi_count},
+        {"last_slot", &config.last_slot},
+        {"golden_slot", &config.golden_slot},
+        {"altref_slot", &config.altref_slot},
+        {"ref_enable", &config.ref_enable},
+        {"refresh_flags", &config.refresh_flags},
+        {"target_kbps", &config.target_kbps},
+        {"max_kbps", &config.max_kbps},
+        {"bucket_ms", &config.bucket_ms},
+        {"initial_ms", &config.initial_ms},
+        {"frame_dur", &config.frame_dur_us},
+        {"layers_m1", &config.layers_m1},
+        {"period_m1", &config.period_m1},
+        {"layer_restart", &config.layer_restart},
+        {"layer_kbps0", &config.layer_kbps[0]},
+        {"layer_kbps1", &config.layer_kbps[1]},
+        {"layer_kbps2", &config.layer_kbps[2]},
+        {"pattern0", &config.pattern[0]},
+        {"pattern1", &config.pattern[1]},
+        {"pattern2", &config.pattern[2]},
+        {"pattern3", &config.pattern[3]},
+        {"pattern4", &config.pattern[4]},
+        {"pattern5", &config.pattern[5]},
+        {"pattern6", &config.pattern[6]},
+        {"pattern7", &config.pattern[7]},
+        {"abort", &config.abort},
+        {"kf_reg", &config.kf_reg},
+        {"hold", &config.hold},
         {"debug_candidates", &config.debug_candidates},
         {"recon_full", &config.recon_full},
         {"dump_ie_table", &config.dump_ie_table},
@@ -172,6 +199,9 @@ bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, st
         }
         if (line == "frame") {
             configs.back() = config;
+            config.abort = 0;
+            config.kf_reg = 0;
+            config.hold = 0;
             configs.push_back(config);
             continue;
         }
@@ -217,6 +247,19 @@ bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, st
         } else if (key == "lf_ctrl") {
             config.lf_level = bits(value, 5, 0);
             config.lf_override = bits(value, 6, 6);
+        } else if (key == "ref_ctrl") {
+            config.last_slot = bits(value, 2, 0);
+            config.golden_slot = bits(value, 5, 3);
+            config.altref_slot = bits(value, 8, 6);
+            config.ref_enable = bits(value, 11, 9);
+            config.refresh_flags = bits(value, 19, 12);
+        } else if (key == "buf_ctrl") {
+            config.bucket_ms = bits(value, 15, 0);
+            config.initial_ms = bits(value, 31, 16);
+        } else if (key == "layer_ctrl") {
+            config.layers_m1 = bits(value, 1, 0);
+            config.period_m1 = bits(value, 4, 2);
+            config.layer_restart = bits(value, 5, 5);
         } else if (key == "roi_ctrl") {
             config.roi_count = bits(value, 2, 0);
             config.roi_enable = bits(value, 3, 3);
@@ -249,6 +292,10 @@ bool check_config(const FrameConfig &config, std::string &error) {
     }
     if (config.base_qindex == 0 || (config.rc_mode != 0 && config.min_qindex == 0)) {
         error = "CONFIG_ERROR qindex 0";
+        return false;
+    }
+    if (config.layers_m1 > 2) {
+        error = "CONFIG_ERROR layers_m1";
         return false;
     }
     return true;
@@ -310,26 +357,63 @@ static void dump_symbols(const FrameState &frame, FILE *file) {
 // One frame
 // ----------------------------------------------------------------------------
 
+Encoder::Encoder() {
+    for (int i = 0; i < 4; i++) {
+        state_.contexts[i].set_defaults();
+    }
+}
+
+static void write_dumps(const FrameState &frame, const std::vector<uint32_t> &counts) {
+    const FrameConfig &config = frame.config;
+    const std::string &prefix = config.dump_prefix;
+    FILE *items = std::fopen((prefix + ".items.txt").c_str(), "a");
+    FILE *symbols = std::fopen((prefix + ".sym.txt").c_str(), "a");
+    if (items) {
+        dump_items(frame, items, config.dump_levels != 0);
+        std::fclose(items);
+    }
+    if (symbols) {
+        dump_symbols(frame, symbols);
+        std::fclose(symbols);
+    }
+    if (config.dump_counts) {
+        FILE *counts_file = std::fopen((prefix + ".counts.txt").c_str(), "a");
+        if (counts_file) {
+            std::fprintf(counts_file, "FRAME tag=%d\n", config.tag);
+            for (size_t i = 0; i < counts.size(); i++) {
+                if (counts[i]) {
+                    std::fprintf(counts_file, "%zu %zu %u\n", i / kCountFields, i % kCountFields,
+                                 counts[i]);
+                }
+            }
+            std::fclose(counts_file);
+        }
+    }
+}
+
 bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
                      std::vector<uint8_t> &recon_nv12, std::vector<uint8_t> &recon_buffer,
                      FrameStatus &status, std::string &error) {
     init_tables();
+    status = FrameStatus();
     status.tag = config_.tag;
-    status.bytes = 0;
-    status.qindex = 0;
-    status.lf_level = 0;
-    status.keyframe = 0;
 
     if (!check_config(config_, error)) {
         status.outcome = "CONFIG_ERROR";
         return true;
     }
 
-    // Frame type
-    const bool keyframe = frames_committed_ == 0 || config_.width != last_width_ ||
-                          config_.height != last_height_ || config_.kf_req;
-    if (!keyframe) {
-        error = "inter and intra-only frames are not modelled";
+    // Frame type against the committed state. A register request made before
+    // the frame starts is pending like one from an earlier descriptor.
+    if (config_.kf_reg) {
+        state_.kf_pending = 1;
+    }
+    const bool keyframe = state_.frames_committed == 0 || config_.width != state_.last_width ||
+                          config_.height != state_.last_height || state_.kf_pending ||
+                          config_.kf_req;
+    const int frame_type = keyframe ? 0 : (config_.intra_only ? 2 : 1);
+    if (frame_type == 1) {
+        error = "inter frames are not modelled";
         return false;
     }
     if (config_.roi_enable && config_.roi_count > 0) {
@@ -337,9 +421,16 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
         return false;
     }
 
+    // Requests served by a keyframe stay pending until it commits
+    if (keyframe && config_.kf_req) {
+        state_.kf_pending = 1;
+    }
+
     FrameState frame;
     frame.config = config_;
     frame.keyframe = keyframe;
+    frame.show_frame = frame_type == 2 ? 0 : 1;
+    frame.rules = derive_context_rules(config_, frame_type);
     frame.geometry.init(config_.width, config_.height, config_.tile_cols_log2);
     frame.qindex = config_.base_qindex;
     if (config_.lf_override) {
@@ -353,74 +444,89 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
         }
     }
 
+    status.qindex = frame.qindex;
+    status.lf_level = frame.lf_level;
+    status.keyframe = keyframe ? 1 : 0;
+    status.frame_type = frame_type;
+    status.layer = frame.layer;
+    status.show = frame.show_frame;
+
+    // An aborted frame commits nothing, whatever it would have coded
+    if (config_.abort) {
+        status.outcome = "ABORTED";
+        return true;
+    }
+
+    // Context as the decoder loads it, after the frame's own resets
+    ProbContext contexts[4];
+    for (int i = 0; i < 4; i++) {
+        contexts[i] = state_.contexts[i];
+    }
+    apply_context_resets(frame.rules, contexts);
+    const ProbContext &loaded = contexts[frame.rules.ctx_idx];
+
     load_source(nv12, frame.geometry, frame.source);
     frame.recon.init(frame.geometry);
-    prob_setup_frame(frame);
 
-    std::string prefix = config_.dump_prefix;
+    const std::string &prefix = config_.dump_prefix;
     if (!prefix.empty()) {
         frame.dump_candidates = std::fopen((prefix + ".cand.txt").c_str(), "a");
         if (config_.dump_ie_table) {
             frame.dump_ie_table = std::fopen((prefix + ".ietable.txt").c_str(), "a");
         }
     }
-
     const bool coded = md_encode_frame(frame, error);
     if (frame.dump_ie_table) {
         std::fclose(frame.dump_ie_table);
     }
+    if (frame.dump_candidates) {
+        std::fclose(frame.dump_candidates);
+    }
     if (!coded) {
-        if (frame.dump_candidates) {
-            std::fclose(frame.dump_candidates);
-        }
         return false;
     }
+
     tok_frame(frame);
+    std::vector<uint32_t> counts;
+    tok_counts(frame, counts);
+    choose_updates(loaded, counts, frame.updates);
     bsw_write_frame(frame);
     loop_filter_frame(frame.recon.planes, frame.geometry.mi_rows, frame.geometry.mi_cols,
                       frame.lf_level, frame.lf_blocks);
-
     if (!prefix.empty()) {
-        std::fclose(frame.dump_candidates);
-        FILE *items = std::fopen((prefix + ".items.txt").c_str(), "a");
-        FILE *symbols = std::fopen((prefix + ".sym.txt").c_str(), "a");
-        if (items) {
-            dump_items(frame, items, config_.dump_levels != 0);
-            std::fclose(items);
-        }
-        if (symbols) {
-            dump_symbols(frame, symbols);
-            std::fclose(symbols);
-        }
-        if (config_.dump_counts) {
-            FILE *counts_file = std::fopen((prefix + ".counts.txt").c_str(), "a");
-            if (counts_file) {
-                std::vector<uint32_t> counts;
-                tok_counts(frame, counts);
-                std::fprintf(counts_file, "FRAME tag=%d\n", config_.tag);
-                for (size_t i = 0; i < counts.size(); i++) {
-                    if (counts[i]) {
-                        std::fprintf(counts_file, "%zu %zu %u\n", i / 5, i % 5, counts[i]);
-                    }
-                }
-                std::fclose(counts_file);
-            }
-        }
+        write_dumps(frame, counts);
     }
 
     store_recon_nv12(frame.recon, frame.geometry, recon_nv12);
     store_recon_buffer(frame.recon, frame.geometry, recon_buffer);
     frame_bytes = frame.frame_bytes;
+    status.bytes = static_cast<int>(frame_bytes.size());
 
-    frames_committed_++;
-    last_width_ = config_.width;
-    last_height_ = config_.height;
+    // Commit: resets, then the refreshed context, then the frame's own flags
+    if (frame.rules.refresh_ctx) {
+        pending_context(frame, counts, contexts[frame.rules.ctx_idx]);
+    }
+    for (int i = 0; i < 4; i++) {
+        state_.contexts[i] = contexts[i];
+    }
+    const int refresh = keyframe ? 0xFF : config_.refresh_flags;
+    for (int slot = 0; slot < 8; slot++) {
+        if ((refresh >> slot) & 1) {
+            state_.slots[slot].width = config_.width;
+            state_.slots[slot].height = config_.height;
+        }
+    }
+    state_.frames_committed++;
+    state_.last_width = config_.width;
+    state_.last_height = config_.height;
+    state_.last_keyframe = keyframe ? 1 : 0;
+    state_.last_show = frame.show_frame;
+    state_.last_intra_only = frame_type == 2 ? 1 : 0;
+    if (keyframe) {
+        state_.kf_pending = 0;
+    }
 
     status.outcome = "DONE";
-    status.bytes = static_cast<int>(frame_bytes.size());
-    status.qindex = frame.qindex;
-    status.lf_level = frame.lf_level;
-    status.keyframe = 1;
     return true;
 }
 
@@ -476,13 +582,14 @@ int encode_files(const std::string &config_path, const std::string &input_path,
     put_le(ivf, 0, 4);
 
     std::ofstream recon_file(output_prefix + ".recon.nv12", std::ios::binary);
+    std::ofstream shown_file(output_prefix + ".shown.nv12", std::ios::binary);
     std::ofstream stream_file(output_prefix + ".vp9", std::ios::binary);
     std::ofstream full_file;
     if (config.recon_full) {
         full_file.open(output_prefix + ".recon_full.bin", std::ios::binary);
     }
     std::ofstream status_file(output_prefix + ".status.txt");
-    if (!recon_file || !status_file || !stream_file) {
+    if (!recon_file || !shown_file || !status_file || !stream_file) {
         error = "cannot write outputs at " + output_prefix;
         return 2;
     }
@@ -492,7 +599,12 @@ int encode_files(const std::string &config_path, const std::string &input_path,
     uint32_t frames_read = 0;
     std::vector<uint8_t> nv12;
     for (;;) {
-        const FrameConfig &frame_config = configs[std::min<size_t>(frames_read, configs.size() - 1)];
+        FrameConfig frame_config = configs[std::min<size_t>(frames_read, configs.size() - 1)];
+        if (frames_read >= configs.size()) {
+            frame_config.abort = 0;
+            frame_config.kf_reg = 0;
+            frame_config.hold = 0;
+        }
         const size_t frame_size = static_cast<size_t>(frame_config.width) * frame_config.height * 3 / 2;
         nv12.resize(frame_size);
         if (!input.read(reinterpret_cast<char *>(nv12.data()), frame_size)) {
@@ -509,7 +621,9 @@ int encode_files(const std::string &config_path, const std::string &input_path,
         }
         status_file << "tag=" << status.tag << " outcome=" << status.outcome
                     << " bytes=" << status.bytes << " qindex=" << status.qindex
-                    << " lf_level=" << status.lf_level << " keyframe=" << status.keyframe << "\n";
+                    << " lf_level=" << status.lf_level << " keyframe=" << status.keyframe
+                    << " frame_type=" << status.frame_type << " layer=" << status.layer
+                    << " show=" << status.show << "\n";
         if (status.outcome != "DONE") {
             continue;
         }
@@ -518,6 +632,9 @@ int encode_files(const std::string &config_path, const std::string &input_path,
         ivf.insert(ivf.end(), bytes.begin(), bytes.end());
         stream_file.write(reinterpret_cast<const char *>(bytes.data()), bytes.size());
         recon_file.write(reinterpret_cast<const char *>(recon.data()), recon.size());
+        if (status.show) {
+            shown_file.write(reinterpret_cast<const char *>(recon.data()), recon.size());
+        }
         if (config.recon_full) {
             full_file.write(reinterpret_cast<const char *>(recon_buffer.data()), recon_buffer.size());
         }

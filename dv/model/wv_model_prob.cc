@@ -1,23 +1,123 @@
 // ============================================================================
-// wv_model_prob.cc : probability contexts of the frame
+// wv_model_prob.cc : saved contexts, reset rules and backward adaptation
 // ============================================================================
 
+#include <algorithm>
 #include <cstring>
 
 #include "wv_model.h"
 
 namespace wv {
 
+// ----------------------------------------------------------------------------
+// Defaults
+// ----------------------------------------------------------------------------
+
+// Band 0 has three contexts, so its contexts 3 to 5 hold 128 as the context
+// store does. They are never coded or adapted.
 void ProbContext::set_defaults() {
-    std::memcpy(coef, kDefaultCoefProbs, sizeof(coef));
-    std::memcpy(skip, kDefaultSkipProbs, sizeof(skip));
+    std::memset(p, 0, sizeof(p));
+    for (int tx = 0; tx < 4; tx++) {
+        for (int ptype = 0; ptype < 2; ptype++) {
+            for (int ref = 0; ref < 2; ref++) {
+                for (int band = 0; band < 6; band++) {
+                    for (int ctx = 0; ctx < 6; ctx++) {
+                        uint8_t *probs = coef(tx, ptype, ref, band, ctx);
+                        for (int node = 0; node < 3; node++) {
+                            probs[node] = (band == 0 && ctx >= 3)
+                                              ? 128
+                                              : kDefaultCoefProbs[tx][ptype][ref][band][ctx][node];
+                        }
+                    }
+                }
+            }
+        }
+    }
+    std::memcpy(skip(), kDefaultSkipProbs, 3);
 }
 
-// Keyframes, intra-only and error-resilient frames reset every saved context
-// to the defaults and load context 0, so a keyframe always codes with the
-// default tables and no delta update.
-void prob_setup_frame(FrameState &frame) {
-    frame.context.set_defaults();
+// ----------------------------------------------------------------------------
+// Context fields of a frame
+// ----------------------------------------------------------------------------
+
+ContextRules derive_context_rules(const FrameConfig &config, int frame_type) {
+    ContextRules rules;
+    rules.frame_type = frame_type;
+    rules.error_res = config.error_res ? 1 : 0;
+    rules.reset_ctx = (frame_type == 2 && !config.error_res) ? config.reset_ctx : 0;
+    rules.refresh_ctx = config.error_res ? 0 : config.refresh_ctx;
+    rules.frame_parallel = config.error_res ? 1 : config.frame_parallel;
+    rules.ctx_idx = (frame_type != 1 || config.error_res) ? 0 : config.frame_ctx_idx;
+    return rules;
+}
+
+void apply_context_resets(const ContextRules &rules, ProbContext saved[4]) {
+    const bool reset_all = rules.frame_type == 0 || rules.error_res ||
+                           (rules.frame_type == 2 && rules.reset_ctx == 3);
+    if (reset_all) {
+        for (int i = 0; i < 4; i++) {
+            saved[i].set_defaults();
+        }
+    } else if (rules.frame_type == 2 && rules.reset_ctx == 2) {
+        saved[rules.ctx_idx].set_defaults();
+    }
+}
+
+// ----------------------------------------------------------------------------
+// Backward adaptation
+// ----------------------------------------------------------------------------
+
+static uint8_t merge_prob(uint8_t pre, uint32_t ct0, uint32_t ct1, uint32_t count_sat,
+                          uint32_t max_factor) {
+    const uint64_t den = static_cast<uint64_t>(ct0) + ct1;
+    if (den == 0) {
+        return pre;
+    }
+    const uint64_t raw = (static_cast<uint64_t>(ct0) * 256 + (den >> 1)) / den;
+    const int prob = static_cast<int>(std::min<uint64_t>(255, std::max<uint64_t>(1, raw)));
+    const uint32_t count = static_cast<uint32_t>(std::min<uint64_t>(den, count_sat));
+    const uint32_t factor = max_factor * count / count_sat;
+    return static_cast<uint8_t>((pre * (256 - factor) + prob * factor + 128) >> 8);
+}
+
+// Key and intra-only frames adapt the coefficient probabilities only. The
+// skip and transform-size probabilities keep the frame's coded values, and
+// every other field keeps the loaded context.
+void adapt_intra_context(const ProbContext &pre, const ProbContext &coded,
+                         const std::vector<uint32_t> &counts, ProbContext &out) {
+    const uint32_t kCountSat = 24;
+    const uint32_t kUpdateFactorIntra = 112;
+    out = pre;
+    for (int tx = 0; tx < 4; tx++) {
+        for (int ptype = 0; ptype < 2; ptype++) {
+            for (int ref = 0; ref < 2; ref++) {
+                for (int band = 0; band < 6; band++) {
+                    for (int ctx = 0; ctx < (band == 0 ? 3 : 6); ctx++) {
+                        const int word = (((tx * 2 + ptype) * 2 + ref) * 6 + band) * 6 + ctx;
+                        const uint32_t *n = &counts[word * kCountFields];
+                        const uint8_t *from = pre.coef(tx, ptype, ref, band, ctx);
+                        uint8_t *to = out.coef(tx, ptype, ref, band, ctx);
+                        to[0] = merge_prob(from[0], n[3], n[4] - n[3], kCountSat, kUpdateFactorIntra);
+                        to[1] = merge_prob(from[1], n[0], n[1] + n[2], kCountSat, kUpdateFactorIntra);
+                        to[2] = merge_prob(from[2], n[1], n[2], kCountSat, kUpdateFactorIntra);
+                    }
+                }
+            }
+        }
+    }
+    std::memcpy(out.skip(), coded.skip(), 3);
+    std::memcpy(&out.p[kProbOfsTx8], &coded.p[kProbOfsTx8], kProbOfsCoef - kProbOfsTx8);
+}
+
+// With frame_parallel_decoding_mode the decoder saves the coded
+// probabilities without adaptation
+void pending_context(const FrameState &frame, const std::vector<uint32_t> &counts,
+                     ProbContext &out) {
+    if (frame.rules.frame_parallel) {
+        out = frame.updates.after;
+    } else {
+        adapt_intra_context(frame.updates.before, frame.updates.after, counts, out);
+    }
 }
 
 }  // namespace wv

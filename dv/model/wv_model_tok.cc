@@ -69,14 +69,12 @@ static void tokenize_tx_block(const TxBlock &block, int ref, std::vector<SymReco
 // Count store as the tokenizer keeps it, one word of five fields per entry
 // ----------------------------------------------------------------------------
 
-static const int kCountWords = 768;
-static const int kSkipWord = 576;
 static const int kPartitionWord = 579;
 static const int kUvModeWord = 603;
 
 void tok_counts(const FrameState &frame, std::vector<uint32_t> &counts) {
-    counts.assign(kCountWords * 5, 0);
-    auto bump = [&](int word, int field) { counts[word * 5 + field]++; };
+    counts.assign(kCountWords * kCountFields, 0);
+    auto bump = [&](int word, int field) { counts[word * kCountFields + field]++; };
 
     // Partitions are counted also where nothing is coded
     for (const SbItems &sb : frame.sbs) {
@@ -90,7 +88,7 @@ void tok_counts(const FrameState &frame, std::vector<uint32_t> &counts) {
         for (const SymRecord &rec : tile) {
             switch (rec.kind) {
             case kSymSkip:
-                bump(kSkipWord + rec.ctx, rec.value);
+                bump(kCountSkipWord + rec.ctx, rec.value);
                 break;
             case kSymUvMode:
                 bump(kUvModeWord + rec.ctx * 2 + rec.value / 5, rec.value % 5);

@@ -1,0 +1,167 @@
+// ============================================================================
+// wv_model_delta.cc : compressed-header probability updates
+// ============================================================================
+
+#include <cstdio>
+#include <cstdlib>
+
+#include "wv_model.h"
+#include "wv_model_bool.h"
+
+namespace wv {
+
+// ----------------------------------------------------------------------------
+// Delta coding of one probability
+// ----------------------------------------------------------------------------
+
+static const int kDiffUpdateProb = 252;
+
+// The decoder's inverse map: 7 + 13k first, then every other value from 1
+// to 253 in order, and 253 once more
+static const uint8_t *inv_map_table() {
+    static uint8_t table[255];
+    static bool built = false;
+    if (!built) {
+        int n = 0;
+        for (int k = 0; k < 20; k++) {
+            table[n++] = static_cast<uint8_t>(7 + 13 * k);
+        }
+        for (int v = 1; v <= 253; v++) {
+            if ((v - 7) % 13 != 0) {
+                table[n++] = static_cast<uint8_t>(v);
+            }
+        }
+        table[n++] = 253;
+        built = true;
+    }
+    return table;
+}
+
+static int inv_recenter_nonneg(int v, int m) {
+    if (v > 2 * m) {
+        return v;
+    }
+    return (v & 1) ? m - ((v + 1) >> 1) : m + (v >> 1);
+}
+
+// The probability the decoder derives from coded index d and the old value
+int delta_decode(int d, int old_prob) {
+    const int v = inv_map_table()[d];
+    const int m = old_prob - 1;
+    if (2 * m <= 255) {
+        return 1 + inv_recenter_nonneg(v, m);
+    }
+    return 255 - inv_recenter_nonneg(v, 254 - m);
+}
+
+// Index the decoder maps back to new_prob, found by trying every index
+int delta_index(int new_prob, int old_prob) {
+    for (int d = 0; d < 254; d++) {
+        if (delta_decode(d, old_prob) == new_prob) {
+            return d;
+        }
+    }
+    std::fprintf(stderr, "wv_model: no delta index for %d from %d\n", new_prob, old_prob);
+    std::abort();
+}
+
+// Bits of the term-subexp code of index d, all at probability 128
+int delta_bits(int d) {
+    if (d < 16) return 5;
+    if (d < 32) return 6;
+    if (d < 64) return 8;
+    return (d - 64 < 65) ? 10 : 11;
+}
+
+static void put_term_subexp(BoolEncoder &coder, int d) {
+    if (d < 16) {
+        coder.put(0, 128);
+        coder.put_literal(d, 4);
+        return;
+    }
+    coder.put(1, 128);
+    if (d < 32) {
+        coder.put(0, 128);
+        coder.put_literal(d - 16, 4);
+        return;
+    }
+    coder.put(1, 128);
+    if (d < 64) {
+        coder.put(0, 128);
+        coder.put_literal(d - 32, 5);
+        return;
+    }
+    coder.put(1, 128);
+    const int v = d - 64;
+    if (v < 65) {
+        coder.put_literal(v, 7);
+    } else {
+        coder.put_literal((v + 65) >> 1, 7);
+        coder.put((v + 65) & 1, 128);
+    }
+}
+
+static void put_diff_update(BoolEncoder &coder, int old_prob, int new_prob) {
+    if (old_prob == new_prob) {
+        coder.put(0, kDiffUpdateProb);
+        return;
+    }
+    coder.put(1, kDiffUpdateProb);
+    put_term_subexp(coder, delta_index(new_prob, old_prob));
+}
+
+// ----------------------------------------------------------------------------
+// Update choice
+// ----------------------------------------------------------------------------
+
+void choose_updates(const ProbContext &loaded, const std::vector<uint32_t> &counts,
+                    ProbUpdates &updates) {
+    (void)counts;
+    updates.before = loaded;
+    updates.after = loaded;
+    for (int tx = 0; tx < 4; tx++) {
+        updates.coef_update[tx] = 0;
+    }
+}
+
+// ----------------------------------------------------------------------------
+// Compressed header of a key or intra-only frame
+// ----------------------------------------------------------------------------
+
+std::vector<uint8_t> compressed_header(const ProbUpdates &updates) {
+    BoolEncoder coder;
+    coder.put_literal(3, 2);    // tx_mode ALLOW_32X32
+    coder.put(0, 128);          // not TX_MODE_SELECT
+
+    for (int tx = 0; tx < 4; tx++) {
+        coder.put(updates.coef_update[tx], 128);
+        if (!updates.coef_update[tx]) {
+            continue;
+        }
+        for (int ptype = 0; ptype < 2; ptype++) {
+            for (int ref = 0; ref < 2; ref++) {
+                for (int band = 0; band < 6; band++) {
+                    for (int ctx = 0; ctx < (band == 0 ? 3 : 6); ctx++) {
+                        const uint8_t *old_probs = updates.before.coef(tx, ptype, ref, band, ctx);
+                        const uint8_t *new_probs = updates.after.coef(tx, ptype, ref, band, ctx);
+                        for (int node = 0; node < 3; node++) {
+                            put_diff_update(coder, old_probs[node], new_probs[node]);
+                        }
+                    }
+                }
+            }
+        }
+    }
+
+    for (int k = 0; k < 3; k++) {
+        put_diff_update(coder, updates.before.skip()[k], updates.after.skip()[k]);
+    }
+
+    if (!coder.finish()) {
+        std::fprintf(stderr, "wv_model: the header flush dropped a nonzero byte\n");
+        std::abort();
+    }
+    return coder.bytes();
+}
+
+}  // namespace wv
