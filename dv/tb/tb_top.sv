@@ -562,6 +562,29 @@ module tb_top #(
       "level_override": set_bits(12, 6, 1, value);
       "roi_count":      set_bits(29, 0, 3, value);
       "roi_enable":     set_bits(29, 3, 1, value);
+      "last_slot":      set_bits(2, 0, 3, value);
+      "golden_slot":    set_bits(2, 3, 3, value);
+      "altref_slot":    set_bits(2, 6, 3, value);
+      "ref_enable":     set_bits(2, 9, 3, value);
+      "refresh_flags":  set_bits(2, 12, 8, value);
+      "bucket_ms":      set_bits(15, 0, 16, value);
+      "initial_ms":     set_bits(15, 16, 16, value);
+      "layers_m1":      set_bits(17, 0, 2, value);
+      "period_m1":      set_bits(17, 2, 3, value);
+      "layer_restart":  set_bits(17, 5, 1, value);
+      "pattern0":       desc[18] = 32'(value);
+      "pattern1":       desc[19] = 32'(value);
+      "pattern2":       desc[20] = 32'(value);
+      "pattern3":       desc[21] = 32'(value);
+      "pattern4":       desc[22] = 32'(value);
+      "pattern5":       desc[23] = 32'(value);
+      "pattern6":       desc[24] = 32'(value);
+      "pattern7":       desc[25] = 32'(value);
+      "layer_kbps0":    desc[26] = 32'(value);
+      "layer_kbps1":    desc[27] = 32'(value);
+      "layer_kbps2":    desc[28] = 32'(value);
+      // Testbench events of one descriptor, read by the frame sequence
+      "abort", "kf_reg", "hold": ;
       "frame_ctrl":     desc[0] = 32'(value);
       "frame_size":     desc[1] = 32'(value);
       "ref_ctrl":       desc[2] = 32'(value);
@@ -632,10 +655,17 @@ module tb_top #(
     end
   endtask
 
-  // Defaults first, then the description in its own order
-  task automatic load_description(string text);
+  // Globals of a frame sequence are sized for its largest frame
+  int glob_width = 0;
+  int glob_height = 0;
+
+  // Defaults first, then the description in its own order. Frame index i of a
+  // sequence takes its own source and output regions.
+  task automatic load_description(string text, int frame_index = 0);
     string           keys  [$];
     longint unsigned values[$];
+    longint unsigned src_span, src_y, src_uv, out_addr;
+    int              glob_sb_cols, glob_sb_rows;
     split_description(text, keys, values);
 
     foreach (desc[w]) desc[w] = '0;
@@ -645,23 +675,31 @@ module tb_top #(
     frame_height = int'(desc[1][28:16]);
     sb_cols = (frame_width + 63) / 64;
     sb_rows = (frame_height + 63) / 64;
+    glob_sb_cols = (glob_width > frame_width) ? (glob_width + 63) / 64 : sb_cols;
+    glob_sb_rows = (glob_height > frame_height) ? (glob_height + 63) / 64 : sb_rows;
 
     foreach (desc[w]) desc[w] = '0;
     desc[1] = {3'b0, 13'(frame_height), 3'b0, 13'(frame_width)};
     desc[11] = 32'h00FF_0000;
     src_stride = align_up(frame_width, 16);
-    desc[3] = 32'(SRC_BASE);
-    desc[4] = 32'(SRC_BASE >> 32);
-    desc[5] = 32'(SRC_BASE + align_up(longint'(src_stride) * frame_height, 4096));
-    desc[6] = 32'((SRC_BASE + align_up(longint'(src_stride) * frame_height, 4096)) >> 32);
+    src_span = longint'(align_up(longint'(src_stride) * frame_height * 3 / 2 + 4096, 64'h10_0000));
+    src_y = SRC_BASE + longint'(frame_index) * src_span;
+    src_uv = src_y + align_up(longint'(src_stride) * frame_height, 4096);
+    out_addr = OUT_BASE + longint'(frame_index) * OUT_SIZE;
+    if (src_y + src_span > OUT_BASE || out_addr + OUT_SIZE > RECON_BASE)
+      fail($sformatf("frame %0d does not fit the testbench's source and output regions", frame_index));
+    desc[3] = 32'(src_y);
+    desc[4] = 32'(src_y >> 32);
+    desc[5] = 32'(src_uv);
+    desc[6] = 32'(src_uv >> 32);
     desc[7] = 32'(src_stride);
-    desc[8] = 32'(OUT_BASE);
-    desc[9] = 32'(OUT_BASE >> 32);
+    desc[8] = 32'(out_addr);
+    desc[9] = 32'(out_addr >> 32);
     desc[10] = OUT_SIZE;
     glob[G_RECON_BASE_LO] = 32'(RECON_BASE);
-    glob[G_RECON_BUF_SIZE] = 32'(align_up(sb_cols * sb_rows * 6144, 4096));
+    glob[G_RECON_BUF_SIZE] = 32'(align_up(glob_sb_cols * glob_sb_rows * 6144, 4096));
     glob[G_MVF_BASE_LO] = 32'(MVF_BASE);
-    glob[G_MVF_BUF_SIZE] = 32'(align_up(sb_cols * sb_rows * 512, 4096));
+    glob[G_MVF_BUF_SIZE] = 32'(align_up(glob_sb_cols * glob_sb_rows * 512, 4096));
     glob[G_SYM_BASE_LO] = 32'(SYM_BASE);
     glob[G_SYM_HALF_SIZE] = SYM_HALF;
     glob[G_STG_BASE_LO] = 32'(STG_BASE);
@@ -677,6 +715,37 @@ module tb_top #(
     src_stride = int'(desc[7][15:0]);
     src_y_addr = {desc[4][7:0], desc[3]};
     src_uv_addr = {desc[6][7:0], desc[5]};
+  endtask
+
+  // Splits a description at its "frame" lines. Descriptor i is the text of
+  // parts 0 to i, because each descriptor starts as a copy of the one before.
+  task automatic split_frames(string text, ref string parts[$]);
+    string part, line, clean;
+    int    start;
+    parts.delete();
+    part = "";
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == "\n") begin
+        bit comment;
+        line = (i > start) ? text.substr(start, i - 1) : "";
+        start = i + 1;
+        clean = "";
+        comment = 1'b0;
+        foreach (line[c]) begin
+          if (line[c] == "#") comment = 1'b1;
+          if (!comment && line[c] != " " && line[c] != "\t" && line[c] != 8'd13)
+            clean = {clean, string'(line[c])};
+        end
+        if (clean == "frame") begin
+          parts.push_back(part);
+          part = "";
+        end else begin
+          part = {part, line, "\n"};
+        end
+      end
+    end
+    parts.push_back(part);
   endtask
 
   function automatic string read_text(string path);
@@ -918,6 +987,7 @@ module tb_top #(
       "encode":     test_encode();
       "abort":      test_abort();
       "bus_err":    test_bus_err();
+      "frames":     test_frames();
       default:      fail($sformatf("unknown test %s", test_name));
     endcase
     pass();

@@ -747,3 +747,318 @@
                            record.qindex, record.keyframe));
     if (record.outcome == OUTCOME_DONE) check_frame(record, prefix_b, source, "after_error");
   endtask
+
+  // ===========================================================================
+  // Frame sequences against the model and the decoder
+  // ===========================================================================
+  // Testbench events of one descriptor. abort is the phase in which the frame
+  // is aborted (1 start, 2 encode, 3 write, 4 encode with four or more AXI
+  // transactions outstanding), kf_reg writes CMD.KF_REQ after the previous
+  // frame has resolved, and hold pushes the descriptor only when every earlier
+  // frame has its record.
+  typedef struct {
+    int abort_phase;
+    bit kf_reg;
+    bit hold;
+  } frame_events_t;
+
+  typedef struct {
+    int    tag;
+    string outcome;
+    int    bytes;
+    int    qindex;
+    int    lf_level;
+    int    keyframe;
+    int    frame_type;
+    int    layer;
+    int    show;
+  } model_record_t;
+
+  localparam string OUTCOME_NAMES[6] = '{"DONE", "DROPPED", "ABORTED", "CONFIG_ERROR", "BUS_ERROR",
+                                         "OVERFLOW"};
+
+  function automatic string outcome_name(int outcome);
+    return (outcome >= 0 && outcome < 6) ? OUTCOME_NAMES[outcome] : $sformatf("outcome %0d", outcome);
+  endfunction
+
+  task automatic read_model_records(string prefix, ref model_record_t expected[$]);
+    string text, line;
+    int    start;
+    expected.delete();
+    text = read_text({prefix, ".status.txt"});
+    start = 0;
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] == "\n") begin
+        model_record_t entry;
+        line = text.substr(start, i - 1);
+        start = i + 1;
+        if ($sscanf(line, "tag=%d outcome=%s bytes=%d qindex=%d lf_level=%d keyframe=%d frame_type=%d layer=%d show=%d",
+                    entry.tag, entry.outcome, entry.bytes, entry.qindex, entry.lf_level, entry.keyframe,
+                    entry.frame_type, entry.layer, entry.show) != 9)
+          fail($sformatf("cannot read model status line '%s'", line));
+        expected.push_back(entry);
+      end
+    end
+  endtask
+
+  task automatic part_events(string part, output frame_events_t events);
+    string           keys  [$];
+    longint unsigned values[$];
+    events = '{abort_phase: 0, kf_reg: 1'b0, hold: 1'b0};
+    split_description(part, keys, values);
+    foreach (keys[k]) begin
+      case (keys[k])
+        "abort":  events.abort_phase = int'(values[k]);
+        "kf_reg": events.kf_reg = values[k] != 0;
+        "hold":   events.hold = values[k] != 0;
+        default:  ;
+      endcase
+    end
+    if (events.abort_phase > 4) fail($sformatf("abort phase %0d", events.abort_phase));
+  endtask
+
+  // Aborts the oldest frame in flight and checks the idle bound at the ports.
+  // Returns 0 when a record arrived first, so the abort was not written.
+  task automatic abort_oldest(string what, output bit written);
+    logic [31:0] status, causes;
+    longint unsigned abort_cycle;
+    written = 1'b0;
+    reg_write(REG_IRQ_STATUS, '1);
+    wait_cycles(2);
+    read_status(status);
+    if (status[12:8] != 0) return;
+    $display("%s: abort with %0d AXI transactions outstanding, STATUS %h", what, axi_outstanding(),
+             status);
+    reg_write(REG_CMD, CMD_ABORT);
+    written = 1'b1;
+    abort_cycle = lite_b_cycle;
+    last_busy_cycle = abort_cycle;
+    idle_watch = 1'b1;
+    wait_irq(causes, 20000);
+    idle_watch = 1'b0;
+    $display("%s: abort response at %0d, last AXI activity at %0d, record pushed at %0d", what,
+             abort_cycle, last_busy_cycle, irq_cycle - 2);
+    if (last_busy_cycle + 1 - abort_cycle > 3000)
+      note_error($sformatf("%s: AXI busy %0d cycles after the abort response", what,
+                           last_busy_cycle + 1 - abort_cycle));
+    if (last_busy_cycle >= irq_cycle - 2)
+      note_error($sformatf("%s: AXI busy at %0d, when the ABORTED record was pushed at %0d", what,
+                           last_busy_cycle, irq_cycle - 2));
+    if (irq_cycle - 2 - abort_cycle > 3000)
+      note_error($sformatf("%s: ABORTED record %0d cycles after the abort response", what,
+                           irq_cycle - 2 - abort_cycle));
+  endtask
+
+  // Compares one record with the model's line for the frame
+  task automatic check_sequence_record(int index, record_t record, model_record_t expected);
+    string what;
+    what = $sformatf("frame %0d (tag %0d)", index, expected.tag);
+    if (record.tag != expected.tag || outcome_name(record.outcome) != expected.outcome) begin
+      note_error($sformatf("%s: record tag %0d %s, model tag %0d %s", what, record.tag,
+                           outcome_name(record.outcome), expected.tag, expected.outcome));
+      return;
+    end
+    case (expected.outcome)
+      "DONE", "DROPPED": begin
+        if (record.bytes != expected.bytes || record.qindex != expected.qindex ||
+            record.lf_level != expected.lf_level || record.keyframe != expected.keyframe ||
+            record.frame_type != expected.frame_type || int'(record.word[0][21:20]) != expected.layer)
+          note_error($sformatf(
+                     "%s: bytes %0d qindex %0d lf %0d key %0d type %0d layer %0d, model %0d %0d %0d %0d %0d %0d",
+                     what, record.bytes, record.qindex, record.lf_level, record.keyframe,
+                     record.frame_type, record.word[0][21:20], expected.bytes, expected.qindex,
+                     expected.lf_level, expected.keyframe, expected.frame_type, expected.layer));
+      end
+      "ABORTED": begin
+        if (record.bytes != 0) note_error($sformatf("%s: ABORTED record with %0d bytes", what, record.bytes));
+      end
+      "CONFIG_ERROR": begin
+        if (record.word[1] != 0 || record.word[2] != 0 || record.word[3] != 0 ||
+            record.word[4] != 0 || record.word[0][31:19] != 0)
+          note_error($sformatf("%s: CONFIG_ERROR record fields set: %h %h %h %h %h", what,
+                               record.word[0], record.word[1], record.word[2], record.word[3],
+                               record.word[4]));
+      end
+      default: note_error($sformatf("%s: model outcome %s not checked", what, expected.outcome));
+    endcase
+  endtask
+
+  task automatic test_frames();
+    string           cfg_path, clip, prefix, source, text, acc, shown_list;
+    string           parts[$];
+    string           descriptions[$];
+    frame_events_t   events[$];
+    model_record_t   expected[$];
+    record_t         records[$];
+    longint unsigned out_addrs[$];
+    longint unsigned started_cycle[$];
+    bit              aborted[$];
+    logic [31:0]     status, causes;
+    int              frames, pushed, started, done_count, index;
+    longint unsigned start, abort_delay;
+    string           ivf, stream, recon_all, shown, difference;
+
+    if (!$value$plusargs("cfg=%s", cfg_path)) fail("no +cfg given");
+    if (!$value$plusargs("clip=%s", clip)) clip = "testsrc2";
+    if (!$value$plusargs("abort_delay=%d", abort_delay)) abort_delay = 3000;
+    text = read_text(cfg_path);
+    if (text == "") fail($sformatf("cannot read %s", cfg_path));
+    split_frames(text, parts);
+    if (!$value$plusargs("frames=%d", frames)) frames = parts.size();
+    if (frames < parts.size()) fail($sformatf("%0d frames for %0d descriptors", frames, parts.size()));
+
+    // Descriptor i is parts 0 to i. The last one repeats, without its events.
+    acc = "";
+    for (int i = 0; i < frames; i++) begin
+      frame_events_t frame_events;
+      frame_events = '{abort_phase: 0, kf_reg: 1'b0, hold: 1'b0};
+      if (i < parts.size()) begin
+        acc = {acc, parts[i]};
+        part_events(parts[i], frame_events);
+      end
+      descriptions.push_back(acc);
+      events.push_back(frame_events);
+      aborted.push_back(1'b0);
+    end
+    glob_width = 0;
+    glob_height = 0;
+    foreach (descriptions[i]) begin
+      load_description(descriptions[i], i);
+      if (frame_width == 0) fail($sformatf("frame %0d has no size", i));
+      if (i > 0 && (frame_width != glob_width || frame_height != glob_height))
+        fail("frame sizes differ within a sequence, which the clip renderer does not support");
+      glob_width = frame_width;
+      glob_height = frame_height;
+    end
+
+    // Source frames and the model's stream, recon and records
+    prefix = {outdir, "/model"};
+    source = $sformatf("%s/%s_%0dx%0d_%0d.nv12", outdir, clip, frame_width, frame_height, frames);
+    run_script($sformatf("dv/tests/top/top_clip.sh %s %0dx%0d %s %0d", clip, frame_width,
+                         frame_height, source, frames), "clip");
+    run_script($sformatf("dv/tests/top/top_model.sh %s %s %s", cfg_path, source, prefix), "model");
+    read_model_records(prefix, expected);
+    if (expected.size() != frames)
+      fail($sformatf("model gave %0d records for %0d frames", expected.size(), frames));
+
+    start_block();
+    foreach (descriptions[i]) begin
+      load_description(descriptions[i], i);
+      out_addrs.push_back({desc[9][7:0], desc[8]});
+      load_nv12(source, i);
+    end
+    load_description(descriptions[0], 0);
+    program_globals();
+
+    // Push, abort and collect records in one polling loop
+    pushed = 0;
+    start = cycle;
+    while (records.size() < frames) begin
+      int oldest;
+      read_status(status);
+      started = pushed - int'(status[3:0]);
+      while (started_cycle.size() < started) started_cycle.push_back(cycle);
+
+      if (status[12:8] != 0) begin
+        record_t record;
+        pop_record(record);
+        reg_read(REG_IRQ_STATUS, causes);
+        reg_write(REG_IRQ_STATUS, causes);
+        if (record.outcome == OUTCOME_DONE)
+          dump_recon($sformatf("%s/frame%0d.recon.nv12", outdir, records.size()), record.recon_buf, 1'b0);
+        records.push_back(record);
+        continue;
+      end
+
+      oldest = records.size();
+      if (oldest < started && events[oldest].abort_phase != 0 && !aborted[oldest]) begin
+        bit ready;
+        case (events[oldest].abort_phase)
+          1: ready = pushed > oldest + 1 || pushed == frames;
+          2: ready = status[6] && !status[7] && cycle - started_cycle[oldest] >= abort_delay;
+          3: ready = status[7];
+          default: ready = status[6] && !status[7] && axi_outstanding() >= 4;
+        endcase
+        if (ready) begin
+          bit written;
+          abort_oldest($sformatf("frame %0d phase %0d", oldest, events[oldest].abort_phase), written);
+          aborted[oldest] = written;
+          continue;
+        end
+      end
+
+      if (pushed < frames && status[3:0] < 8) begin
+        bit ready;
+        ready = !events[pushed].hold || records.size() == pushed;
+        if (events[pushed].kf_reg && pushed > 0)
+          ready &= started == pushed && records.size() >= pushed - 1 &&
+              cycle - started_cycle[pushed-1] >= 100;
+        if (ready) begin
+          if (events[pushed].kf_reg) reg_write(REG_CMD, CMD_KF_REQ);
+          load_description(descriptions[pushed], pushed);
+          program_descriptor();
+          push();
+          pushed++;
+          continue;
+        end
+      end
+
+      if (cycle - start > watchdog_limit) fail("sequence did not finish");
+      wait_cycles(8);
+    end
+    foreach (events[i])
+      if (events[i].abort_phase != 0 && !aborted[i])
+        note_error($sformatf("frame %0d: abort in phase %0d never written", i, events[i].abort_phase));
+
+    // Records against the model
+    done_count = 0;
+    foreach (records[i]) begin
+      check_sequence_record(i, records[i], expected[i]);
+      if (records[i].outcome == OUTCOME_DONE) done_count++;
+    end
+
+    // Stream, recon and decoder
+    ivf       = {outdir, "/rtl.ivf"};
+    stream    = {outdir, "/rtl.vp9"};
+    recon_all = {outdir, "/rtl.recon.nv12"};
+    shown     = {outdir, "/rtl.shown.nv12"};
+    void'($system({"rm -f ", stream, " ", recon_all, " ", shown}));
+    write_ivf_header(ivf, done_count);
+    index = 0;
+    shown_list = "";
+    foreach (records[i]) begin
+      string frame_recon;
+      if (records[i].outcome != OUTCOME_DONE) continue;
+      frame_recon = $sformatf("%s/frame%0d.recon.nv12", outdir, i);
+      append_ivf_frame(ivf, out_addrs[i], records[i].bytes, index);
+      append_raw(stream, out_addrs[i], records[i].bytes);
+      void'($system({"cat ", frame_recon, " >> ", recon_all}));
+      if (records[i].frame_type != 2) begin
+        void'($system({"cat ", frame_recon, " >> ", shown}));
+        shown_list = {shown_list, (shown_list == "") ? "" : ",", $sformatf("%0d", i)};
+      end
+      index++;
+    end
+    $display("sequence: %0d frames, %0d coded, shown source frames %s", frames, done_count,
+             shown_list);
+    if (done_count == 0) begin
+      void'($system({"rm -f ", stream}));
+      if (read_text({prefix, ".vp9"}) != "") note_error("the model coded frames and the RTL none");
+    end else begin
+      difference = compare_files(stream, {prefix, ".vp9"});
+      if (difference != "") note_error($sformatf("stream against model: %s", difference));
+      else $display("sequence: stream equals the model's");
+      difference = compare_files(recon_all, {prefix, ".recon.nv12"});
+      if (difference != "") note_error($sformatf("recon against model: %s", difference));
+      else $display("sequence: recon equals the model's");
+      if (shown_list == "") note_error("no shown frame to decode");
+      else begin
+        $fflush();
+        if ($system($sformatf("dv/tests/top/top_decode.sh %s %s %s %0dx%0d %s", ivf, shown, source,
+                              frame_width, frame_height, shown_list)) != 0)
+          note_error("decoder check failed, see above");
+      end
+    end
+    if (u_mem.protocol_errors != 0)
+      note_error($sformatf("%0d AXI protocol errors in the memory model", u_mem.protocol_errors));
+  endtask

@@ -53,3 +53,8 @@ $(eval $(call top_test,regs_tlayer0,+test=regs +watchdog=200000,tb_top_tlayer0))
 $(eval $(call top_test,regs_roi0,+test=regs +watchdog=200000,tb_top_roi0))
 $(eval $(call top_test,kf_64_p1_q40_tlayer0,+test=encode +cfg=$(TOP_CFG)/kf_64_p1_q40.cfg +clip=testsrc2,tb_top_tlayer0))
 $(eval $(call top_test,kf_64_p1_q40_roi0,+test=encode +cfg=$(TOP_CFG)/kf_64_p1_q40.cfg +clip=testsrc2,tb_top_roi0))
+
+# ============================================================================
+# Frame sequences
+# ============================================================================
+$(eval $(call top_test,seq_kf_abort_64,+test=frames +cfg=$(TOP_CFG)/seq_kf_abort_64.cfg +clip=testsrc2))
