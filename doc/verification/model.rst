@@ -46,10 +46,14 @@ table.
      - Items to symbol records per tile (Tokenizer and counts, sections 2
        and 3)
    * - wv_model_prob.cc
-     - The frame's probability context (defaults after the keyframe reset)
+     - Context rules, the four saved contexts, backward adaptation and the
+       pending context (Probability Engine Unit, sections 3 and 4)
+   * - wv_model_delta.cc
+     - Compressed-header update choice, update codes and the compressed
+       header (Probability Engine Unit, section 4.4)
    * - wv_model_bsw.cc
-     - Uncompressed and compressed headers, boolean coding of the records,
-       tile size markers
+     - Uncompressed header of key and intra-only frames, boolean coding of
+       the records, tile size markers
    * - wv_model_bool.cc
      - Boolean encoder and raw bit writer
    * - wv_model_tables.cc
@@ -80,10 +84,17 @@ the following table.
      - The same frames concatenated, which is the elementary stream of the
        External Interface, section 7.5
    * - PREFIX.recon.nv12
-     - The loop-filtered reconstruction of each coded frame, cropped to
-       width x height
+     - The loop-filtered reconstruction of each coded frame, hidden frames
+       included, cropped to width x height
+   * - PREFIX.check.ivf
+     - PREFIX.ivf with a one-byte show_existing_frame header behind every
+       hidden frame that refreshes a slot, showing its lowest refreshed slot
+   * - PREFIX.check.nv12
+     - The reconstruction of every frame that the decoder shows from
+       PREFIX.check.ivf, in order
    * - PREFIX.status.txt
-     - One line per frame: tag, outcome, bytes, qindex, lf_level, keyframe
+     - One line per frame: tag, outcome, bytes, qindex, lf_level, keyframe,
+       frame_type, layer, show and refresh (the coded refresh_frame_flags)
 
 2.2 Configuration
 -----------------
@@ -98,6 +109,28 @@ before them. Other descriptor words and the global registers are accepted
 and do not change the stream. A line holding only ``frame`` starts the
 descriptor of the next frame, which begins as a copy of the one before, and
 the last descriptor applies to every remaining frame of the input.
+
+The keys below describe events around a descriptor instead of its content.
+They apply to their own descriptor only and are not copied to the next one.
+The top-level testbench reads the same keys and makes the events happen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Key
+     - Event
+   * - abort
+     - The frame is aborted and ends ABORTED. Values 1, 2 and 4 abort it in
+       its encode phase, which leaves every state unchanged, and 3 in its
+       write phase, after rate control has taken it into its write phase
+       (Rate Control Unit, section 4.3).
+   * - kf_reg
+     - A keyframe request is written to CMD.KF_REQ after the previous frame
+       has resolved and before this frame starts
+   * - hold
+     - Nothing for the model. The testbench pushes the descriptor only when
+       every earlier frame has its record.
 
 The keys below are model options and not descriptor fields.
 
@@ -133,15 +166,38 @@ The keys below are model options and not descriptor fields.
        cycle through all ten modes. It exists to exercise every predictor
        against the decoder and never matches the RTL.
 
-2.3 Testbench entry point
--------------------------
+2.3 Testbench entry points
+--------------------------
 
-``int wv_model_encode(const char *config, const char *input, const char
-*prefix)`` runs the command-line flow and returns 0 on success, 1 when the
-model cannot code the input and 2 on a file error. ``MODEL_DPI_SRCS`` in
-dv/model/model.mk lists the sources to compile with a testbench, and the
-make entry model_dpi (tb_model_dpi) calls the function from
-SystemVerilog in the simulator and in Verilator.
+``MODEL_DPI_SRCS`` in dv/model/model.mk lists the sources to compile with a
+testbench. The C functions of wv_model_dpi.cc are listed below. Arrays are
+passed as pointers, which is how a fixed-size unpacked array argument of a
+DPI import arrives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Function
+     - Result
+   * - ``int wv_model_encode(config, input, prefix)``
+     - Runs the command-line flow. Returns 0 on success, 1 when the model
+       cannot code the input and 2 on a file error.
+   * - ``int wv_model_prob_frame_end(pre, counts, frame_type, error_res,
+       frame_parallel, last_was_key, cur, pending, update_store,
+       update_probs)``
+     - The frame end of the Probability Engine Unit, section 4, on flat
+       contexts of 2,039 bytes: the coded probabilities P_cur, the pending
+       context, the update store ({update, code} per byte) and
+       update_probs of the four transform sizes, from the loaded context
+       P_pre and the 1,024 count words of five fields each. Returns 0.
+
+The make entry model_dpi (tb_model_dpi) calls both from SystemVerilog in
+the simulator and in Verilator. The frame-end call is checked on a made-up
+context and counts: the update store must flag exactly the bytes in which
+P_cur differs from P_pre, only coefficient and skip bytes may change, and
+the pending context must equal P_cur with frame_parallel_decoding_mode set
+and keep P_pre where a coefficient node has no counts otherwise.
 
 3. Coverage
 ===========
@@ -149,35 +205,48 @@ SystemVerilog in the simulator and in Verilator.
 3.1 Modelled
 ------------
 
-The model resolves the frame type and applies the descriptor checks of the
-External Interface, section 8.4, that do not concern addresses, buffer
-sizes or references. It codes keyframes with a fixed partition
-(FRAME_CTRL.fixed_part 1 to 5), constant QP, one or more tile columns, and
-the loop filter at the level of the selection function (Loop filter,
-section 2) or at LF_CTRL.level with level_override set. The compressed
-header codes tx_mode ALLOW_32X32 and no probability update, and the
-boolean coder ends its streams as the Bitstream Writer Unit, section 3.3,
-gives.
+The model runs frames in order against its committed state: the frame
+count, the last frame's size and flags, the pending keyframe request, the
+reference slot sizes and the four saved probability contexts. It resolves
+the frame type and the context fields (External Interface, sections 3.2 to
+3.4) and applies the descriptor checks of the External Interface, section
+8.4, that do not concern addresses, buffer sizes or references. It codes
+keyframes and hidden intra-only frames with a fixed partition
+(FRAME_CTRL.fixed_part 1 to 5), one or more tile columns, and the loop
+filter at the level of the selection function (Loop filter, section 2) or
+at LF_CTRL.level with level_override set.
+
+At the end of each frame the model counts the frame's symbols as the
+tokenizer does, chooses the compressed-header updates of the coefficient
+and skip probabilities, and runs the backward adaptation into the pending
+context, which it saves at commit under the reset and refresh rules
+(Probability Engine Unit, section 4). The boolean coder ends its streams as
+the Bitstream Writer Unit, section 3.3, gives.
+
+A frame runs to its end before the next one starts, because the External
+Interface defines every result of two frames in flight as that of the
+frames in order. An aborted frame is resolved and then ends without
+changing any state.
 
 3.2 Not modelled
 ----------------
 
 The following are refused with an error, so a test that needs them fails
-instead of passing on a guess: partition search (fixed_part 0), inter and
-intra-only frames, and ROI segmentation. Rate control modes other than
-constant QP are coded at constant QP, as the External Interface, section
-3.6, states. Probability adaptation and
-the four saved contexts are not modelled, which is exact while every frame
-is a keyframe. Abort, errors and the status record fields other than those
-listed in section 2.1 are not modelled.
+instead of passing on a guess: partition search (fixed_part 0), inter
+frames, and ROI segmentation. Rate control modes other than constant QP
+are coded at constant QP. The probability fields that only inter frames
+code (transform size, modes, references, partitions and motion vectors of
+inter frames) are carried through contexts unchanged and hold 0 in the
+defaults. Bus errors, overflow and the status record fields other than
+those of section 2.1 are not modelled.
 
 4. Tests
 ========
 
 The tests are script entries of ``make test``, defined in
 dv/model/model.mk and run by dv/tests/model_ffmpeg.sh. Each encodes a clip
-of dv/tests/cases/clips.txt, decodes every stream with ffmpeg, requires that
-ffmpeg reports no error and that its output equals the model's
+of dv/tests/cases/clips.txt, decodes the check stream with ffmpeg, requires
+that ffmpeg reports no error and that its output equals the model's
 reconstruction byte for byte, and prints the PSNR against the source. The
 entries are listed in the following table.
 
@@ -208,6 +277,13 @@ entries are listed in the following table.
      - The descriptor list dv/tests/cases/seq_refused.cfg: a keyframe, a
        refused descriptor, and two keyframes with other partitions, qindex
        and tile columns
+   * - model_seq_ctx, model_seq_ctx_mandelbrot
+     - The descriptor list dv/tests/top/cfg/seq_ctx_64.cfg at 64x64: a
+       keyframe and seven hidden intra-only frames over every context rule
+       (refresh with and without adaptation, error resilience,
+       reset_frame_context 0 to 3), with frame_ctx_idx cycling. The check
+       stream shows every hidden frame, so the decoder checks each frame's
+       adapted and updated probabilities.
    * - model_config_qindex0, model_config_fixed6, model_config_tiles
      - Descriptors that the External Interface, section 8.4, refuses
        (base_qindex 0, fixed_part 6 and 7, two tile columns at 448 wide):
@@ -215,6 +291,11 @@ entries are listed in the following table.
 
 model_dpi codes a 64x64 frame through the DPI entry point and checks that
 the status line names the tag and the size of the stream file.
+
+model_delta compares the update code of every pair of old and new
+probability by the closed form of the Probability Engine Unit, section 4.4,
+with the index that the decoder's inverse map takes back to the new value,
+and checks the code lengths and the costs named in that section.
 
 model_bool runs 3,000 random bin streams, with extreme and carry-provoking
 probabilities, through the model's boolean coder and through a second

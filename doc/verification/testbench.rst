@@ -136,7 +136,69 @@ The test passes when all of the following hold:
 The PSNR that ffmpeg reports against the source is printed. The recon
 content outside width x height is undefined and is never compared.
 
-2.3 Throughput
+2.3 Frame sequences
+-------------------
+
+A sequence test (``+test=frames``) takes a description with several
+descriptors, split at ``frame`` lines as the model splits it, renders one
+source frame per descriptor and runs the model on the whole description.
+Descriptor i takes its own source and output regions (the source at
+0x1000_0000 plus i times its size rounded up to 1 MB, the output at
+0x2000_0000 plus i x 1 MB), and the global registers are sized for the
+largest frame. All frames of a sequence have one size.
+
+One polling loop reads STATUS, pops every record at once, and pushes the
+next descriptor while the queue has room, so up to two frames are in
+flight and the rest wait in the queue. The recon buffer of a DONE record is
+saved when the record is popped, before a later frame can reuse it. The
+event keys of the model's configuration (Encoder Transaction-Level Model,
+section 2.2) are acted on as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Key
+     - Testbench action
+   * - abort=1
+     - ABORT once the frame is the oldest in flight and the descriptor
+       behind it is queued
+   * - abort=2
+     - ABORT once the frame is the oldest in flight, in its encode phase
+       with no frame in the write phase, ``+abort_delay`` cycles (3,000 by
+       default) after it was seen to start
+   * - abort=3
+     - ABORT once the frame is the oldest in flight and a frame is in the
+       write phase, which is then this frame
+   * - abort=4
+     - ABORT as for 2, once four or more AXI transactions are outstanding
+   * - kf_reg=1
+     - CMD.KF_REQ, written after the previous frame has started and its
+       predecessors have ended, at least 100 cycles after its start, and
+       before this descriptor is pushed
+   * - hold=1
+     - The descriptor is pushed only when every earlier frame has its
+       record
+
+Every abort is measured as in the abort tests: the record must follow
+within 3,000 cycles of the ABORT write response, with the AXI ports idle
+when it is pushed. The testbench clears IRQ_STATUS before each abort and
+takes the record's push cycle from irq_o.
+
+When every frame has its record, each record is compared with the model's
+status line of the same frame: tag and outcome always, byte count, qindex,
+loop filter level, keyframe flag, frame type and layer for DONE and
+DROPPED, a byte count of 0 for ABORTED, and only tag and outcome for
+CONFIG_ERROR. The DONE frames, hidden ones included, are then put in record
+order into a stream and a recon file, which must equal the model's byte for
+byte. A check stream adds a one-byte show_existing_frame header behind
+every hidden frame that refreshes a slot. ffmpeg decodes it, and its output
+must equal the recon of the frames it shows, which are all frames but the
+hidden ones that refresh no slot. Because the hidden frames are shown, the
+decoder also checks the probabilities that intra-only frames load and
+update.
+
+2.4 Throughput
 --------------
 
 Every encode test prints the cycles from the PUSH handshake to the
@@ -193,6 +255,13 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
        the decoder.
    * - top_kf_SIZE_PART_QINDEX
      - Encode flow of section 2.2 on the frames of the table below
+   * - top_seq_kf_abort_64
+     - Sequence of three 64x64 keyframes, the second aborted in its write
+       phase with the third queued behind it
+   * - top_seq_ctx_64
+     - Sequence of the model test model_seq_ctx: a keyframe and seven
+       hidden intra-only frames over every context rule, with frame_ctx_idx
+       cycling over the four values
    * - top_regs_tlayer0, top_regs_roi0
      - top_regs on the reduced builds, where the layer words (17 to 28) or
        the ROI words (29 to 43) must read as zero

@@ -94,3 +94,19 @@ model_dpi_FILES := dv/model/model_dpi.f
 model_dpi_TOP   := tb_model_dpi
 model_dpi_CSRC  := $(MODEL_DPI_SRCS)
 model_dpi_SEED  := 1
+
+# ============================================================================
+# Contexts, adaptation and delta updates
+# ============================================================================
+TESTS_SCRIPT += model_delta
+model_delta_CMD := mkdir -p $(BUILD)/model && g++ -O2 -std=c++17 -Idv/model \
+  dv/model/wv_delta_check.cc $(MODEL_DPI_SRCS) -o $(BUILD)/model/wv_delta_check \
+  && $(BUILD)/model/wv_delta_check
+
+TESTS_SCRIPT += model_seq_ctx
+model_seq_ctx_CMD := $(MODEL_TEST) model_seq_ctx testsrc2 64x64 frames=8 \
+  descriptors=dv/tests/top/cfg/seq_ctx_64.cfg expect=DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE
+
+TESTS_SCRIPT += model_seq_ctx_mandelbrot
+model_seq_ctx_mandelbrot_CMD := $(MODEL_TEST) model_seq_ctx_mandelbrot mandelbrot 64x64 frames=8 \
+  descriptors=dv/tests/top/cfg/seq_ctx_64.cfg expect=DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE

@@ -189,17 +189,16 @@ struct SymRecord {
 // ----------------------------------------------------------------------------
 
 // ----------------------------------------------------------------------------
-// Probability context in the flat layout of the Probability Engine Unit,
-// section 2. The model fills coef and skip. Every other field is carried
-// through unchanged, because key and intra-only frames neither code nor
-// adapt it.
+// Probability context. coef and skip are the fields that key and intra-only
+// frames code and adapt. The transform-size and inter fields are carried
+// through unchanged, so that a context converts to and from the flat layout
+// of the Probability Engine Unit, section 2, without loss.
 // ----------------------------------------------------------------------------
 
 constexpr int kProbOfsTx8   = 0;
-constexpr int kProbOfsTx16  = 2;
-constexpr int kProbOfsTx32  = 6;
 constexpr int kProbOfsCoef  = 12;
 constexpr int kProbOfsSkip  = 1740;
+constexpr int kProbOfsInter = 1743;
 constexpr int kProbCtxSize  = 2039;
 
 constexpr int kCountWords     = 1024;
@@ -207,20 +206,14 @@ constexpr int kCountFields    = 5;
 constexpr int kCountSkipWord  = 576;
 
 struct ProbContext {
-    uint8_t p[kProbCtxSize];
+    uint8_t tx[kProbOfsCoef - kProbOfsTx8];
+    uint8_t coef[4][2][2][6][6][3];
+    uint8_t skip[3];
+    uint8_t inter[kProbCtxSize - kProbOfsInter];
 
     void set_defaults();
-    static int coef_offset(int tx, int ptype, int ref, int band, int ctx) {
-        return kProbOfsCoef + ((((tx * 2 + ptype) * 2 + ref) * 6 + band) * 6 + ctx) * 3;
-    }
-    uint8_t *coef(int tx, int ptype, int ref, int band, int ctx) {
-        return &p[coef_offset(tx, ptype, ref, band, ctx)];
-    }
-    const uint8_t *coef(int tx, int ptype, int ref, int band, int ctx) const {
-        return &p[coef_offset(tx, ptype, ref, band, ctx)];
-    }
-    uint8_t *skip() { return &p[kProbOfsSkip]; }
-    const uint8_t *skip() const { return &p[kProbOfsSkip]; }
+    void to_flat(uint8_t *flat) const;
+    void from_flat(const uint8_t *flat);
 };
 
 // Context fields of one frame, derived as the decoder derives them
@@ -248,7 +241,9 @@ struct FrameState {
     bool keyframe = true;
     int show_frame = 1;
     int layer = 0;
+    int last_was_key = 0;
     ContextRules rules;
+    ProbContext context;        // as loaded, before the delta updates
     ProbUpdates updates;
     Picture source;
     Picture recon;
@@ -280,10 +275,12 @@ ContextRules derive_context_rules(const FrameConfig &config, int frame_type);
 // The four saved contexts as the decoder holds them after the frame's resets
 void apply_context_resets(const ContextRules &rules, ProbContext saved[4]);
 
-// Backward adaptation of a key or intra-only frame. pre is the loaded
-// context, coded the probabilities after the delta updates.
-void adapt_intra_context(const ProbContext &pre, const ProbContext &coded,
-                         const std::vector<uint32_t> &counts, ProbContext &out);
+// Backward adaptation of the coefficient probabilities. pre is the loaded
+// context, coded the probabilities after the delta updates, and every byte
+// other than a coded coefficient probability is taken from coded.
+void adapt_context(const ProbContext &pre, const ProbContext &coded,
+                   const std::vector<uint32_t> &counts, uint32_t update_factor, ProbContext &out);
+uint32_t update_factor(int frame_type, int last_was_key);
 
 // Context saved by a refreshing frame
 void pending_context(const FrameState &frame, const std::vector<uint32_t> &counts,
@@ -303,6 +300,14 @@ int delta_index(int new_prob, int old_prob);
 int delta_decode(int d, int old_prob);
 int delta_bits(int d);
 
+// Update choice terms: C(p) in 1/256 bit, the count-derived probability, the
+// gain of one update and the branch counts of a coefficient node
+int zero_cost(int p);
+int count_probability(uint32_t n0, uint32_t n1);
+int64_t update_gain(int old_prob, uint32_t n0, uint32_t n1, int &new_prob);
+void coef_branch_counts(const std::vector<uint32_t> &counts, int word, int node, uint32_t &n0,
+                        uint32_t &n1);
+
 // ----------------------------------------------------------------------------
 // Whole encoder
 // ----------------------------------------------------------------------------
@@ -317,7 +322,12 @@ struct FrameStatus {
     int frame_type = 0;
     int layer = 0;
     int show = 0;
+    int refresh = 0;
 };
+
+// Header of a frame that shows the lowest slot of a refresh mask, used to
+// let the decoder show a hidden frame in check streams
+std::vector<uint8_t> show_existing_frame(int refresh);
 
 // State that changes only when a frame commits
 struct RefSlot {

@@ -70,7 +70,7 @@ static void put_coef(BoolEncoder &coder, const ProbContext &context, const SymRe
     const int ref = group & 1;
     const int ptype = (group >> 1) & 1;
     const int tx = group >> 2;
-    const uint8_t *p = context.coef(tx, ptype, ref, band_ctx / 6, band_ctx % 6);
+    const uint8_t *p = context.coef[tx][ptype][ref][band_ctx / 6][band_ctx % 6];
 
     if (rec.kind == kSymEob) {
         coder.put(0, p[0]);
@@ -159,7 +159,7 @@ static std::vector<uint8_t> code_tile(const ProbContext &context,
             break;
         }
         case kSymSkip:
-            coder.put(rec.value, context.skip()[rec.ctx]);
+            coder.put(rec.value, context.skip[rec.ctx]);
             break;
         case kSymKfYMode:
             put_intra_mode(coder, rec.value, kf_y_mode_probs(rec.ctx / 10, rec.ctx % 10));

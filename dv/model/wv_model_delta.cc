@@ -2,6 +2,8 @@
 // wv_model_delta.cc : compressed-header probability updates
 // ============================================================================
 
+#include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 
@@ -114,13 +116,110 @@ static void put_diff_update(BoolEncoder &coder, int old_prob, int new_prob) {
 // Update choice
 // ----------------------------------------------------------------------------
 
+// Cost of a zero at probability p in 1/256 bit
+int zero_cost(int p) {
+    static int table[256];
+    static bool built = false;
+    if (!built) {
+        table[0] = 0;
+        for (int q = 1; q < 256; q++) {
+            table[q] = static_cast<int>(std::lround(-256.0 * std::log2(q / 256.0)));
+        }
+        built = true;
+    }
+    return table[p];
+}
+
+int count_probability(uint32_t n0, uint32_t n1) {
+    const uint64_t den = static_cast<uint64_t>(n0) + n1;
+    if (den == 0) {
+        return 128;
+    }
+    const uint64_t raw = (256 * static_cast<uint64_t>(n0) + den / 2) / den;
+    return static_cast<int>(std::min<uint64_t>(255, std::max<uint64_t>(1, raw)));
+}
+
+// Gain of updating old_prob to the count-derived value, in 1/256 bit. The
+// flag of 1 costs C(4) - C(252) = 1530 over a flag of 0.
+int64_t update_gain(int old_prob, uint32_t n0, uint32_t n1, int &new_prob) {
+    const int kFlagCost = 1530;
+    new_prob = count_probability(n0, n1);
+    if (new_prob == old_prob) {
+        return 0;
+    }
+    const int d = delta_index(new_prob, old_prob);
+    return static_cast<int64_t>(n0) * (zero_cost(old_prob) - zero_cost(new_prob)) +
+           static_cast<int64_t>(n1) * (zero_cost(256 - old_prob) - zero_cost(256 - new_prob)) -
+           kFlagCost - 256 * delta_bits(d);
+}
+
+// Coefficient pairs by node: (f3, f4 - f3), (f0, f1 + f2), (f1, f2)
+void coef_branch_counts(const std::vector<uint32_t> &counts, int word, int node, uint32_t &n0,
+                        uint32_t &n1) {
+    const uint32_t *f = &counts[word * kCountFields];
+    if (node == 0) {
+        n0 = f[3];
+        n1 = f[4] - f[3];
+    } else if (node == 1) {
+        n0 = f[0];
+        n1 = f[1] + f[2];
+    } else {
+        n0 = f[1];
+        n1 = f[2];
+    }
+}
+
 void choose_updates(const ProbContext &loaded, const std::vector<uint32_t> &counts,
                     ProbUpdates &updates) {
-    (void)counts;
+    // The 396 update flags of 0 of one transform size cost 396 * C(252)
+    const int64_t kSizeFlagCost = 2376;
     updates.before = loaded;
     updates.after = loaded;
+
     for (int tx = 0; tx < 4; tx++) {
-        updates.coef_update[tx] = 0;
+        int64_t savings = 0;
+        for (int pass = 0; pass < 2; pass++) {
+            for (int ptype = 0; ptype < 2; ptype++) {
+                for (int ref = 0; ref < 2; ref++) {
+                    for (int band = 0; band < 6; band++) {
+                        for (int ctx = 0; ctx < (band == 0 ? 3 : 6); ctx++) {
+                            const int word = (((tx * 2 + ptype) * 2 + ref) * 6 + band) * 6 + ctx;
+                            const uint8_t *old_probs = loaded.coef[tx][ptype][ref][band][ctx];
+                            uint8_t *new_probs = updates.after.coef[tx][ptype][ref][band][ctx];
+                            for (int node = 0; node < 3; node++) {
+                                uint32_t n0 = 0;
+                                uint32_t n1 = 0;
+                                int value = 0;
+                                coef_branch_counts(counts, word, node, n0, n1);
+                                const int64_t gain = update_gain(old_probs[node], n0, n1, value);
+                                if (value == old_probs[node] || gain <= 0) {
+                                    continue;
+                                }
+                                if (pass == 0) {
+                                    savings += gain;
+                                } else {
+                                    new_probs[node] = static_cast<uint8_t>(value);
+                                }
+                            }
+                        }
+                    }
+                }
+            }
+            updates.coef_update[tx] = savings > kSizeFlagCost ? 1 : 0;
+            if (!updates.coef_update[tx]) {
+                break;
+            }
+        }
+    }
+
+    for (int k = 0; k < 3; k++) {
+        const uint32_t *f = &counts[(kCountSkipWord + k) * kCountFields];
+        int value = 0;
+        const int old_prob = loaded.skip[k];
+        const int64_t gain = update_gain(old_prob, f[0], f[1], value);
+        if (value != old_prob && gain > 0) {
+            updates.after.skip[k] = static_cast<uint8_t>(value);
+        }
     }
 }
 
@@ -142,8 +241,8 @@ std::vector<uint8_t> compressed_header(const ProbUpdates &updates) {
             for (int ref = 0; ref < 2; ref++) {
                 for (int band = 0; band < 6; band++) {
                     for (int ctx = 0; ctx < (band == 0 ? 3 : 6); ctx++) {
-                        const uint8_t *old_probs = updates.before.coef(tx, ptype, ref, band, ctx);
-                        const uint8_t *new_probs = updates.after.coef(tx, ptype, ref, band, ctx);
+                        const uint8_t *old_probs = updates.before.coef[tx][ptype][ref][band][ctx];
+                        const uint8_t *new_probs = updates.after.coef[tx][ptype][ref][band][ctx];
                         for (int node = 0; node < 3; node++) {
                             put_diff_update(coder, old_probs[node], new_probs[node]);
                         }
@@ -154,7 +253,7 @@ std::vector<uint8_t> compressed_header(const ProbUpdates &updates) {
     }
 
     for (int k = 0; k < 3; k++) {
-        put_diff_update(coder, updates.before.skip()[k], updates.after.skip()[k]);
+        put_diff_update(coder, updates.before.skip[k], updates.after.skip[k]);
     }
 
     if (!coder.finish()) {

@@ -426,22 +426,22 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
         state_.kf_pending = 1;
     }
 
+    const FrameConfig &resolved = config_;
+
     FrameState frame;
-    frame.config = config_;
+    frame.config = resolved;
     frame.keyframe = keyframe;
     frame.show_frame = frame_type == 2 ? 0 : 1;
-    frame.rules = derive_context_rules(config_, frame_type);
+    frame.rules = derive_context_rules(resolved, frame_type);
+    frame.last_was_key = state_.last_keyframe;
     frame.geometry.init(config_.width, config_.height, config_.tile_cols_log2);
+
     frame.qindex = config_.base_qindex;
     if (config_.lf_override) {
         frame.lf_level = config_.lf_level;
     } else {
         bool defined = false;
         frame.lf_level = lf_level_from_qindex(frame.qindex, keyframe, defined);
-        if (!defined) {
-            error = "loop filter level selection is not modelled";
-            return false;
-        }
     }
 
     status.qindex = frame.qindex;
@@ -450,9 +450,10 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
     status.frame_type = frame_type;
     status.layer = frame.layer;
     status.show = frame.show_frame;
+    status.refresh = keyframe ? 0xFF : resolved.refresh_flags;
 
-    // An aborted frame commits nothing, whatever it would have coded
-    if (config_.abort) {
+    // A frame aborted in its encode phase changes nothing
+    if (config_.abort != 0 && config_.abort != 3) {
         status.outcome = "ABORTED";
         return true;
     }
@@ -463,7 +464,7 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
         contexts[i] = state_.contexts[i];
     }
     apply_context_resets(frame.rules, contexts);
-    const ProbContext &loaded = contexts[frame.rules.ctx_idx];
+    frame.context = contexts[frame.rules.ctx_idx];
 
     load_source(nv12, frame.geometry, frame.source);
     frame.recon.init(frame.geometry);
@@ -489,7 +490,7 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
     tok_frame(frame);
     std::vector<uint32_t> counts;
     tok_counts(frame, counts);
-    choose_updates(loaded, counts, frame.updates);
+    choose_updates(frame.context, counts, frame.updates);
     bsw_write_frame(frame);
     loop_filter_frame(frame.recon.planes, frame.geometry.mi_rows, frame.geometry.mi_cols,
                       frame.lf_level, frame.lf_blocks);
@@ -500,7 +501,14 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
     store_recon_nv12(frame.recon, frame.geometry, recon_nv12);
     store_recon_buffer(frame.recon, frame.geometry, recon_buffer);
     frame_bytes = frame.frame_bytes;
-    status.bytes = static_cast<int>(frame_bytes.size());
+    const int64_t written = static_cast<int64_t>(frame_bytes.size());
+
+    // Abort in the write phase
+    if (config_.abort == 3) {
+        status.outcome = "ABORTED";
+        return true;
+    }
+    status.bytes = static_cast<int>(written);
 
     // Commit: resets, then the refreshed context, then the frame's own flags
     if (frame.rules.refresh_ctx) {
@@ -509,7 +517,7 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
     for (int i = 0; i < 4; i++) {
         state_.contexts[i] = contexts[i];
     }
-    const int refresh = keyframe ? 0xFF : config_.refresh_flags;
+    const int refresh = keyframe ? 0xFF : resolved.refresh_flags;
     for (int slot = 0; slot < 8; slot++) {
         if ((refresh >> slot) & 1) {
             state_.slots[slot].width = config_.width;
@@ -540,6 +548,47 @@ static void put_le(std::vector<uint8_t> &out, uint64_t value, int bytes) {
     }
 }
 
+// IVF container, with the frame count kept up to date in the header
+static void start_ivf(std::vector<uint8_t> &ivf, int width, int height) {
+    const char header[] = {'D', 'K', 'I', 'F'};
+    ivf.assign(header, header + 4);
+    put_le(ivf, 0, 2);
+    put_le(ivf, 32, 2);
+    const char fourcc[] = {'V', 'P', '9', '0'};
+    ivf.insert(ivf.end(), fourcc, fourcc + 4);
+    put_le(ivf, width, 2);
+    put_le(ivf, height, 2);
+    put_le(ivf, 30, 4);
+    put_le(ivf, 1, 4);
+    put_le(ivf, 0, 4);
+    put_le(ivf, 0, 4);
+}
+
+static void add_ivf_frame(std::vector<uint8_t> &ivf, const std::vector<uint8_t> &bytes) {
+    const size_t kCountOffset = 24;
+    uint32_t frames = 0;
+    for (int i = 0; i < 4; i++) {
+        frames |= static_cast<uint32_t>(ivf[kCountOffset + i]) << (8 * i);
+    }
+    put_le(ivf, bytes.size(), 4);
+    put_le(ivf, frames, 8);
+    ivf.insert(ivf.end(), bytes.begin(), bytes.end());
+    frames++;
+    for (int i = 0; i < 4; i++) {
+        ivf[kCountOffset + i] = static_cast<uint8_t>(frames >> (8 * i));
+    }
+}
+
+// One-byte header that shows the lowest slot of a refresh mask:
+// frame_marker 2, profile 0, show_existing_frame 1, frame_to_show_map_idx
+std::vector<uint8_t> show_existing_frame(int refresh) {
+    int slot = 0;
+    while (slot < 7 && !((refresh >> slot) & 1)) {
+        slot++;
+    }
+    return {static_cast<uint8_t>(0x88 | slot)};
+}
+
 int encode_files(const std::string &config_path, const std::string &input_path,
                  const std::string &output_prefix, std::string &error) {
     std::vector<FrameConfig> configs;
@@ -566,36 +615,27 @@ int encode_files(const std::string &config_path, const std::string &input_path,
         return 2;
     }
 
+    // The stream, and a check stream that shows every hidden frame that
+    // refreshes a slot through a show_existing_frame header behind it
     std::vector<uint8_t> ivf;
-    const char header[] = {'D', 'K', 'I', 'F'};
-    ivf.insert(ivf.end(), header, header + 4);
-    put_le(ivf, 0, 2);
-    put_le(ivf, 32, 2);
-    const char fourcc[] = {'V', 'P', '9', '0'};
-    ivf.insert(ivf.end(), fourcc, fourcc + 4);
-    put_le(ivf, config.width, 2);
-    put_le(ivf, config.height, 2);
-    put_le(ivf, 30, 4);
-    put_le(ivf, 1, 4);
-    const size_t count_offset = ivf.size();
-    put_le(ivf, 0, 4);
-    put_le(ivf, 0, 4);
+    std::vector<uint8_t> check;
+    start_ivf(ivf, config.width, config.height);
+    start_ivf(check, config.width, config.height);
 
     std::ofstream recon_file(output_prefix + ".recon.nv12", std::ios::binary);
-    std::ofstream shown_file(output_prefix + ".shown.nv12", std::ios::binary);
+    std::ofstream check_file(output_prefix + ".check.nv12", std::ios::binary);
     std::ofstream stream_file(output_prefix + ".vp9", std::ios::binary);
     std::ofstream full_file;
     if (config.recon_full) {
         full_file.open(output_prefix + ".recon_full.bin", std::ios::binary);
     }
     std::ofstream status_file(output_prefix + ".status.txt");
-    if (!recon_file || !shown_file || !status_file || !stream_file) {
+    if (!recon_file || !check_file || !status_file || !stream_file) {
         error = "cannot write outputs at " + output_prefix;
         return 2;
     }
 
     Encoder encoder;
-    uint32_t frames = 0;
     uint32_t frames_read = 0;
     std::vector<uint8_t> nv12;
     for (;;) {
@@ -623,33 +663,33 @@ int encode_files(const std::string &config_path, const std::string &input_path,
                     << " bytes=" << status.bytes << " qindex=" << status.qindex
                     << " lf_level=" << status.lf_level << " keyframe=" << status.keyframe
                     << " frame_type=" << status.frame_type << " layer=" << status.layer
-                    << " show=" << status.show << "\n";
+                    << " show=" << status.show << " refresh=" << status.refresh << "\n";
         if (status.outcome != "DONE") {
             continue;
         }
-        put_le(ivf, bytes.size(), 4);
-        put_le(ivf, frames, 8);
-        ivf.insert(ivf.end(), bytes.begin(), bytes.end());
+        add_ivf_frame(ivf, bytes);
+        add_ivf_frame(check, bytes);
         stream_file.write(reinterpret_cast<const char *>(bytes.data()), bytes.size());
         recon_file.write(reinterpret_cast<const char *>(recon.data()), recon.size());
-        if (status.show) {
-            shown_file.write(reinterpret_cast<const char *>(recon.data()), recon.size());
+        if (!status.show && status.refresh != 0) {
+            add_ivf_frame(check, show_existing_frame(status.refresh));
+        }
+        if (status.show || status.refresh != 0) {
+            check_file.write(reinterpret_cast<const char *>(recon.data()), recon.size());
         }
         if (config.recon_full) {
             full_file.write(reinterpret_cast<const char *>(recon_buffer.data()), recon_buffer.size());
         }
-        frames++;
     }
     if (input.gcount() != 0 || frames_read == 0) {
         error = "input " + input_path + " does not hold whole frames";
         return 1;
     }
-    for (int i = 0; i < 4; i++) {
-        ivf[count_offset + i] = static_cast<uint8_t>(frames >> (8 * i));
-    }
     std::ofstream ivf_file(output_prefix + ".ivf", std::ios::binary);
     ivf_file.write(reinterpret_cast<const char *>(ivf.data()), ivf.size());
-    if (!ivf_file) {
+    std::ofstream check_ivf_file(output_prefix + ".check.ivf", std::ios::binary);
+    check_ivf_file.write(reinterpret_cast<const char *>(check.data()), check.size());
+    if (!ivf_file || !check_ivf_file) {
         error = "cannot write " + output_prefix + ".ivf";
         return 2;
     }

@@ -14,26 +14,42 @@ namespace wv {
 // ----------------------------------------------------------------------------
 
 // Band 0 has three contexts, so its contexts 3 to 5 hold 128 as the context
-// store does. They are never coded or adapted.
+// store does. They are never coded or adapted. The fields that only inter
+// frames use are not modelled and hold 0.
 void ProbContext::set_defaults() {
-    std::memset(p, 0, sizeof(p));
-    for (int tx = 0; tx < 4; tx++) {
+    std::memset(tx, 0, sizeof(tx));
+    std::memset(inter, 0, sizeof(inter));
+    for (int t = 0; t < 4; t++) {
         for (int ptype = 0; ptype < 2; ptype++) {
             for (int ref = 0; ref < 2; ref++) {
                 for (int band = 0; band < 6; band++) {
                     for (int ctx = 0; ctx < 6; ctx++) {
-                        uint8_t *probs = coef(tx, ptype, ref, band, ctx);
                         for (int node = 0; node < 3; node++) {
-                            probs[node] = (band == 0 && ctx >= 3)
-                                              ? 128
-                                              : kDefaultCoefProbs[tx][ptype][ref][band][ctx][node];
+                            coef[t][ptype][ref][band][ctx][node] =
+                                (band == 0 && ctx >= 3)
+                                    ? 128
+                                    : kDefaultCoefProbs[t][ptype][ref][band][ctx][node];
                         }
                     }
                 }
             }
         }
     }
-    std::memcpy(skip(), kDefaultSkipProbs, 3);
+    std::memcpy(skip, kDefaultSkipProbs, sizeof(skip));
+}
+
+void ProbContext::to_flat(uint8_t *flat) const {
+    std::memcpy(flat + kProbOfsTx8, tx, sizeof(tx));
+    std::memcpy(flat + kProbOfsCoef, coef, sizeof(coef));
+    std::memcpy(flat + kProbOfsSkip, skip, sizeof(skip));
+    std::memcpy(flat + kProbOfsInter, inter, sizeof(inter));
+}
+
+void ProbContext::from_flat(const uint8_t *flat) {
+    std::memcpy(tx, flat + kProbOfsTx8, sizeof(tx));
+    std::memcpy(coef, flat + kProbOfsCoef, sizeof(coef));
+    std::memcpy(skip, flat + kProbOfsSkip, sizeof(skip));
+    std::memcpy(inter, flat + kProbOfsInter, sizeof(inter));
 }
 
 // ----------------------------------------------------------------------------
@@ -80,14 +96,13 @@ static uint8_t merge_prob(uint8_t pre, uint32_t ct0, uint32_t ct1, uint32_t coun
     return static_cast<uint8_t>((pre * (256 - factor) + prob * factor + 128) >> 8);
 }
 
-// Key and intra-only frames adapt the coefficient probabilities only. The
-// skip and transform-size probabilities keep the frame's coded values, and
-// every other field keeps the loaded context.
-void adapt_intra_context(const ProbContext &pre, const ProbContext &coded,
-                         const std::vector<uint32_t> &counts, ProbContext &out) {
+// The coefficient probabilities adapt from the loaded context. Every other
+// byte keeps the frame's coded value, which is what the decoder saves after a
+// key or intra-only frame.
+void adapt_context(const ProbContext &pre, const ProbContext &coded,
+                   const std::vector<uint32_t> &counts, uint32_t update_factor, ProbContext &out) {
     const uint32_t kCountSat = 24;
-    const uint32_t kUpdateFactorIntra = 112;
-    out = pre;
+    out = coded;
     for (int tx = 0; tx < 4; tx++) {
         for (int ptype = 0; ptype < 2; ptype++) {
             for (int ref = 0; ref < 2; ref++) {
@@ -95,18 +110,21 @@ void adapt_intra_context(const ProbContext &pre, const ProbContext &coded,
                     for (int ctx = 0; ctx < (band == 0 ? 3 : 6); ctx++) {
                         const int word = (((tx * 2 + ptype) * 2 + ref) * 6 + band) * 6 + ctx;
                         const uint32_t *n = &counts[word * kCountFields];
-                        const uint8_t *from = pre.coef(tx, ptype, ref, band, ctx);
-                        uint8_t *to = out.coef(tx, ptype, ref, band, ctx);
-                        to[0] = merge_prob(from[0], n[3], n[4] - n[3], kCountSat, kUpdateFactorIntra);
-                        to[1] = merge_prob(from[1], n[0], n[1] + n[2], kCountSat, kUpdateFactorIntra);
-                        to[2] = merge_prob(from[2], n[1], n[2], kCountSat, kUpdateFactorIntra);
+                        const uint8_t *from = pre.coef[tx][ptype][ref][band][ctx];
+                        uint8_t *to = out.coef[tx][ptype][ref][band][ctx];
+                        to[0] = merge_prob(from[0], n[3], n[4] - n[3], kCountSat, update_factor);
+                        to[1] = merge_prob(from[1], n[0], n[1] + n[2], kCountSat, update_factor);
+                        to[2] = merge_prob(from[2], n[1], n[2], kCountSat, update_factor);
                     }
                 }
             }
         }
     }
-    std::memcpy(out.skip(), coded.skip(), 3);
-    std::memcpy(&out.p[kProbOfsTx8], &coded.p[kProbOfsTx8], kProbOfsCoef - kProbOfsTx8);
+}
+
+// 128 after a committed keyframe for inter frames, 112 otherwise
+uint32_t update_factor(int frame_type, int last_was_key) {
+    return (frame_type == 1 && last_was_key) ? 128 : 112;
 }
 
 // With frame_parallel_decoding_mode the decoder saves the coded
@@ -116,7 +134,8 @@ void pending_context(const FrameState &frame, const std::vector<uint32_t> &count
     if (frame.rules.frame_parallel) {
         out = frame.updates.after;
     } else {
-        adapt_intra_context(frame.updates.before, frame.updates.after, counts, out);
+        adapt_context(frame.updates.before, frame.updates.after, counts,
+                      update_factor(frame.rules.frame_type, frame.last_was_key), out);
     }
 }
 

@@ -772,6 +772,7 @@
     int    frame_type;
     int    layer;
     int    show;
+    int    refresh;
   } model_record_t;
 
   localparam string OUTCOME_NAMES[6] = '{"DONE", "DROPPED", "ABORTED", "CONFIG_ERROR", "BUS_ERROR",
@@ -792,9 +793,9 @@
         model_record_t entry;
         line = text.substr(start, i - 1);
         start = i + 1;
-        if ($sscanf(line, "tag=%d outcome=%s bytes=%d qindex=%d lf_level=%d keyframe=%d frame_type=%d layer=%d show=%d",
+        if ($sscanf(line, "tag=%d outcome=%s bytes=%d qindex=%d lf_level=%d keyframe=%d frame_type=%d layer=%d show=%d refresh=%d",
                     entry.tag, entry.outcome, entry.bytes, entry.qindex, entry.lf_level, entry.keyframe,
-                    entry.frame_type, entry.layer, entry.show) != 9)
+                    entry.frame_type, entry.layer, entry.show, entry.refresh) != 10)
           fail($sformatf("cannot read model status line '%s'", line));
         expected.push_back(entry);
       end
@@ -849,6 +850,20 @@
                            irq_cycle - 2 - abort_cycle));
   endtask
 
+  // One-byte frame header that shows the lowest slot of a refresh mask
+  task automatic append_show_existing(string path, int refresh, int index);
+    int fd;
+    int slot;
+    slot = 0;
+    while (slot < 7 && !refresh[slot]) slot++;
+    fd = $fopen(path, "ab");
+    if (fd == 0) fail($sformatf("cannot write %s", path));
+    put_le(fd, 1, 4);
+    put_le(fd, index, 8);
+    $fwrite(fd, "%c", 8'h88 | 8'(slot));
+    $fclose(fd);
+  endtask
+
   // Compares one record with the model's line for the frame
   task automatic check_sequence_record(int index, record_t record, model_record_t expected);
     string what;
@@ -896,7 +911,8 @@
     logic [31:0]     status, causes;
     int              frames, pushed, started, done_count, index;
     longint unsigned start, abort_delay;
-    string           ivf, stream, recon_all, shown, difference;
+    string           ivf, check_ivf, stream, recon_all, shown, difference;
+    int              check_count, check_index;
 
     if (!$value$plusargs("cfg=%s", cfg_path)) fail("no +cfg given");
     if (!$value$plusargs("clip=%s", clip)) clip = "testsrc2";
@@ -1017,32 +1033,44 @@
       if (records[i].outcome == OUTCOME_DONE) done_count++;
     end
 
-    // Stream, recon and decoder
+    // Stream and recon against the model. The check stream adds a
+    // show_existing_frame header behind every hidden frame that refreshes a
+    // slot, so that the decoder shows it too.
     ivf       = {outdir, "/rtl.ivf"};
+    check_ivf = {outdir, "/rtl.check.ivf"};
     stream    = {outdir, "/rtl.vp9"};
     recon_all = {outdir, "/rtl.recon.nv12"};
-    shown     = {outdir, "/rtl.shown.nv12"};
+    shown     = {outdir, "/rtl.check.nv12"};
     void'($system({"rm -f ", stream, " ", recon_all, " ", shown}));
+    check_count = done_count;
+    foreach (records[i])
+      if (records[i].outcome == OUTCOME_DONE && records[i].frame_type == 2 && expected[i].refresh != 0)
+        check_count++;
     write_ivf_header(ivf, done_count);
+    write_ivf_header(check_ivf, check_count);
     index = 0;
+    check_index = 0;
     shown_list = "";
     foreach (records[i]) begin
       string frame_recon;
+      bit    hidden;
       if (records[i].outcome != OUTCOME_DONE) continue;
       frame_recon = $sformatf("%s/frame%0d.recon.nv12", outdir, i);
+      hidden = records[i].frame_type == 2;
       append_ivf_frame(ivf, out_addrs[i], records[i].bytes, index);
+      append_ivf_frame(check_ivf, out_addrs[i], records[i].bytes, check_index++);
       append_raw(stream, out_addrs[i], records[i].bytes);
       void'($system({"cat ", frame_recon, " >> ", recon_all}));
-      if (records[i].frame_type != 2) begin
+      if (hidden && expected[i].refresh != 0) append_show_existing(check_ivf, expected[i].refresh, check_index++);
+      if (!hidden || expected[i].refresh != 0) begin
         void'($system({"cat ", frame_recon, " >> ", shown}));
         shown_list = {shown_list, (shown_list == "") ? "" : ",", $sformatf("%0d", i)};
       end
       index++;
     end
-    $display("sequence: %0d frames, %0d coded, shown source frames %s", frames, done_count,
-             shown_list);
+    $display("sequence: %0d frames, %0d coded, source frames %s shown by the check stream", frames,
+             done_count, shown_list);
     if (done_count == 0) begin
-      void'($system({"rm -f ", stream}));
       if (read_text({prefix, ".vp9"}) != "") note_error("the model coded frames and the RTL none");
     end else begin
       difference = compare_files(stream, {prefix, ".vp9"});
@@ -1051,11 +1079,11 @@
       difference = compare_files(recon_all, {prefix, ".recon.nv12"});
       if (difference != "") note_error($sformatf("recon against model: %s", difference));
       else $display("sequence: recon equals the model's");
-      if (shown_list == "") note_error("no shown frame to decode");
+      if (shown_list == "") note_error("no frame for the decoder to show");
       else begin
         $fflush();
-        if ($system($sformatf("dv/tests/top/top_decode.sh %s %s %s %0dx%0d %s", ivf, shown, source,
-                              frame_width, frame_height, shown_list)) != 0)
+        if ($system($sformatf("dv/tests/top/top_decode.sh %s %s %s %0dx%0d %s", check_ivf, shown,
+                              source, frame_width, frame_height, shown_list)) != 0)
           note_error("decoder check failed, see above");
       end
     end

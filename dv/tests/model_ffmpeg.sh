@@ -75,22 +75,24 @@ source="$root/build/model/clips/${clip}_${size}_${frames}.nv12"
 ) 9> "$root/build/model/.clips.lock" || fail "clip $clip $size"
 [ -s "$source" ] || fail "clip $clip $size is empty"
 
-# Decode, compare with the recon and measure PSNR against the given frames
+# Decode the check stream, which shows hidden frames that refresh a slot,
+# compare with the recon and measure PSNR against the given frames
 check_decode() {
     local tag=$1
     local reference=$2
     # One ffmpeg run decodes the stream and measures PSNR against the
-    # source. The psnr filter passes the decoded frames through.
-    ffmpeg -nostdin -loglevel level+info -y -i "$out/$tag.ivf" \
+    # source. The psnr filter passes the decoded frames through, and hidden
+    # frames give no output, so timestamps pass through unchanged.
+    ffmpeg -nostdin -loglevel level+info -y -i "$out/$tag.check.ivf" \
         -f rawvideo -pix_fmt nv12 -s "$size" -framerate 30 -i "$reference" \
-        -lavfi "[0:v][1:v]psnr" -f rawvideo -pix_fmt nv12 "$out/$tag.dec.nv12" \
+        -lavfi "[0:v][1:v]psnr" -fps_mode passthrough -f rawvideo -pix_fmt nv12 "$out/$tag.dec.nv12" \
         > "$out/$tag.ffmpeg.log" 2>&1 \
         || fail "$tag: ffmpeg cannot decode: $(grep -m1 '\[error\]' "$out/$tag.ffmpeg.log")"
     problem=$(grep -E '\[(error|fatal|panic)\]' "$out/$tag.ffmpeg.log"; \
         grep '\[warning\]' "$out/$tag.ffmpeg.log" | grep -v -E '^\[(rawvideo|Parsed_psnr)')
     [ -z "$problem" ] || fail "$tag: ffmpeg reported: $(echo "$problem" | head -1)"
-    cmp -s "$out/$tag.dec.nv12" "$out/$tag.recon.nv12" \
-        || fail "$tag: decoded frames differ from the model's recon ($(cmp "$out/$tag.dec.nv12" "$out/$tag.recon.nv12" 2>&1 | head -1))"
+    cmp -s "$out/$tag.dec.nv12" "$out/$tag.check.nv12" \
+        || fail "$tag: decoded frames differ from the model's recon ($(cmp "$out/$tag.dec.nv12" "$out/$tag.check.nv12" 2>&1 | head -1))"
     psnr=$(sed -n 's/.*PSNR.* average:\([^ ]*\).*/\1/p' "$out/$tag.ffmpeg.log" | tail -1)
     [ -n "$psnr" ] || fail "$tag: no PSNR from ffmpeg"
 }
@@ -103,16 +105,16 @@ if [ -n "$descriptors" ]; then
     seen=$(sed -n 's/.*outcome=\([A-Z_]*\).*/\1/p' "$out/$tag.status.txt" | paste -sd, -)
     [ "$seen" = "$expect" ] || fail "$tag: outcomes $seen, expected $expect"
 
-    # Source frames of the coded frames, for the PSNR
+    # Source frames of the frames the check stream shows, for the PSNR
     frame_bytes=$((width * height * 3 / 2))
     : > "$out/$tag.src.nv12"
     index=0
-    for result in ${expect//,/ }; do
-        if [ "$result" = DONE ]; then
+    while read -r line; do
+        if [[ $line == *outcome=DONE* ]] && { [[ $line == *show=1* ]] || [[ $line != *refresh=0* ]]; }; then
             dd if="$source" bs=$frame_bytes skip=$index count=1 status=none >> "$out/$tag.src.nv12"
         fi
         index=$((index + 1))
-    done
+    done < "$out/$tag.status.txt"
     check_decode "$tag" "$out/$tag.src.nv12"
     echo "$name $tag $(tr '\n' ' ' < "$out/$tag.status.txt")psnr=$psnr"
     echo "TEST PASSED"
