@@ -51,6 +51,9 @@ table.
    * - wv_model_delta.cc
      - Compressed-header update choice, update codes and the compressed
        header (Probability Engine Unit, section 4.4)
+   * - wv_model_rc.cc
+     - Rate control: LOG and EXP, buckets, grant, drop decision, settled
+       and pending state (Rate Control Unit, sections 1 to 6)
    * - wv_model_bsw.cc
      - Uncompressed header of key and intra-only frames, boolean coding of
        the records, tile size markers
@@ -192,12 +195,46 @@ DPI import arrives.
        update_probs of the four transform sizes, from the loaded context
        P_pre and the 1,024 count words of five fields each. Returns 0.
 
-The make entry model_dpi (tb_model_dpi) calls both from SystemVerilog in
-the simulator and in Verilator. The frame-end call is checked on a made-up
+The rate-control functions below drive one RateControl instance (the C++
+class of wv_model_rc.h, which can also be used directly) in the order of a
+frame's events: a grant, entry into the write phase, the drop decision on
+the byte count, then commit, drop or discard. A frame that ends in its
+encode phase makes no call after its grant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Function
+     - Result
+   * - ``void wv_model_rc_reset()``
+     - Reset of the unit
+   * - ``void wv_model_rc_grant(desc, layer, intra, keyframe, sbs, qindex,
+       lf_level, est_log, reinit)``
+     - Grant from the 48 descriptor words and the frame's resolved layer,
+       class, keyframe flag and SB count: qindex, loop filter level, the
+       estimate est_L and whether the view was re-initialized
+   * - ``void wv_model_rc_enter_write()``
+     - The granted frame enters its write phase
+   * - ``int wv_model_rc_overflows(bytes)``
+     - 1 when the written frame is dropped
+   * - ``void wv_model_rc_commit(bytes)``, ``wv_model_rc_drop(bytes)``,
+       ``wv_model_rc_discard()``
+     - Outcome of the written frame
+   * - ``int wv_model_rc_log(x)``, ``long long wv_model_rc_exp(l)``
+     - LOG and EXP of the Rate Control Unit, section 1.2
+
+The make entry model_dpi (tb_model_dpi) calls the functions from
+SystemVerilog in the simulator and in Verilator. The frame-end call is checked on a made-up
 context and counts: the update store must flag exactly the bytes in which
 P_cur differs from P_pre, only coefficient and skip bytes may change, and
 the pending context must equal P_cur with frame_parallel_decoding_mode set
-and keep P_pre where a coefficient node has no counts otherwise.
+and keep P_pre where a coefficient node has no counts otherwise. The
+rate-control calls are checked against values worked out by hand from the
+Rate Control Unit document: LOG and EXP of a few values, base_qindex for
+the first frame of a new bucket and for the frame after it, whose view
+holds no reference yet, and a drop of a frame larger than the bucket
+followed by a qindex at least 16 steps higher.
 
 3. Coverage
 ===========
@@ -223,18 +260,32 @@ context, which it saves at commit under the reset and refresh rules
 (Probability Engine Unit, section 4). The boolean coder ends its streams as
 the Bitstream Writer Unit, section 3.3, gives.
 
+Rate control follows the Rate Control Unit document in constant QP, CBR and
+capped VBR: the grant of each frame's qindex and loop filter level from the
+view, the settled state S, the pending state S_pend and the write-phase
+frame W, the drop decision with the keyframe exception, and the fold of
+every outcome. The frame controller's part of temporal layers is modelled
+with it (External Interface, section 3.8): the pattern phase against the
+committed phase, the layer and refresh flags of PATTERN words, the restart
+by keyframes and LAYER_CTRL.restart, and the error resilience of a frame
+below the last frame's layer. A dropped frame advances the phase and
+changes nothing else but the rate-control state.
+
 A frame runs to its end before the next one starts, because the External
-Interface defines every result of two frames in flight as that of the
-frames in order. An aborted frame is resolved and then ends without
-changing any state.
+Interface and the Rate Control Unit document define every result of two
+frames in flight as that of the frames in order. An aborted frame is
+resolved and granted and then ends. In its encode phase it changes nothing,
+and in its write phase it has already moved the rate-control state as a
+frame entering that phase does.
 
 3.2 Not modelled
 ----------------
 
 The following are refused with an error, so a test that needs them fails
 instead of passing on a guess: partition search (fixed_part 0), inter
-frames, and ROI segmentation. Rate control modes other than constant QP
-are coded at constant QP. The probability fields that only inter frames
+frames, and ROI segmentation. The model has no build parameters and acts as
+the default build, so TLAYER_EN=0 must not be combined with a layer
+pattern. The probability fields that only inter frames
 code (transform size, modes, references, partitions and motion vectors of
 inter frames) are carried through contexts unchanged and hold 0 in the
 defaults. Bus errors, overflow and the status record fields other than
@@ -284,6 +335,17 @@ entries are listed in the following table.
        reset_frame_context 0 to 3), with frame_ctx_idx cycling. The check
        stream shows every hidden frame, so the decoder checks each frame's
        adapted and updated probabilities.
+   * - model_seq_cbr
+     - The descriptor list dv/tests/top/cfg/seq_cbr_64.cfg: CBR with a
+       bucket of about three frames, so the first keyframe overflows and is
+       dropped and the next frame is a keyframe at least 16 steps higher,
+       then a dropped intra-only frame, a requested keyframe and a rate
+       change
+   * - model_seq_vbr_layers
+     - The descriptor list dv/tests/top/cfg/seq_vbr_layers_64.cfg: capped
+       VBR over the layer pattern 0, 2, 1, 2 with per-layer rates, frames
+       forced error-resilient below a higher layer, a keyframe request in
+       mid-pattern and LAYER_CTRL.restart
    * - model_config_qindex0, model_config_fixed6, model_config_tiles
      - Descriptors that the External Interface, section 8.4, refuses
        (base_qindex 0, fixed_part 6 and 7, two tile columns at 448 wide):

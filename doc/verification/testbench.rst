@@ -262,6 +262,10 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
      - Sequence of the model test model_seq_ctx: a keyframe and seven
        hidden intra-only frames over every context rule, with frame_ctx_idx
        cycling over the four values
+   * - top_seq_cbr_64, top_seq_vbr_layers_64
+     - Sequences of the model tests model_seq_cbr and model_seq_vbr_layers:
+       CBR drops, a dropped keyframe and its retry, a rate change, and
+       capped VBR over three temporal layers
    * - top_regs_tlayer0, top_regs_roi0
      - top_regs on the reduced builds, where the layer words (17 to 28) or
        the ROI words (29 to 43) must read as zero

@@ -110,3 +110,15 @@ model_seq_ctx_CMD := $(MODEL_TEST) model_seq_ctx testsrc2 64x64 frames=8 \
 TESTS_SCRIPT += model_seq_ctx_mandelbrot
 model_seq_ctx_mandelbrot_CMD := $(MODEL_TEST) model_seq_ctx_mandelbrot mandelbrot 64x64 frames=8 \
   descriptors=dv/tests/top/cfg/seq_ctx_64.cfg expect=DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE
+
+# ============================================================================
+# Rate control and temporal layers
+# ============================================================================
+TESTS_SCRIPT += model_seq_cbr
+model_seq_cbr_CMD := $(MODEL_TEST) model_seq_cbr mandelbrot 64x64 frames=7 \
+  descriptors=dv/tests/top/cfg/seq_cbr_64.cfg expect=DROPPED,DONE,DROPPED,DONE,DONE,DONE,DONE
+
+TESTS_SCRIPT += model_seq_vbr_layers
+model_seq_vbr_layers_CMD := $(MODEL_TEST) model_seq_vbr_layers mandelbrot 64x64 frames=10 \
+  descriptors=dv/tests/top/cfg/seq_vbr_layers_64.cfg \
+  expect=DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE

@@ -23,6 +23,25 @@ module tb_model_dpi;
     output byte unsigned update_probs[4]
   );
 
+  import "DPI-C" function void wv_model_rc_reset();
+  import "DPI-C" function void wv_model_rc_grant(
+    input int unsigned desc[48],
+    input int layer,
+    input int intra,
+    input int keyframe,
+    input int sbs,
+    output int qindex,
+    output int lf_level,
+    output int est_log,
+    output int reinit
+  );
+  import "DPI-C" function void wv_model_rc_enter_write();
+  import "DPI-C" function int wv_model_rc_overflows(input longint bytes);
+  import "DPI-C" function void wv_model_rc_commit(input longint bytes);
+  import "DPI-C" function void wv_model_rc_drop(input longint bytes);
+  import "DPI-C" function int wv_model_rc_log(input longint x);
+  import "DPI-C" function longint wv_model_rc_exp(input int l);
+
   localparam int CtxBytes = 2039;
   localparam int CoefFirst = 12;
   localparam int SkipFirst = 1740;
@@ -78,6 +97,45 @@ module tb_model_dpi;
     end
   endtask
 
+  // Rate control through DPI, against values worked out from the Rate Control
+  // Unit document: LOG and EXP examples, base_qindex on a new bucket and on
+  // the frame after it, whose view holds no reference yet, and a drop of a
+  // frame larger than the bucket
+  int unsigned desc[48];
+
+  task automatic check_rate_control();
+    int q, lf, est, reinit;
+    if (wv_model_rc_log(1) != 0 || wv_model_rc_log(3) != 24 || wv_model_rc_log(1000) != 159 ||
+        wv_model_rc_exp(159) != 992 || wv_model_rc_exp(64) != 16) begin
+      $display("TEST FAILED: LOG or EXP through DPI");
+      $finish;
+    end
+    foreach (desc[i]) desc[i] = 0;
+    desc[1]  = {16'd64, 16'd64};
+    desc[11] = {6'd0, 2'd1, 8'd200, 8'd20, 8'd90};
+    desc[13] = 300;
+    desc[15] = {16'd100, 16'd200};
+    desc[16] = 33333;
+    wv_model_rc_reset();
+    wv_model_rc_grant(desc, 0, 1, 1, 1, q, lf, est, reinit);
+    if (q != 90 || reinit != 1) errors++;
+    wv_model_rc_enter_write();
+    if (wv_model_rc_overflows(1000) != 0) errors++;
+    wv_model_rc_commit(1000);
+    wv_model_rc_grant(desc, 0, 1, 0, 1, q, lf, est, reinit);
+    if (q != 90 || reinit != 0) errors++;
+    wv_model_rc_enter_write();
+    if (wv_model_rc_overflows(100000) != 1) errors++;
+    wv_model_rc_drop(100000);
+    wv_model_rc_grant(desc, 0, 1, 0, 1, q, lf, est, reinit);
+    if (q < 106) errors++;
+    if (errors != 0) begin
+      $display("TEST FAILED: rate control through DPI, %0d errors, last qindex %0d", errors, q);
+      $finish;
+    end
+    $display("rate control through DPI: qindex %0d after a drop at 90", q);
+  endtask
+
   // Watchdog
   initial begin
     #1ms;
@@ -130,6 +188,8 @@ module tb_model_dpi;
       $finish;
     end
     $display("frame end through DPI: %0d updates, %0d adapted bytes", updated, adapted);
+
+    check_rate_control();
 
     rc = wv_model_encode(config_path, input_path, prefix);
     if (rc != 0) begin

@@ -12,6 +12,7 @@
 
 #include "wv_model_lf.h"
 #include "wv_model_pred.h"
+#include "wv_model_rc.h"
 #include "wv_model_tables.h"
 
 namespace wv {
@@ -78,6 +79,9 @@ struct FrameConfig {
 // One descriptor per frame. A line "frame" starts the next descriptor, which
 // begins as a copy of the one before. The last descriptor repeats.
 bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, std::string &error);
+
+// Descriptor fields from the 48 descriptor words, as a PUSH takes them
+FrameConfig config_from_words(const uint32_t *words);
 bool check_config(const FrameConfig &config, std::string &error);
 
 // ----------------------------------------------------------------------------
@@ -343,6 +347,8 @@ struct CommittedState {
     int last_show = 0;
     int last_intra_only = 0;
     int kf_pending = 0;
+    int phase = 0;
+    int last_layer = 0;
     RefSlot slots[8];
     ProbContext contexts[4];
 };
@@ -360,7 +366,11 @@ public:
 private:
     FrameConfig config_;
     CommittedState state_;
+    RateControl rc_;
 };
+
+// Rate-control settings of a descriptor
+RcConfig rc_config(const FrameConfig &config);
 
 int encode_files(const std::string &config_path, const std::string &input_path,
                  const std::string &output_prefix, std::string &error);

@@ -59,4 +59,70 @@ int wv_model_prob_frame_end(const unsigned char *pre, const unsigned int *counts
     return 0;
 }
 
+// ----------------------------------------------------------------------------
+// Rate control, one instance, called in a frame's order of events
+// ----------------------------------------------------------------------------
+
+static wv::RateControl &dpi_rate_control() {
+    static wv::RateControl rc;
+    return rc;
+}
+
+static wv::RcGrant &dpi_grant() {
+    static wv::RcGrant grant;
+    return grant;
+}
+
+void wv_model_rc_reset() {
+    dpi_rate_control().reset();
+    dpi_grant() = wv::RcGrant();
+}
+
+// desc holds the 48 descriptor words. The frame's layer, class, keyframe flag
+// and SB count come from the frame controller's resolution.
+void wv_model_rc_grant(const unsigned int *desc, int layer, int intra, int keyframe, int sbs,
+                       int *qindex, int *lf_level, int *est_log, int *reinit) {
+    wv::init_tables();
+    const wv::FrameConfig config = wv::config_from_words(desc);
+    wv::RcFrame frame;
+    frame.layer = layer;
+    frame.intra = intra;
+    frame.keyframe = keyframe;
+    frame.sbs = sbs;
+    dpi_grant() = dpi_rate_control().grant(wv::rc_config(config), frame);
+    *qindex = dpi_grant().qindex;
+    *lf_level = dpi_grant().lf_level;
+    *est_log = dpi_grant().est_log;
+    *reinit = dpi_grant().reinit;
+}
+
+void wv_model_rc_enter_write() {
+    dpi_rate_control().enter_write(dpi_grant());
+}
+
+// Drop decision of the frame in the write phase; 1 drops it
+int wv_model_rc_overflows(long long bytes) {
+    return dpi_rate_control().overflows(bytes) ? 1 : 0;
+}
+
+void wv_model_rc_commit(long long bytes) {
+    dpi_rate_control().commit(bytes);
+}
+
+void wv_model_rc_drop(long long bytes) {
+    dpi_rate_control().drop(bytes);
+}
+
+void wv_model_rc_discard() {
+    dpi_rate_control().discard();
+}
+
+int wv_model_rc_log(long long x) {
+    return wv::rc_log(static_cast<uint64_t>(x));
+}
+
+long long wv_model_rc_exp(int l) {
+    return static_cast<long long>(wv::rc_exp(l));
+}
+
 }

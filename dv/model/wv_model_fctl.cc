@@ -274,6 +274,51 @@ bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, st
     return true;
 }
 
+FrameConfig config_from_words(const uint32_t *words) {
+    FrameConfig config;
+    const long frame_ctrl = words[0];
+    config.tag = bits(frame_ctrl, 15, 0);
+    config.kf_req = bits(frame_ctrl, 16, 16);
+    config.intra_only = bits(frame_ctrl, 17, 17);
+    config.error_res = bits(frame_ctrl, 18, 18);
+    config.refresh_ctx = bits(frame_ctrl, 19, 19);
+    config.frame_parallel = bits(frame_ctrl, 20, 20);
+    config.frame_ctx_idx = bits(frame_ctrl, 22, 21);
+    config.reset_ctx = bits(frame_ctrl, 24, 23);
+    config.tile_cols_log2 = bits(frame_ctrl, 27, 25);
+    config.fixed_part = bits(frame_ctrl, 30, 28);
+    config.width = bits(words[1], 12, 0);
+    config.height = bits(words[1], 28, 16);
+    config.last_slot = bits(words[2], 2, 0);
+    config.golden_slot = bits(words[2], 5, 3);
+    config.altref_slot = bits(words[2], 8, 6);
+    config.ref_enable = bits(words[2], 11, 9);
+    config.refresh_flags = bits(words[2], 19, 12);
+    config.base_qindex = bits(words[11], 7, 0);
+    config.min_qindex = bits(words[11], 15, 8);
+    config.max_qindex = bits(words[11], 23, 16);
+    config.rc_mode = bits(words[11], 25, 24);
+    config.lf_level = bits(words[12], 5, 0);
+    config.lf_override = bits(words[12], 6, 6);
+    config.target_kbps = static_cast<int>(words[13]);
+    config.max_kbps = static_cast<int>(words[14]);
+    config.bucket_ms = bits(words[15], 15, 0);
+    config.initial_ms = bits(words[15], 31, 16);
+    config.frame_dur_us = static_cast<int>(words[16]);
+    config.layers_m1 = bits(words[17], 1, 0);
+    config.period_m1 = bits(words[17], 4, 2);
+    config.layer_restart = bits(words[17], 5, 5);
+    for (int p = 0; p < 8; p++) {
+        config.pattern[p] = static_cast<int>(words[18 + p]);
+    }
+    for (int l = 0; l < 3; l++) {
+        config.layer_kbps[l] = static_cast<int>(words[26 + l]);
+    }
+    config.roi_count = bits(words[29], 2, 0);
+    config.roi_enable = bits(words[29], 3, 3);
+    return config;
+}
+
 bool check_config(const FrameConfig &config, std::string &error) {
     const int sb_cols = (config.width + 63) / 64;
     if ((config.width & 1) || (config.height & 1) || config.width < 16 || config.width > 4096 ||
@@ -297,6 +342,34 @@ bool check_config(const FrameConfig &config, std::string &error) {
     if (config.layers_m1 > 2) {
         error = "CONFIG_ERROR layers_m1";
         return false;
+    }
+    const int kRateMax = 1048575;
+    const bool bucket_mode = config.rc_mode == 1 || config.rc_mode == 2;
+    if (bucket_mode &&
+        (config.min_qindex > config.max_qindex || config.target_kbps < 1 ||
+         config.target_kbps > kRateMax || config.frame_dur_us < 1 || config.frame_dur_us > kRateMax ||
+         config.bucket_ms == 0 || config.initial_ms > config.bucket_ms)) {
+        error = "CONFIG_ERROR rate settings";
+        return false;
+    }
+    if (config.rc_mode == 2 && (config.max_kbps < config.target_kbps || config.max_kbps > kRateMax)) {
+        error = "CONFIG_ERROR MAX_KBPS";
+        return false;
+    }
+    if (config.layers_m1 != 0 || config.period_m1 != 0) {
+        for (int p = 0; p <= config.period_m1; p++) {
+            if ((config.pattern[p] & 3) > config.layers_m1) {
+                error = "CONFIG_ERROR pattern layer";
+                return false;
+            }
+        }
+        for (int l = 0; bucket_mode && l <= config.layers_m1; l++) {
+            if (config.layer_kbps[l] < 1 || config.layer_kbps[l] > kRateMax ||
+                (l > 0 && config.layer_kbps[l] < config.layer_kbps[l - 1])) {
+                error = "CONFIG_ERROR LAYER_KBPS";
+                return false;
+            }
+        }
     }
     return true;
 }
@@ -361,6 +434,32 @@ Encoder::Encoder() {
     for (int i = 0; i < 4; i++) {
         state_.contexts[i].set_defaults();
     }
+    rc_.reset();
+}
+
+RcConfig rc_config(const FrameConfig &config) {
+    RcConfig rc;
+    rc.mode = config.rc_mode;
+    rc.base_qindex = config.base_qindex;
+    rc.min_qindex = config.min_qindex;
+    rc.max_qindex = config.max_qindex;
+    rc.target_kbps = config.target_kbps;
+    rc.max_kbps = config.max_kbps;
+    rc.frame_dur_us = config.frame_dur_us;
+    rc.size_ms = config.bucket_ms;
+    rc.initial_ms = config.initial_ms;
+    rc.pattern_active = (config.layers_m1 != 0 || config.period_m1 != 0) ? 1 : 0;
+    rc.layers_m1 = rc.pattern_active ? config.layers_m1 : 0;
+    rc.period_m1 = rc.pattern_active ? config.period_m1 : 0;
+    for (int p = 0; p < 8; p++) {
+        rc.pattern_layer[p] = config.pattern[p] & 3;
+    }
+    for (int l = 0; l < 3; l++) {
+        rc.layer_kbps[l] = config.layer_kbps[l];
+    }
+    rc.lf_level = config.lf_level;
+    rc.lf_override = config.lf_override;
+    return rc;
 }
 
 static void write_dumps(const FrameState &frame, const std::vector<uint32_t> &counts) {
@@ -426,23 +525,45 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
         state_.kf_pending = 1;
     }
 
-    const FrameConfig &resolved = config_;
+    // Layer pattern phase. A keyframe restarts the pattern as layer 0, and
+    // a frame below the last frame's layer is coded error-resilient.
+    const RcConfig rc = rc_config(config_);
+    FrameConfig resolved = config_;
+    int phase = 0;
+    int layer = 0;
+    if (rc.pattern_active && !keyframe) {
+        phase = (config_.layer_restart || state_.phase > rc.period_m1) ? 0 : state_.phase;
+        const int word = config_.pattern[phase];
+        layer = word & 3;
+        resolved.ref_enable = (word >> 2) & 7;
+        resolved.last_slot = (word >> 5) & 7;
+        resolved.golden_slot = (word >> 8) & 7;
+        resolved.altref_slot = (word >> 11) & 7;
+        resolved.refresh_flags = (word >> 14) & 0xFF;
+        if (layer < state_.last_layer) {
+            resolved.error_res = 1;
+        }
+    }
+    const int next_phase = phase == rc.period_m1 ? 0 : phase + 1;
 
     FrameState frame;
     frame.config = resolved;
     frame.keyframe = keyframe;
     frame.show_frame = frame_type == 2 ? 0 : 1;
+    frame.layer = layer;
     frame.rules = derive_context_rules(resolved, frame_type);
     frame.last_was_key = state_.last_keyframe;
     frame.geometry.init(config_.width, config_.height, config_.tile_cols_log2);
 
-    frame.qindex = config_.base_qindex;
-    if (config_.lf_override) {
-        frame.lf_level = config_.lf_level;
-    } else {
-        bool defined = false;
-        frame.lf_level = lf_level_from_qindex(frame.qindex, keyframe, defined);
-    }
+    // Rate control grant
+    RcFrame rc_frame;
+    rc_frame.layer = layer;
+    rc_frame.intra = 1;
+    rc_frame.keyframe = keyframe ? 1 : 0;
+    rc_frame.sbs = frame.geometry.sb_cols * frame.geometry.sb_rows;
+    const RcGrant grant = rc_.grant(rc, rc_frame);
+    frame.qindex = grant.qindex;
+    frame.lf_level = grant.lf_level;
 
     status.qindex = frame.qindex;
     status.lf_level = frame.lf_level;
@@ -457,6 +578,7 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
         status.outcome = "ABORTED";
         return true;
     }
+    rc_.enter_write(grant);
 
     // Context as the decoder loads it, after the frame's own resets
     ProbContext contexts[4];
@@ -503,12 +625,20 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
     frame_bytes = frame.frame_bytes;
     const int64_t written = static_cast<int64_t>(frame_bytes.size());
 
-    // Abort in the write phase
+    // Abort in the write phase, then the drop decision
     if (config_.abort == 3) {
+        rc_.discard();
         status.outcome = "ABORTED";
         return true;
     }
     status.bytes = static_cast<int>(written);
+    if (rc_.overflows(written)) {
+        rc_.drop(written);
+        state_.phase = next_phase;
+        status.outcome = "DROPPED";
+        return true;
+    }
+    rc_.commit(written);
 
     // Commit: resets, then the refreshed context, then the frame's own flags
     if (frame.rules.refresh_ctx) {
@@ -530,6 +660,8 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
     state_.last_keyframe = keyframe ? 1 : 0;
     state_.last_show = frame.show_frame;
     state_.last_intra_only = frame_type == 2 ? 1 : 0;
+    state_.phase = next_phase;
+    state_.last_layer = layer;
     if (keyframe) {
         state_.kf_pending = 0;
     }

@@ -59,3 +59,5 @@ $(eval $(call top_test,kf_64_p1_q40_roi0,+test=encode +cfg=$(TOP_CFG)/kf_64_p1_q
 # ============================================================================
 $(eval $(call top_test,seq_kf_abort_64,+test=frames +cfg=$(TOP_CFG)/seq_kf_abort_64.cfg +clip=testsrc2))
 $(eval $(call top_test,seq_ctx_64,+test=frames +cfg=$(TOP_CFG)/seq_ctx_64.cfg +clip=mandelbrot +watchdog=3000000))
+$(eval $(call top_test,seq_cbr_64,+test=frames +cfg=$(TOP_CFG)/seq_cbr_64.cfg +clip=mandelbrot +watchdog=3000000))
+$(eval $(call top_test,seq_vbr_layers_64,+test=frames +cfg=$(TOP_CFG)/seq_vbr_layers_64.cfg +clip=mandelbrot +watchdog=4000000))
