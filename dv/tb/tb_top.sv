@@ -583,6 +583,10 @@ module tb_top #(
       "layer_kbps0":    desc[26] = 32'(value);
       "layer_kbps1":    desc[27] = 32'(value);
       "layer_kbps2":    desc[28] = 32'(value);
+      "search_ctrl":    desc[44] = 32'(value);
+      "prune_en":       set_bits(44, 0, 1, value);
+      "guard_en":       set_bits(44, 1, 1, value);
+      "guard_limit":    set_bits(44, 16, 16, value);
       // Testbench events of one descriptor, read by the frame sequence
       "abort", "kf_reg", "hold": ;
       "frame_ctrl":     desc[0] = 32'(value);
