@@ -122,3 +122,12 @@ TESTS_SCRIPT += model_seq_vbr_layers
 model_seq_vbr_layers_CMD := $(MODEL_TEST) model_seq_vbr_layers mandelbrot 64x64 frames=10 \
   descriptors=dv/tests/top/cfg/seq_vbr_layers_64.cfg \
   expect=DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE
+
+# ============================================================================
+# Rate-control figures over 90 frames, outside make test
+# ============================================================================
+RC_FIGURE_SIZES ?= 640x360 1280x720
+
+.PHONY: rc-figures
+rc-figures: $(MODEL_BIN)
+	@dv/tests/rc_figures.sh $(MODEL_BIN) $(RC_FIGURE_SIZES)
