@@ -266,6 +266,30 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
      - Sequences of the model tests model_seq_cbr and model_seq_vbr_layers:
        CBR drops, a dropped keyframe and its retry, a rate change, and
        capped VBR over three temporal layers
+   * - top_seq_drop_ctx_64
+     - A keyframe that refreshes context 0, an intra-only frame that would
+       refresh it again but is dropped (its rate falls to 20 kbit/s with
+       max_qindex 40), then two intra-only frames that must load the
+       keyframe's context
+   * - top_seq_abort_ctx_64
+     - A keyframe that refreshes context 0, an intra-only frame that
+       refreshes it and is aborted in its write phase while the next frame
+       is set up on its pending context, then that frame restarted on the
+       keyframe's context
+   * - top_seq_io_among_kf_64
+     - Keyframes and intra-only frames in turn, with reset_frame_context 3
+       and a change of partition
+   * - top_seq_abort_phases_64
+     - Frames aborted soon after their start, 3,000 cycles into their encode
+       phase and in their write phase, each with a rate change and a
+       keyframe request queued behind it (by CMD.KF_REQ twice and by kf_req
+       once), the last with a change of rc_mode
+   * - top_seq_abort_busy_128
+     - A 128x128 frame aborted in its encode phase with four or more AXI
+       transactions outstanding, under 30% backpressure and read and write
+       latencies of 600 to 1,000 cycles (the bound under which the abort
+       limit is specified), with a qindex change and a keyframe request
+       queued behind it
    * - top_regs_tlayer0, top_regs_roi0
      - top_regs on the reduced builds, where the layer words (17 to 28) or
        the ROI words (29 to 43) must read as zero
@@ -365,6 +389,17 @@ The following are not covered by the top-level tests yet.
   time of one SB in one stage.
 * base_qindex 0 is tested as a CONFIG_ERROR, as the descriptor checks of
   the interface specification (section 8.4) require.
+* Inter frames are not built, so every sequence codes keyframes and hidden
+  intra-only frames. These use context 0 only, so contexts 1 to 3 are never
+  loaded or refreshed, and frame_ctx_idx is tested only as a field that
+  these frames must ignore. The adaptation factor of key and intra-only
+  frames is 112 whatever the last-frame-was-key flag, so
+  top_seq_drop_ctx_64 runs the sequence of a keyframe, a drop and a
+  refreshing frame without showing the flag's effect.
+* A hidden frame that refreshes no slot is compared with the model only,
+  because the check stream cannot show it.
+* The record fields of an ABORTED frame other than tag, outcome and bytes
+  depend on how far the frame got, so they are not compared.
 
 5. Planned cases
 ================
@@ -380,18 +415,16 @@ becomes a top-level test when its feature lands.
    * - Feature
      - Planned case
    * - Temporal layers
-     - Pattern 0, 2, 1, 2 at constant size. The stream with every layer-2
+     - Pattern 0, 2, 1, 2 with inter frames. The stream with every layer-2
        frame removed must decode in ffmpeg to the recon of the remaining
-       frames, and a keyframe requested in a layer-2 phase must be coded as
-       layer 0 and restart the pattern.
+       frames.
    * - Budget guard
      - One input encoded under three memory timings (no stall, random
        backpressure, writes applied at B with long latency) with the guard
        active must give the same stream.
-   * - CBR and VBR
-     - A keyframe requested with the bucket near full must end DROPPED, keep
-       its request, and the next frame must be a keyframe at a higher qindex.
    * - Inter frames
      - A 32x32 block at mi (8,16) whose NEARESTMV comes from mi row offset -3;
        a keyframe, a dropped inter frame, then an inter frame with refresh,
-       checking the adaptation update factor; a hidden intra-only frame.
+       checking the adaptation update factor; frame_ctx_idx cycling over
+       the four contexts with a dropped frame between two frames that
+       refresh different contexts.

@@ -131,3 +131,23 @@ RC_FIGURE_SIZES ?= 640x360 1280x720
 .PHONY: rc-figures
 rc-figures: $(MODEL_BIN)
 	@dv/tests/rc_figures.sh $(MODEL_BIN) $(RC_FIGURE_SIZES)
+
+# ============================================================================
+# Directed sequences of the top-level tests
+# ============================================================================
+TESTS_SCRIPT += model_seq_drop_ctx
+model_seq_drop_ctx_CMD := $(MODEL_TEST) model_seq_drop_ctx mandelbrot 64x64 frames=4 \
+  descriptors=dv/tests/top/cfg/seq_drop_ctx_64.cfg expect=DONE,DROPPED,DONE,DONE
+
+TESTS_SCRIPT += model_seq_abort_ctx
+model_seq_abort_ctx_CMD := $(MODEL_TEST) model_seq_abort_ctx mandelbrot 64x64 frames=4 \
+  descriptors=dv/tests/top/cfg/seq_abort_ctx_64.cfg expect=DONE,ABORTED,DONE,DONE
+
+TESTS_SCRIPT += model_seq_io_among_kf
+model_seq_io_among_kf_CMD := $(MODEL_TEST) model_seq_io_among_kf mandelbrot 64x64 frames=6 \
+  descriptors=dv/tests/top/cfg/seq_io_among_kf_64.cfg expect=DONE,DONE,DONE,DONE,DONE,DONE
+
+TESTS_SCRIPT += model_seq_abort_phases
+model_seq_abort_phases_CMD := $(MODEL_TEST) model_seq_abort_phases mandelbrot 64x64 frames=10 \
+  descriptors=dv/tests/top/cfg/seq_abort_phases_64.cfg \
+  expect=DONE,ABORTED,DONE,DONE,ABORTED,DONE,DONE,ABORTED,DONE,DONE

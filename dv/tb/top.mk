@@ -61,3 +61,8 @@ $(eval $(call top_test,seq_kf_abort_64,+test=frames +cfg=$(TOP_CFG)/seq_kf_abort
 $(eval $(call top_test,seq_ctx_64,+test=frames +cfg=$(TOP_CFG)/seq_ctx_64.cfg +clip=mandelbrot +watchdog=3000000))
 $(eval $(call top_test,seq_cbr_64,+test=frames +cfg=$(TOP_CFG)/seq_cbr_64.cfg +clip=mandelbrot +watchdog=3000000))
 $(eval $(call top_test,seq_vbr_layers_64,+test=frames +cfg=$(TOP_CFG)/seq_vbr_layers_64.cfg +clip=mandelbrot +watchdog=4000000))
+$(eval $(call top_test,seq_drop_ctx_64,+test=frames +cfg=$(TOP_CFG)/seq_drop_ctx_64.cfg +clip=mandelbrot +watchdog=3000000))
+$(eval $(call top_test,seq_abort_ctx_64,+test=frames +cfg=$(TOP_CFG)/seq_abort_ctx_64.cfg +clip=mandelbrot +watchdog=3000000))
+$(eval $(call top_test,seq_io_among_kf_64,+test=frames +cfg=$(TOP_CFG)/seq_io_among_kf_64.cfg +clip=mandelbrot +watchdog=3000000))
+$(eval $(call top_test,seq_abort_phases_64,+test=frames +cfg=$(TOP_CFG)/seq_abort_phases_64.cfg +clip=mandelbrot +watchdog=5000000))
+$(eval $(call top_test,seq_abort_busy_128,+test=frames +cfg=$(TOP_CFG)/seq_abort_busy_128.cfg +clip=testsrc2 +mem_bp=30 +mem_rd_lat_min=600 +mem_rd_lat_max=1000 +mem_wr_lat_min=600 +mem_wr_lat_max=1000 +watchdog=8000000))
