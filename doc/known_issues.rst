@@ -119,3 +119,14 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Simulator crash
      - One run with memory tracing ended in a crash of the simulator's foreign code. It was not
        reproduced.
+   * - Contexts 1 to 3 and the update factor after a keyframe
+     - Key and intra-only frames load, adapt and save context 0 only, and adapt with the factor 112,
+       so the frame sequences never load or refresh contexts 1 to 3 and never show the effect of the
+       committed last-frame-was-key flag. Both need inter frames.
+   * - Hidden frames that refresh no slot
+     - The check stream shows a hidden frame through a show_existing_frame header of a slot it
+       refreshes. A hidden frame with refresh_frame_flags 0 is compared with the model only.
+   * - Random sequences
+     - The random descriptor sequences of the top-level tests are drawn by bash's RANDOM from a fixed
+       seed, so another bash version can draw other sequences. Each run prints the seed and keeps its
+       description in the test's output folder.

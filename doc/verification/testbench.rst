@@ -140,7 +140,8 @@ content outside width x height is undefined and is never compared.
 -------------------
 
 A sequence test (``+test=frames``) takes a description with several
-descriptors, split at ``frame`` lines as the model splits it, renders one
+descriptors (``+cfg``), or draws one with dv/tests/top/top_random_seq.sh
+from ``+random_seed``, ``+frames`` and ``+size``, split at ``frame`` lines as the model splits it, renders one
 source frame per descriptor and runs the model on the whole description.
 Descriptor i takes its own source and output regions (the source at
 0x1000_0000 plus i times its size rounded up to 1 MB, the output at
@@ -162,7 +163,8 @@ section 2.2) are acted on as follows.
      - Testbench action
    * - abort=1
      - ABORT once the frame is the oldest in flight and the descriptor
-       behind it is queued
+       behind it is queued, or at once when that descriptor waits for this
+       frame's record
    * - abort=2
      - ABORT once the frame is the oldest in flight, in its encode phase
        with no frame in the write phase, ``+abort_delay`` cycles (3,000 by
@@ -290,6 +292,17 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
        latencies of 600 to 1,000 cycles (the bound under which the abort
        limit is specified), with a qindex change and a keyframe request
        queued behind it
+   * - top_seq_random_1, top_seq_random_2, top_seq_random_3
+     - Twelve-frame sequences drawn by dv/tests/top/top_random_seq.sh from
+       seeds 1 to 3: keyframe requests, intra-only frames with random
+       refresh flags, error resilience, context refresh, frame-parallel
+       mode, frame_ctx_idx and reset_frame_context, partitions and
+       qindex, and on about every fourth frame new rate settings (constant
+       QP, CBR or capped VBR, bucket sizes, a two-layer pattern), with
+       aborts in phases 1 to 3 and CMD.KF_REQ drawn among them. Seed 1 runs
+       at 64x64 with the default memory, seed 2 at 64x64 with 20%
+       backpressure and read latency up to 60, and seed 3 at 128x128 with
+       writes applied at a B response 50 to 300 cycles late.
    * - top_regs_tlayer0, top_regs_roi0
      - top_regs on the reduced builds, where the layer words (17 to 28) or
        the ROI words (29 to 43) must read as zero

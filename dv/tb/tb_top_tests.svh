@@ -912,9 +912,18 @@
     int              frames, pushed, started, done_count, index;
     longint unsigned start, abort_delay;
     string           ivf, check_ivf, stream, recon_all, shown, difference;
+    int              random_seed;
     int              check_count, check_index;
 
-    if (!$value$plusargs("cfg=%s", cfg_path)) fail("no +cfg given");
+    if ($value$plusargs("random_seed=%d", random_seed)) begin
+      string size;
+      if (!$value$plusargs("frames=%d", frames)) frames = 12;
+      if (!$value$plusargs("size=%s", size)) size = "64x64";
+      cfg_path = {outdir, "/random.cfg"};
+      run_script($sformatf("dv/tests/top/top_random_seq.sh %0d %0d %s %s", random_seed, frames, size,
+                           cfg_path), "random sequence");
+      $display("random sequence of %0d frames from seed %0d in %s", frames, random_seed, cfg_path);
+    end else if (!$value$plusargs("cfg=%s", cfg_path)) fail("no +cfg given");
     if (!$value$plusargs("clip=%s", clip)) clip = "testsrc2";
     if (!$value$plusargs("abort_delay=%d", abort_delay)) abort_delay = 3000;
     text = read_text(cfg_path);
@@ -990,7 +999,7 @@
       if (oldest < started && events[oldest].abort_phase != 0 && !aborted[oldest]) begin
         bit ready;
         case (events[oldest].abort_phase)
-          1: ready = pushed > oldest + 1 || pushed == frames;
+          1: ready = pushed > oldest + 1 || pushed == frames || events[oldest+1].hold;
           2: ready = status[6] && !status[7] && cycle - started_cycle[oldest] >= abort_delay;
           3: ready = status[7];
           default: ready = status[6] && !status[7] && axi_outstanding() >= 4;

@@ -66,3 +66,6 @@ $(eval $(call top_test,seq_abort_ctx_64,+test=frames +cfg=$(TOP_CFG)/seq_abort_c
 $(eval $(call top_test,seq_io_among_kf_64,+test=frames +cfg=$(TOP_CFG)/seq_io_among_kf_64.cfg +clip=mandelbrot +watchdog=3000000))
 $(eval $(call top_test,seq_abort_phases_64,+test=frames +cfg=$(TOP_CFG)/seq_abort_phases_64.cfg +clip=mandelbrot +watchdog=5000000))
 $(eval $(call top_test,seq_abort_busy_128,+test=frames +cfg=$(TOP_CFG)/seq_abort_busy_128.cfg +clip=testsrc2 +mem_bp=30 +mem_rd_lat_min=600 +mem_rd_lat_max=1000 +mem_wr_lat_min=600 +mem_wr_lat_max=1000 +watchdog=8000000))
+$(eval $(call top_test,seq_random_1,+test=frames +random_seed=1 +frames=12 +size=64x64 +clip=testsrc2 +watchdog=8000000))
+$(eval $(call top_test,seq_random_2,+test=frames +random_seed=2 +frames=12 +size=64x64 +clip=mandelbrot +mem_bp=20 +mem_rd_lat_max=60 +watchdog=8000000))
+$(eval $(call top_test,seq_random_3,+test=frames +random_seed=3 +frames=12 +size=128x128 +clip=smptebars +mem_apply_at_b +mem_wr_lat_min=50 +mem_wr_lat_max=300 +watchdog=12000000))
