@@ -151,6 +151,33 @@ bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, st
         {"level_override", &config.lf_override},
         {"roi_enable", &config.roi_enable},
         {"roi_count", &config.roi_count},
+        {"last_slot", &config.last_slot},
+        {"golden_slot", &config.golden_slot},
+        {"altref_slot", &config.altref_slot},
+        {"ref_enable", &config.ref_enable},
+        {"refresh_flags", &config.refresh_flags},
+        {"target_kbps", &config.target_kbps},
+        {"max_kbps", &config.max_kbps},
+        {"bucket_ms", &config.bucket_ms},
+        {"initial_ms", &config.initial_ms},
+        {"frame_dur", &config.frame_dur_us},
+        {"layers_m1", &config.layers_m1},
+        {"period_m1", &config.period_m1},
+        {"layer_restart", &config.layer_restart},
+        {"layer_kbps0", &config.layer_kbps[0]},
+        {"layer_kbps1", &config.layer_kbps[1]},
+        {"layer_kbps2", &config.layer_kbps[2]},
+        {"pattern0", &config.pattern[0]},
+        {"pattern1", &config.pattern[1]},
+        {"pattern2", &config.pattern[2]},
+        {"pattern3", &config.pattern[3]},
+        {"pattern4", &config.pattern[4]},
+        {"pattern5", &config.pattern[5]},
+        {"pattern6", &config.pattern[6]},
+        {"pattern7", &config.pattern[7]},
+        {"abort", &config.abort},
+        {"kf_reg", &config.kf_reg},
+        {"hold", &config.hold},
         {"debug_candidates", &config.debug_candidates},
         {"recon_full", &config.recon_full},
         {"dump_ie_table", &config.dump_ie_table},
@@ -172,6 +199,9 @@ bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, st
         }
         if (line == "frame") {
             configs.back() = config;
+            config.abort = 0;
+            config.kf_reg = 0;
+            config.hold = 0;
             configs.push_back(config);
             continue;
         }
@@ -217,6 +247,19 @@ bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, st
         } else if (key == "lf_ctrl") {
             config.lf_level = bits(value, 5, 0);
             config.lf_override = bits(value, 6, 6);
+        } else if (key == "ref_ctrl") {
+            config.last_slot = bits(value, 2, 0);
+            config.golden_slot = bits(value, 5, 3);
+            config.altref_slot = bits(value, 8, 6);
+            config.ref_enable = bits(value, 11, 9);
+            config.refresh_flags = bits(value, 19, 12);
+        } else if (key == "buf_ctrl") {
+            config.bucket_ms = bits(value, 15, 0);
+            config.initial_ms = bits(value, 31, 16);
+        } else if (key == "layer_ctrl") {
+            config.layers_m1 = bits(value, 1, 0);
+            config.period_m1 = bits(value, 4, 2);
+            config.layer_restart = bits(value, 5, 5);
         } else if (key == "roi_ctrl") {
             config.roi_count = bits(value, 2, 0);
             config.roi_enable = bits(value, 3, 3);
@@ -229,6 +272,51 @@ bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, st
     }
     configs.back() = config;
     return true;
+}
+
+FrameConfig config_from_words(const uint32_t *words) {
+    FrameConfig config;
+    const long frame_ctrl = words[0];
+    config.tag = bits(frame_ctrl, 15, 0);
+    config.kf_req = bits(frame_ctrl, 16, 16);
+    config.intra_only = bits(frame_ctrl, 17, 17);
+    config.error_res = bits(frame_ctrl, 18, 18);
+    config.refresh_ctx = bits(frame_ctrl, 19, 19);
+    config.frame_parallel = bits(frame_ctrl, 20, 20);
+    config.frame_ctx_idx = bits(frame_ctrl, 22, 21);
+    config.reset_ctx = bits(frame_ctrl, 24, 23);
+    config.tile_cols_log2 = bits(frame_ctrl, 27, 25);
+    config.fixed_part = bits(frame_ctrl, 30, 28);
+    config.width = bits(words[1], 12, 0);
+    config.height = bits(words[1], 28, 16);
+    config.last_slot = bits(words[2], 2, 0);
+    config.golden_slot = bits(words[2], 5, 3);
+    config.altref_slot = bits(words[2], 8, 6);
+    config.ref_enable = bits(words[2], 11, 9);
+    config.refresh_flags = bits(words[2], 19, 12);
+    config.base_qindex = bits(words[11], 7, 0);
+    config.min_qindex = bits(words[11], 15, 8);
+    config.max_qindex = bits(words[11], 23, 16);
+    config.rc_mode = bits(words[11], 25, 24);
+    config.lf_level = bits(words[12], 5, 0);
+    config.lf_override = bits(words[12], 6, 6);
+    config.target_kbps = static_cast<int>(words[13]);
+    config.max_kbps = static_cast<int>(words[14]);
+    config.bucket_ms = bits(words[15], 15, 0);
+    config.initial_ms = bits(words[15], 31, 16);
+    config.frame_dur_us = static_cast<int>(words[16]);
+    config.layers_m1 = bits(words[17], 1, 0);
+    config.period_m1 = bits(words[17], 4, 2);
+    config.layer_restart = bits(words[17], 5, 5);
+    for (int p = 0; p < 8; p++) {
+        config.pattern[p] = static_cast<int>(words[18 + p]);
+    }
+    for (int l = 0; l < 3; l++) {
+        config.layer_kbps[l] = static_cast<int>(words[26 + l]);
+    }
+    config.roi_count = bits(words[29], 2, 0);
+    config.roi_enable = bits(words[29], 3, 3);
+    return config;
 }
 
 bool check_config(const FrameConfig &config, std::string &error) {
@@ -250,6 +338,38 @@ bool check_config(const FrameConfig &config, std::string &error) {
     if (config.base_qindex == 0 || (config.rc_mode != 0 && config.min_qindex == 0)) {
         error = "CONFIG_ERROR qindex 0";
         return false;
+    }
+    if (config.layers_m1 > 2) {
+        error = "CONFIG_ERROR layers_m1";
+        return false;
+    }
+    const int kRateMax = 1048575;
+    const bool bucket_mode = config.rc_mode == 1 || config.rc_mode == 2;
+    if (bucket_mode &&
+        (config.min_qindex > config.max_qindex || config.target_kbps < 1 ||
+         config.target_kbps > kRateMax || config.frame_dur_us < 1 || config.frame_dur_us > kRateMax ||
+         config.bucket_ms == 0 || config.initial_ms > config.bucket_ms)) {
+        error = "CONFIG_ERROR rate settings";
+        return false;
+    }
+    if (config.rc_mode == 2 && (config.max_kbps < config.target_kbps || config.max_kbps > kRateMax)) {
+        error = "CONFIG_ERROR MAX_KBPS";
+        return false;
+    }
+    if (config.layers_m1 != 0 || config.period_m1 != 0) {
+        for (int p = 0; p <= config.period_m1; p++) {
+            if ((config.pattern[p] & 3) > config.layers_m1) {
+                error = "CONFIG_ERROR pattern layer";
+                return false;
+            }
+        }
+        for (int l = 0; bucket_mode && l <= config.layers_m1; l++) {
+            if (config.layer_kbps[l] < 1 || config.layer_kbps[l] > kRateMax ||
+                (l > 0 && config.layer_kbps[l] < config.layer_kbps[l - 1])) {
+                error = "CONFIG_ERROR LAYER_KBPS";
+                return false;
+            }
+        }
     }
     return true;
 }
@@ -310,26 +430,89 @@ static void dump_symbols(const FrameState &frame, FILE *file) {
 // One frame
 // ----------------------------------------------------------------------------
 
+Encoder::Encoder() {
+    for (int i = 0; i < 4; i++) {
+        state_.contexts[i].set_defaults();
+    }
+    rc_.reset();
+}
+
+RcConfig rc_config(const FrameConfig &config) {
+    RcConfig rc;
+    rc.mode = config.rc_mode;
+    rc.base_qindex = config.base_qindex;
+    rc.min_qindex = config.min_qindex;
+    rc.max_qindex = config.max_qindex;
+    rc.target_kbps = config.target_kbps;
+    rc.max_kbps = config.max_kbps;
+    rc.frame_dur_us = config.frame_dur_us;
+    rc.size_ms = config.bucket_ms;
+    rc.initial_ms = config.initial_ms;
+    rc.pattern_active = (config.layers_m1 != 0 || config.period_m1 != 0) ? 1 : 0;
+    rc.layers_m1 = rc.pattern_active ? config.layers_m1 : 0;
+    rc.period_m1 = rc.pattern_active ? config.period_m1 : 0;
+    for (int p = 0; p < 8; p++) {
+        rc.pattern_layer[p] = config.pattern[p] & 3;
+    }
+    for (int l = 0; l < 3; l++) {
+        rc.layer_kbps[l] = config.layer_kbps[l];
+    }
+    rc.lf_level = config.lf_level;
+    rc.lf_override = config.lf_override;
+    return rc;
+}
+
+static void write_dumps(const FrameState &frame, const std::vector<uint32_t> &counts) {
+    const FrameConfig &config = frame.config;
+    const std::string &prefix = config.dump_prefix;
+    FILE *items = std::fopen((prefix + ".items.txt").c_str(), "a");
+    FILE *symbols = std::fopen((prefix + ".sym.txt").c_str(), "a");
+    if (items) {
+        dump_items(frame, items, config.dump_levels != 0);
+        std::fclose(items);
+    }
+    if (symbols) {
+        dump_symbols(frame, symbols);
+        std::fclose(symbols);
+    }
+    if (config.dump_counts) {
+        FILE *counts_file = std::fopen((prefix + ".counts.txt").c_str(), "a");
+        if (counts_file) {
+            std::fprintf(counts_file, "FRAME tag=%d\n", config.tag);
+            for (size_t i = 0; i < counts.size(); i++) {
+                if (counts[i]) {
+                    std::fprintf(counts_file, "%zu %zu %u\n", i / kCountFields, i % kCountFields,
+                                 counts[i]);
+                }
+            }
+            std::fclose(counts_file);
+        }
+    }
+}
+
 bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
                      std::vector<uint8_t> &recon_nv12, std::vector<uint8_t> &recon_buffer,
                      FrameStatus &status, std::string &error) {
     init_tables();
+    status = FrameStatus();
     status.tag = config_.tag;
-    status.bytes = 0;
-    status.qindex = 0;
-    status.lf_level = 0;
-    status.keyframe = 0;
 
     if (!check_config(config_, error)) {
         status.outcome = "CONFIG_ERROR";
         return true;
     }
 
-    // Frame type
-    const bool keyframe = frames_committed_ == 0 || config_.width != last_width_ ||
-                          config_.height != last_height_ || config_.kf_req;
-    if (!keyframe) {
-        error = "inter and intra-only frames are not modelled";
+    // Frame type against the committed state. A register request made before
+    // the frame starts is pending like one from an earlier descriptor.
+    if (config_.kf_reg) {
+        state_.kf_pending = 1;
+    }
+    const bool keyframe = state_.frames_committed == 0 || config_.width != state_.last_width ||
+                          config_.height != state_.last_height || state_.kf_pending ||
+                          config_.kf_req;
+    const int frame_type = keyframe ? 0 : (config_.intra_only ? 2 : 1);
+    if (frame_type == 1) {
+        error = "inter frames are not modelled";
         return false;
     }
     if (config_.roi_enable && config_.roi_count > 0) {
@@ -337,90 +520,153 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
         return false;
     }
 
-    FrameState frame;
-    frame.config = config_;
-    frame.keyframe = keyframe;
-    frame.geometry.init(config_.width, config_.height, config_.tile_cols_log2);
-    frame.qindex = config_.base_qindex;
-    if (config_.lf_override) {
-        frame.lf_level = config_.lf_level;
-    } else {
-        bool defined = false;
-        frame.lf_level = lf_level_from_qindex(frame.qindex, keyframe, defined);
-        if (!defined) {
-            error = "loop filter level selection is not modelled";
-            return false;
+    // Requests served by a keyframe stay pending until it commits
+    if (keyframe && config_.kf_req) {
+        state_.kf_pending = 1;
+    }
+
+    // Layer pattern phase. A keyframe restarts the pattern as layer 0, and
+    // a frame below the last frame's layer is coded error-resilient.
+    const RcConfig rc = rc_config(config_);
+    FrameConfig resolved = config_;
+    int phase = 0;
+    int layer = 0;
+    if (rc.pattern_active && !keyframe) {
+        phase = (config_.layer_restart || state_.phase > rc.period_m1) ? 0 : state_.phase;
+        const int word = config_.pattern[phase];
+        layer = word & 3;
+        resolved.ref_enable = (word >> 2) & 7;
+        resolved.last_slot = (word >> 5) & 7;
+        resolved.golden_slot = (word >> 8) & 7;
+        resolved.altref_slot = (word >> 11) & 7;
+        resolved.refresh_flags = (word >> 14) & 0xFF;
+        if (layer < state_.last_layer) {
+            resolved.error_res = 1;
         }
     }
+    const int next_phase = phase == rc.period_m1 ? 0 : phase + 1;
+
+    FrameState frame;
+    frame.config = resolved;
+    frame.keyframe = keyframe;
+    frame.show_frame = frame_type == 2 ? 0 : 1;
+    frame.layer = layer;
+    frame.rules = derive_context_rules(resolved, frame_type);
+    frame.last_was_key = state_.last_keyframe;
+    frame.geometry.init(config_.width, config_.height, config_.tile_cols_log2);
+
+    // Rate control grant
+    RcFrame rc_frame;
+    rc_frame.layer = layer;
+    rc_frame.intra = 1;
+    rc_frame.keyframe = keyframe ? 1 : 0;
+    rc_frame.sbs = frame.geometry.sb_cols * frame.geometry.sb_rows;
+    const RcGrant grant = rc_.grant(rc, rc_frame);
+    frame.qindex = grant.qindex;
+    frame.lf_level = grant.lf_level;
+
+    status.qindex = frame.qindex;
+    status.lf_level = frame.lf_level;
+    status.keyframe = keyframe ? 1 : 0;
+    status.frame_type = frame_type;
+    status.layer = frame.layer;
+    status.show = frame.show_frame;
+    status.refresh = keyframe ? 0xFF : resolved.refresh_flags;
+
+    // A frame aborted in its encode phase changes nothing
+    if (config_.abort != 0 && config_.abort != 3) {
+        status.outcome = "ABORTED";
+        return true;
+    }
+    rc_.enter_write(grant);
+
+    // Context as the decoder loads it, after the frame's own resets
+    ProbContext contexts[4];
+    for (int i = 0; i < 4; i++) {
+        contexts[i] = state_.contexts[i];
+    }
+    apply_context_resets(frame.rules, contexts);
+    frame.context = contexts[frame.rules.ctx_idx];
 
     load_source(nv12, frame.geometry, frame.source);
     frame.recon.init(frame.geometry);
-    prob_setup_frame(frame);
 
-    std::string prefix = config_.dump_prefix;
+    const std::string &prefix = config_.dump_prefix;
     if (!prefix.empty()) {
         frame.dump_candidates = std::fopen((prefix + ".cand.txt").c_str(), "a");
         if (config_.dump_ie_table) {
             frame.dump_ie_table = std::fopen((prefix + ".ietable.txt").c_str(), "a");
         }
     }
-
     const bool coded = md_encode_frame(frame, error);
     if (frame.dump_ie_table) {
         std::fclose(frame.dump_ie_table);
     }
+    if (frame.dump_candidates) {
+        std::fclose(frame.dump_candidates);
+    }
     if (!coded) {
-        if (frame.dump_candidates) {
-            std::fclose(frame.dump_candidates);
-        }
         return false;
     }
+
     tok_frame(frame);
+    std::vector<uint32_t> counts;
+    tok_counts(frame, counts);
+    choose_updates(frame.context, counts, frame.updates);
     bsw_write_frame(frame);
     loop_filter_frame(frame.recon.planes, frame.geometry.mi_rows, frame.geometry.mi_cols,
                       frame.lf_level, frame.lf_blocks);
-
     if (!prefix.empty()) {
-        std::fclose(frame.dump_candidates);
-        FILE *items = std::fopen((prefix + ".items.txt").c_str(), "a");
-        FILE *symbols = std::fopen((prefix + ".sym.txt").c_str(), "a");
-        if (items) {
-            dump_items(frame, items, config_.dump_levels != 0);
-            std::fclose(items);
-        }
-        if (symbols) {
-            dump_symbols(frame, symbols);
-            std::fclose(symbols);
-        }
-        if (config_.dump_counts) {
-            FILE *counts_file = std::fopen((prefix + ".counts.txt").c_str(), "a");
-            if (counts_file) {
-                std::vector<uint32_t> counts;
-                tok_counts(frame, counts);
-                std::fprintf(counts_file, "FRAME tag=%d\n", config_.tag);
-                for (size_t i = 0; i < counts.size(); i++) {
-                    if (counts[i]) {
-                        std::fprintf(counts_file, "%zu %zu %u\n", i / 5, i % 5, counts[i]);
-                    }
-                }
-                std::fclose(counts_file);
-            }
-        }
+        write_dumps(frame, counts);
     }
 
     store_recon_nv12(frame.recon, frame.geometry, recon_nv12);
     store_recon_buffer(frame.recon, frame.geometry, recon_buffer);
     frame_bytes = frame.frame_bytes;
+    const int64_t written = static_cast<int64_t>(frame_bytes.size());
 
-    frames_committed_++;
-    last_width_ = config_.width;
-    last_height_ = config_.height;
+    // Abort in the write phase, then the drop decision
+    if (config_.abort == 3) {
+        rc_.discard();
+        status.outcome = "ABORTED";
+        return true;
+    }
+    status.bytes = static_cast<int>(written);
+    if (rc_.overflows(written)) {
+        rc_.drop(written);
+        state_.phase = next_phase;
+        status.outcome = "DROPPED";
+        return true;
+    }
+    rc_.commit(written);
+
+    // Commit: resets, then the refreshed context, then the frame's own flags
+    if (frame.rules.refresh_ctx) {
+        pending_context(frame, counts, contexts[frame.rules.ctx_idx]);
+    }
+    for (int i = 0; i < 4; i++) {
+        state_.contexts[i] = contexts[i];
+    }
+    const int refresh = keyframe ? 0xFF : resolved.refresh_flags;
+    for (int slot = 0; slot < 8; slot++) {
+        if ((refresh >> slot) & 1) {
+            state_.slots[slot].width = config_.width;
+            state_.slots[slot].height = config_.height;
+        }
+    }
+    state_.frames_committed++;
+    state_.last_width = config_.width;
+    state_.last_height = config_.height;
+    state_.last_keyframe = keyframe ? 1 : 0;
+    state_.last_show = frame.show_frame;
+    state_.last_intra_only = frame_type == 2 ? 1 : 0;
+    state_.phase = next_phase;
+    state_.last_layer = layer;
+    if (keyframe) {
+        state_.kf_pending = 0;
+    }
 
     status.outcome = "DONE";
-    status.bytes = static_cast<int>(frame_bytes.size());
-    status.qindex = frame.qindex;
-    status.lf_level = frame.lf_level;
-    status.keyframe = 1;
     return true;
 }
 
@@ -432,6 +678,47 @@ static void put_le(std::vector<uint8_t> &out, uint64_t value, int bytes) {
     for (int i = 0; i < bytes; i++) {
         out.push_back(static_cast<uint8_t>(value >> (8 * i)));
     }
+}
+
+// IVF container, with the frame count kept up to date in the header
+static void start_ivf(std::vector<uint8_t> &ivf, int width, int height) {
+    const char header[] = {'D', 'K', 'I', 'F'};
+    ivf.assign(header, header + 4);
+    put_le(ivf, 0, 2);
+    put_le(ivf, 32, 2);
+    const char fourcc[] = {'V', 'P', '9', '0'};
+    ivf.insert(ivf.end(), fourcc, fourcc + 4);
+    put_le(ivf, width, 2);
+    put_le(ivf, height, 2);
+    put_le(ivf, 30, 4);
+    put_le(ivf, 1, 4);
+    put_le(ivf, 0, 4);
+    put_le(ivf, 0, 4);
+}
+
+static void add_ivf_frame(std::vector<uint8_t> &ivf, const std::vector<uint8_t> &bytes) {
+    const size_t kCountOffset = 24;
+    uint32_t frames = 0;
+    for (int i = 0; i < 4; i++) {
+        frames |= static_cast<uint32_t>(ivf[kCountOffset + i]) << (8 * i);
+    }
+    put_le(ivf, bytes.size(), 4);
+    put_le(ivf, frames, 8);
+    ivf.insert(ivf.end(), bytes.begin(), bytes.end());
+    frames++;
+    for (int i = 0; i < 4; i++) {
+        ivf[kCountOffset + i] = static_cast<uint8_t>(frames >> (8 * i));
+    }
+}
+
+// One-byte header that shows the lowest slot of a refresh mask:
+// frame_marker 2, profile 0, show_existing_frame 1, frame_to_show_map_idx
+std::vector<uint8_t> show_existing_frame(int refresh) {
+    int slot = 0;
+    while (slot < 7 && !((refresh >> slot) & 1)) {
+        slot++;
+    }
+    return {static_cast<uint8_t>(0x88 | slot)};
 }
 
 int encode_files(const std::string &config_path, const std::string &input_path,
@@ -460,39 +747,36 @@ int encode_files(const std::string &config_path, const std::string &input_path,
         return 2;
     }
 
+    // The stream, and a check stream that shows every hidden frame that
+    // refreshes a slot through a show_existing_frame header behind it
     std::vector<uint8_t> ivf;
-    const char header[] = {'D', 'K', 'I', 'F'};
-    ivf.insert(ivf.end(), header, header + 4);
-    put_le(ivf, 0, 2);
-    put_le(ivf, 32, 2);
-    const char fourcc[] = {'V', 'P', '9', '0'};
-    ivf.insert(ivf.end(), fourcc, fourcc + 4);
-    put_le(ivf, config.width, 2);
-    put_le(ivf, config.height, 2);
-    put_le(ivf, 30, 4);
-    put_le(ivf, 1, 4);
-    const size_t count_offset = ivf.size();
-    put_le(ivf, 0, 4);
-    put_le(ivf, 0, 4);
+    std::vector<uint8_t> check;
+    start_ivf(ivf, config.width, config.height);
+    start_ivf(check, config.width, config.height);
 
     std::ofstream recon_file(output_prefix + ".recon.nv12", std::ios::binary);
+    std::ofstream check_file(output_prefix + ".check.nv12", std::ios::binary);
     std::ofstream stream_file(output_prefix + ".vp9", std::ios::binary);
     std::ofstream full_file;
     if (config.recon_full) {
         full_file.open(output_prefix + ".recon_full.bin", std::ios::binary);
     }
     std::ofstream status_file(output_prefix + ".status.txt");
-    if (!recon_file || !status_file || !stream_file) {
+    if (!recon_file || !check_file || !status_file || !stream_file) {
         error = "cannot write outputs at " + output_prefix;
         return 2;
     }
 
     Encoder encoder;
-    uint32_t frames = 0;
     uint32_t frames_read = 0;
     std::vector<uint8_t> nv12;
     for (;;) {
-        const FrameConfig &frame_config = configs[std::min<size_t>(frames_read, configs.size() - 1)];
+        FrameConfig frame_config = configs[std::min<size_t>(frames_read, configs.size() - 1)];
+        if (frames_read >= configs.size()) {
+            frame_config.abort = 0;
+            frame_config.kf_reg = 0;
+            frame_config.hold = 0;
+        }
         const size_t frame_size = static_cast<size_t>(frame_config.width) * frame_config.height * 3 / 2;
         nv12.resize(frame_size);
         if (!input.read(reinterpret_cast<char *>(nv12.data()), frame_size)) {
@@ -509,30 +793,35 @@ int encode_files(const std::string &config_path, const std::string &input_path,
         }
         status_file << "tag=" << status.tag << " outcome=" << status.outcome
                     << " bytes=" << status.bytes << " qindex=" << status.qindex
-                    << " lf_level=" << status.lf_level << " keyframe=" << status.keyframe << "\n";
+                    << " lf_level=" << status.lf_level << " keyframe=" << status.keyframe
+                    << " frame_type=" << status.frame_type << " layer=" << status.layer
+                    << " show=" << status.show << " refresh=" << status.refresh << "\n";
         if (status.outcome != "DONE") {
             continue;
         }
-        put_le(ivf, bytes.size(), 4);
-        put_le(ivf, frames, 8);
-        ivf.insert(ivf.end(), bytes.begin(), bytes.end());
+        add_ivf_frame(ivf, bytes);
+        add_ivf_frame(check, bytes);
         stream_file.write(reinterpret_cast<const char *>(bytes.data()), bytes.size());
         recon_file.write(reinterpret_cast<const char *>(recon.data()), recon.size());
+        if (!status.show && status.refresh != 0) {
+            add_ivf_frame(check, show_existing_frame(status.refresh));
+        }
+        if (status.show || status.refresh != 0) {
+            check_file.write(reinterpret_cast<const char *>(recon.data()), recon.size());
+        }
         if (config.recon_full) {
             full_file.write(reinterpret_cast<const char *>(recon_buffer.data()), recon_buffer.size());
         }
-        frames++;
     }
     if (input.gcount() != 0 || frames_read == 0) {
         error = "input " + input_path + " does not hold whole frames";
         return 1;
     }
-    for (int i = 0; i < 4; i++) {
-        ivf[count_offset + i] = static_cast<uint8_t>(frames >> (8 * i));
-    }
     std::ofstream ivf_file(output_prefix + ".ivf", std::ios::binary);
     ivf_file.write(reinterpret_cast<const char *>(ivf.data()), ivf.size());
-    if (!ivf_file) {
+    std::ofstream check_ivf_file(output_prefix + ".check.ivf", std::ios::binary);
+    check_ivf_file.write(reinterpret_cast<const char *>(check.data()), check.size());
+    if (!ivf_file || !check_ivf_file) {
         error = "cannot write " + output_prefix + ".ivf";
         return 2;
     }

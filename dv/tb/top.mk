@@ -53,3 +53,19 @@ $(eval $(call top_test,regs_tlayer0,+test=regs +watchdog=200000,tb_top_tlayer0))
 $(eval $(call top_test,regs_roi0,+test=regs +watchdog=200000,tb_top_roi0))
 $(eval $(call top_test,kf_64_p1_q40_tlayer0,+test=encode +cfg=$(TOP_CFG)/kf_64_p1_q40.cfg +clip=testsrc2,tb_top_tlayer0))
 $(eval $(call top_test,kf_64_p1_q40_roi0,+test=encode +cfg=$(TOP_CFG)/kf_64_p1_q40.cfg +clip=testsrc2,tb_top_roi0))
+
+# ============================================================================
+# Frame sequences
+# ============================================================================
+$(eval $(call top_test,seq_kf_abort_64,+test=frames +cfg=$(TOP_CFG)/seq_kf_abort_64.cfg +clip=testsrc2))
+$(eval $(call top_test,seq_ctx_64,+test=frames +cfg=$(TOP_CFG)/seq_ctx_64.cfg +clip=mandelbrot +watchdog=3000000))
+$(eval $(call top_test,seq_cbr_64,+test=frames +cfg=$(TOP_CFG)/seq_cbr_64.cfg +clip=mandelbrot +watchdog=3000000))
+$(eval $(call top_test,seq_vbr_layers_64,+test=frames +cfg=$(TOP_CFG)/seq_vbr_layers_64.cfg +clip=mandelbrot +watchdog=4000000))
+$(eval $(call top_test,seq_drop_ctx_64,+test=frames +cfg=$(TOP_CFG)/seq_drop_ctx_64.cfg +clip=mandelbrot +watchdog=3000000))
+$(eval $(call top_test,seq_abort_ctx_64,+test=frames +cfg=$(TOP_CFG)/seq_abort_ctx_64.cfg +clip=mandelbrot +watchdog=3000000))
+$(eval $(call top_test,seq_io_among_kf_64,+test=frames +cfg=$(TOP_CFG)/seq_io_among_kf_64.cfg +clip=mandelbrot +watchdog=3000000))
+$(eval $(call top_test,seq_abort_phases_64,+test=frames +cfg=$(TOP_CFG)/seq_abort_phases_64.cfg +clip=mandelbrot +watchdog=5000000))
+$(eval $(call top_test,seq_abort_busy_128,+test=frames +cfg=$(TOP_CFG)/seq_abort_busy_128.cfg +clip=testsrc2 +mem_bp=30 +mem_rd_lat_min=600 +mem_rd_lat_max=1000 +mem_wr_lat_min=600 +mem_wr_lat_max=1000 +watchdog=8000000))
+$(eval $(call top_test,seq_random_1,+test=frames +random_seed=1 +frames=12 +size=64x64 +clip=testsrc2 +watchdog=8000000))
+$(eval $(call top_test,seq_random_2,+test=frames +random_seed=2 +frames=12 +size=64x64 +clip=mandelbrot +mem_bp=20 +mem_rd_lat_max=60 +watchdog=8000000))
+$(eval $(call top_test,seq_random_3,+test=frames +random_seed=3 +frames=12 +size=128x128 +clip=smptebars +mem_apply_at_b +mem_wr_lat_min=50 +mem_wr_lat_max=300 +watchdog=12000000))
