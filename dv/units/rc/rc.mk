@@ -10,6 +10,7 @@ rc_$(1)_FILES := dv/units/rc/tb_rc.f
 rc_$(1)_TOP   := tb_rc
 rc_$(1)_ARGS  := +case=$(1)
 rc_$(1)_SEED  := 1
+rc_$(1)_CSRC   = $$(MODEL_DPI_SRCS)
 endef
 
 $(foreach c,$(RC_CASES),$(eval $(call rc_case,$(c))))
@@ -20,3 +21,4 @@ rc_reduced_random_FILES := dv/units/rc/tb_rc.f
 rc_reduced_random_TOP   := tb_rc_reduced
 rc_reduced_random_ARGS  := +case=random
 rc_reduced_random_SEED  := 2
+rc_reduced_random_CSRC   = $(MODEL_DPI_SRCS)

@@ -11,6 +11,25 @@ module tb_rc_core #(
   import wv_ctrl_pkg::*;
   import rc_ref_pkg::*;
 
+  // Rate control of the encoder model
+  import "DPI-C" function void wv_model_rc_reset();
+  import "DPI-C" function void wv_model_rc_grant(
+    input int unsigned desc[48],
+    input int layer,
+    input int intra,
+    input int keyframe,
+    input int sbs,
+    output int qindex,
+    output int lf_level,
+    output int est_log,
+    output int reinit
+  );
+  import "DPI-C" function void wv_model_rc_enter_write();
+  import "DPI-C" function int wv_model_rc_overflows(input longint bytes);
+  import "DPI-C" function void wv_model_rc_commit(input longint bytes);
+  import "DPI-C" function void wv_model_rc_drop(input longint bytes);
+  import "DPI-C" function void wv_model_rc_discard();
+
   // ===========================================================================
   // Clock, reset and watchdog
   // ===========================================================================
@@ -92,6 +111,8 @@ module tb_rc_core #(
   int    last_qindex = -1;
   bit    wr_committed = 0;
   int    grant_cycles_max = 0;
+  int    reference_differences = 0;
+  int unsigned written_bytes = 0;
   int    decision_cycles_max = 0;
 
   function automatic void check(bit ok, string what);
@@ -113,9 +134,21 @@ module tb_rc_core #(
     int exp_q;
     int exp_seg[SEGMENTS];
     int exp_lf;
+    int ref_q;
+    int ref_lf;
+    int est;
+    int reinit;
     int waited = 0;
     enc_cfg = c;
-    model.grant(c, wr_cfg, exp_q, exp_seg, exp_lf);
+    model.grant(c, wr_cfg, ref_q, exp_seg, ref_lf);
+    wv_model_rc_grant(desc_words(c), int'(c.layer), int'(c.frame_type != FRAME_INTER),
+                      int'(c.frame_type == FRAME_KEY), int'(c.sbs), exp_q, exp_lf, est, reinit);
+    model.seg_q(c, exp_q, exp_seg);
+    if (ref_q != exp_q || ref_lf != exp_lf || est != model.enc.est) begin
+      reference_differences++;
+      check(0, $sformatf("grant %0d: designer reference q %0d lf %0d est %0d, model q %0d lf %0d est %0d",
+                         grants + 1, ref_q, ref_lf, model.enc.est, exp_q, exp_lf, est));
+    end
     grants++;
     if (c.rc_mode != RC_CQP) begin
       grants_bucket++;
@@ -163,14 +196,22 @@ module tb_rc_core #(
     @(posedge clk);
     transfer <= 1'b0;
     model.transfer(c);
+    wv_model_rc_enter_write();
     wr_committed = 0;
   endtask
 
   // Returns 1 when the frame is dropped
   task automatic decide(input int unsigned n, output bit dropped_frame);
     bit exp_drop;
+    bit ref_drop;
     int waited = 0;
-    exp_drop = model.decide(wr_cfg, n);
+    ref_drop = model.decide(wr_cfg, n);
+    exp_drop = (wv_model_rc_overflows(longint'(n)) != 0);
+    if (ref_drop != exp_drop) begin
+      reference_differences++;
+      check(0, $sformatf("bytes %0d: designer reference drop %0b, model %0b", n, ref_drop, exp_drop));
+    end
+    written_bytes = n;
     @(posedge clk);
     bytes       <= n;
     bytes_valid <= 1'b1;
@@ -196,6 +237,7 @@ module tb_rc_core #(
     @(posedge clk);
     commit <= 1'b0;
     model.commit();
+    wv_model_rc_commit(longint'(written_bytes));
     wr_committed = 1;
   endtask
 
@@ -208,6 +250,7 @@ module tb_rc_core #(
     @(posedge clk);
     dropped <= 1'b0;
     model.dropped();
+    wv_model_rc_drop(longint'(written_bytes));
   endtask
 
   task automatic abort_write();
@@ -218,6 +261,7 @@ module tb_rc_core #(
     @(posedge clk);
     discard <= 1'b0;
     model.discard();
+    wv_model_rc_discard();
     aborts++;
   endtask
 
@@ -338,6 +382,30 @@ module tb_rc_core #(
     return c;
   endfunction
 
+  // Descriptor words of a frame, as the model reads them
+  function automatic void desc_words_fill(input wv_rc_cfg_t c, output int unsigned w[48]);
+    foreach (w[i]) w[i] = 0;
+    w[DW_QP_CTRL] = {6'b0, 2'(c.rc_mode), c.max_qindex, c.min_qindex, c.base_qindex};
+    w[DW_LF_CTRL] = {25'b0, c.lf_override, c.lf_level};
+    w[DW_TARGET_KBPS] = 32'(c.target_kbps);
+    w[DW_MAX_KBPS] = 32'(c.max_kbps);
+    w[DW_BUF_CTRL] = c.buf_ctrl;
+    w[DW_FRAME_DUR] = 32'(c.frame_dur);
+    if (c.pattern_active) begin
+      w[DW_LAYER_CTRL] = {26'b0, 1'b0, 3'(st.period_m1), 2'(st.layers_m1)};
+      for (int p = 0; p < 8; p++) w[DW_PATTERN0+p] = 32'(st.pattern[p]);
+      for (int l = 0; l < 3; l++) w[DW_LAYER_KBPS0+l] = 32'(c.layer_kbps[l]);
+    end
+  endfunction
+
+  typedef int unsigned desc_t[48];
+
+  function automatic desc_t desc_words(input wv_rc_cfg_t c);
+    desc_t w;
+    desc_words_fill(c, w);
+    return w;
+  endfunction
+
   function automatic void advance_phase();
     st.phase = (st.phase >= st.period_m1) ? 0 : st.phase + 1;
   endfunction
@@ -445,6 +513,7 @@ module tb_rc_core #(
   initial begin
     string name;
     model = new(TLAYER_EN, ROI_EN);
+    wv_model_rc_reset();
     if (!$value$plusargs("case=%s", name)) name = "random";
     wait_cycles(3);
     rst_n = 1'b1;
@@ -474,6 +543,7 @@ module tb_rc_core #(
     endcase
     $display("grants %0d (bucket %0d, on estimate %0d, after commit %0d, reinit %0d)", grants,
              grants_bucket, grants_on_estimate, grants_after_commit, grants_reinit);
+    $display("designer reference differs from the model in %0d answers", reference_differences);
     $display("longest grant %0d cycles, longest drop decision %0d cycles", grant_cycles_max,
              decision_cycles_max);
     $display("drops %0d (keyframes %0d, floor raised %0d), restarts %0d, aborts %0d", drops,
