@@ -117,9 +117,6 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Scan tables held twice
      - The transform unit and the tokenizer each carry their own generated copy of the VP9 scan tables.
        One shared package would serve both.
-   * - Rate-control reference
-     - The rate-control unit test compares wv_rc with a reference written by its designer from the unit
-       document. The encoder model has no rate-control step yet, so no top-level test runs a bucket mode.
    * - Rate-control accuracy
      - The bitrate over 90 frames within 5 percent of the target has not been measured. The rate model
        (32 qindex steps per doubling of bits) and the keyframe class step of 32 are first choices, not

@@ -253,10 +253,11 @@ which frames start, resolve, move, retire and stop. The model computes every
 expected value itself: the frame configuration at fctl_rc_req_o, the
 quantizer at fctl_prob_setup_o, the outcome of every stop, and the status
 records, which are read back through the register port and compared record by
-record with the cycle counts masked. The rate-control reference of the rate
-control unit's testbench follows the pulses between wv_fctl and wv_rc and
-predicts every answer of wv_rc, and the model checks that the drop and
-discard pulses come with the records they belong to. It also fails a cycle in which the
+record with the cycle counts masked. The encoder model's rate control,
+called through DPI with each frame's descriptor words and the control
+model's own layer, frame type and size, predicts every answer of wv_rc. The
+model also checks that the transfer, drop and discard pulses to wv_rc come
+with the events and records they belong to. It also fails a cycle in which the
 oldest frame has a cause to stop and no stop is taken, and checks the queue
 level every cycle.
 

@@ -469,8 +469,11 @@ grant, so grants on an estimate and grants after the previous commit both
 occur. Frames are committed, dropped, or aborted in either phase, and a
 frame behind a drop or an abort is granted again. Byte counts are drawn
 around the grant's estimate, with a share many times above it to force
-drops. Every answer is compared with rc_ref, a reference written from
-sections 1 to 6 of this document. The configurations change during the
+drops. Every answer is compared with the encoder model's rate control,
+called through DPI with the frame's descriptor words. rc_ref, a second
+reference written from sections 1 to 6 by the unit's designer, runs beside
+it, and any answer in which the two differ fails the test. They agreed on
+every answer of every case. The configurations change during the
 stream (rates, frame duration, pattern, layer count, bucket size, frame
 size, mode), and every case checks counts that show its events happened.
 
@@ -510,9 +513,6 @@ rc.mk.
 8.3 Not covered
 ---------------
 
-* The reference was written by the designer of the unit, from this
-  document. The encoder model carries no rate-control step yet, so no test
-  compares the unit with an independent implementation.
 * Inter frames are not built, so at the top level only keyframes and
   intra-only frames pass through rate control, and the references of the
   pattern are exercised only in the control unit's testbench.

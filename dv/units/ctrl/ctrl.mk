@@ -10,6 +10,7 @@ ctrl_$(1)_FILES := dv/units/ctrl/tb_ctrl.f
 ctrl_$(1)_TOP   := tb_ctrl
 ctrl_$(1)_ARGS  := +case=$(1)
 ctrl_$(1)_SEED  := 1
+ctrl_$(1)_CSRC   = $$(MODEL_DPI_SRCS)
 endef
 
 $(foreach c,$(CTRL_CASES),$(eval $(call ctrl_case,$(c))))
@@ -23,6 +24,7 @@ ctrl_reduced_$(1)_FILES := dv/units/ctrl/tb_ctrl.f
 ctrl_reduced_$(1)_TOP   := tb_ctrl_reduced
 ctrl_reduced_$(1)_ARGS  := +case=$(1)
 ctrl_reduced_$(1)_SEED  := 2
+ctrl_reduced_$(1)_CSRC   = $$(MODEL_DPI_SRCS)
 endef
 
 $(foreach c,$(CTRL_REDUCED_CASES),$(eval $(call ctrl_reduced_case,$(c))))

@@ -10,6 +10,5 @@ dv/sva/wv_fifo_chk.sv
 -f dv/sva/ctrl_sva.f
 -f dv/sva/ctrl_formal_sva.f
 +incdir+dv/units/ctrl
-dv/units/rc/rc_ref.sv
 dv/units/ctrl/ctrl_model.sv
 dv/units/ctrl/tb_ctrl.sv

@@ -10,7 +10,25 @@ module tb_ctrl_core #(
   import wv_pkg::*;
   import wv_ctrl_pkg::*;
   import ctrl_model_pkg::*;
-  import rc_ref_pkg::*;
+
+  // Rate control of the encoder model
+  import "DPI-C" function void wv_model_rc_reset();
+  import "DPI-C" function void wv_model_rc_grant(
+    input int unsigned desc[48],
+    input int layer,
+    input int intra,
+    input int keyframe,
+    input int sbs,
+    output int qindex,
+    output int lf_level,
+    output int est_log,
+    output int reinit
+  );
+  import "DPI-C" function void wv_model_rc_enter_write();
+  import "DPI-C" function int wv_model_rc_overflows(input longint bytes);
+  import "DPI-C" function void wv_model_rc_commit(input longint bytes);
+  import "DPI-C" function void wv_model_rc_drop(input longint bytes);
+  import "DPI-C" function void wv_model_rc_discard();
 
   // ===========================================================================
   // Clock, reset and watchdog
@@ -320,9 +338,11 @@ module tb_ctrl_core #(
   int frames_started;
   bit no_start_expected;
 
-  // Rate control mirrored from the frame controller's pulses
-  rc_ref rate = new(TLAYER_EN, ROI_EN);
+  // Rate control of the model, driven by the control model's frames
   bit rate_grant_open;
+  int unsigned rate_desc[48];
+  int rate_est;
+  int rate_reinit;
   int rate_q;
   int rate_lf;
   int rate_seg[SEGMENTS];
@@ -340,7 +360,7 @@ module tb_ctrl_core #(
   always @(negedge clk) begin
     if (!rst_n) begin
       model.reset();
-      rate.reset();
+      wv_model_rc_reset();
       rate_grant_open = 0;
     end else begin
       automatic int level = int'(u_dut.cmdq_reg_level);
@@ -355,20 +375,30 @@ module tb_ctrl_core #(
           model.fail($sformatf("rate lf_level %0d, expected %0d", rc_lf_level, rate_lf));
         rate_grant_open = 0;
       end
-      if (rc_transfer) rate.transfer(rc_wr_cfg);
-      if (stop) begin
-        rate.stop();
-        rate_grant_open = 0;
-      end
-      if (commit) rate.commit();
-      if (rc_wr_drop) rate.dropped();
-      if (rc_wr_discard) rate.discard();
-      if (rc_req) begin
-        rate.grant(rc_cfg, rc_wr_cfg, rate_q, rate_seg, rate_lf);
+      if (rc_transfer != bsw_start) model.fail("rate-control transfer pulse");
+      if (bsw_start) wv_model_rc_enter_write();
+      if (stop) rate_grant_open = 0;
+      if (commit && model.wr != null) wv_model_rc_commit(longint'(model.wr.bytes));
+      if (rc_wr_drop && model.wr != null) wv_model_rc_drop(longint'(model.wr.bytes));
+      if (rc_wr_discard) wv_model_rc_discard();
+      if (rc_req && model.enc != null) begin
+        automatic ctrl_frame f = model.enc;
+        foreach (rate_desc[i]) rate_desc[i] = f.desc[i];
+        wv_model_rc_grant(rate_desc, f.layer, int'(f.frame_type != 1), int'(f.frame_type == 0),
+                          ((f.width + 63) / 64) * ((f.height + 63) / 64), rate_q, rate_lf, rate_est,
+                          rate_reinit);
+        rate_seg[0] = rate_q;
+        for (int i = 1; i < SEGMENTS; i++) begin
+          logic [31:0] word = f.desc[DW_ROI0+2*(i-1)];
+          int q = rate_q + int'($signed(word[27:20]));
+          if (!f.seg_enable || i > int'(f.desc[DW_ROI_CTRL][2:0])) q = rate_q;
+          rate_seg[i] = (q < 0) ? 0 : ((q > 255) ? 255 : q);
+        end
         rate_grant_open = 1;
-        if (rc_cfg.rc_mode != RC_CQP) rate_grants_bucket++;
+        if (f.desc[DW_QP_CTRL][25:24] != RC_CQP) rate_grants_bucket++;
       end
-      if (rc_bytes_valid) rate_drop = rate.decide(rc_wr_cfg, rc_bytes);
+      if (rc_bytes_valid && model.wr != null)
+        rate_drop = (wv_model_rc_overflows(longint'(model.wr.bytes)) != 0);
       if (rc_drop_valid) begin
         if (rc_drop != rate_drop) model.fail($sformatf("rate drop %0b, expected %0b", rc_drop, rate_drop));
         if (rc_drop) rate_drops++;
