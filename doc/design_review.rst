@@ -115,7 +115,8 @@ is built.
      - high
      - Error-resilient mode is forced on every frame that follows a higher-layer frame, and every keyframe is
        coded as layer 0 and restarts the pattern.
-     - ctrl_layers (unit). No top-level test, because inter frames are not built.
+     - ctrl_layers (unit), top_seq_vbr_layers_64 (intra-only frames of three layers). The pattern's inter
+       references have no top-level test, because inter frames are not built.
    * - S-4
      - The budget guard's result depends on how interleaved chains reach the transform unit, so the stream
        depends on memory timing.
@@ -128,7 +129,8 @@ is built.
      - An overflowing keyframe is dropped as a declared drop, its request stays pending and the next frame is
        a keyframe at a higher qindex. A keyframe at max_qindex is kept, so that drops cannot repeat for ever.
      - rc_drops and rc_random (unit, dropped keyframes and the qindex floor), ctrl_keyframe (unit, request
-       kept after a dropped keyframe)
+       kept after a dropped keyframe), top_seq_cbr_64 (a dropped keyframe followed by a keyframe 42 steps
+       higher)
    * - S-6
      - An abort that arrives after N has entered its write phase also destroys N+1, which carries the next
        queued change.

@@ -66,10 +66,10 @@ The following features of the requirements are not built yet.
        frame_parallel_decoding_mode 1.
    * - ROI segmentation
      - The ROI_EN parameter removes registers only. Segment ids are always 0.
-   * - Temporal layers at the top level
-     - The pattern, the per-layer buckets and the forced error resilience are built and unit tested, but
-       inter frames are not built, so no top-level test codes a frame of a layer above 0 or a reference
-       of the pattern.
+   * - References of the layer pattern
+     - Layers, phases, per-layer buckets and forced error resilience reach the top level through
+       intra-only frames (``top_seq_vbr_layers_64``). Inter frames are not built, so the references
+       that a PATTERN word gives are exercised only in the control unit's testbench.
    * - Intra-only frames
      - The frame controller resolves them, but the datapath codes keyframes only.
    * - Line and branch coverage, make synth and make pnr in CI

@@ -514,8 +514,10 @@ rc.mk.
 ---------------
 
 * Inter frames are not built, so at the top level only keyframes and
-  intra-only frames pass through rate control, and the references of the
-  pattern are exercised only in the control unit's testbench.
+  intra-only frames pass through rate control (top_seq_cbr_64,
+  top_seq_vbr_layers_64 and the other sequences of the top-level
+  testbench), and the references of the pattern are exercised only in the
+  control unit's testbench.
 * The bitrate accuracy over 90 frames is a target of the model and has not
   been measured.
 * The exact boundaries of the content thresholds (m of 271, 272, 335 and 336)

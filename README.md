@@ -39,11 +39,11 @@ What the RTL does now:
 - Frame control: an eight-descriptor queue, shadowed configuration, two frames in flight, ten recon
   buffers, committed reference and context state, abort, flush, keyframe requests, bus-error halt,
   configuration checks, a status FIFO and an interrupt.
-- Rate control: constant QP through the top level. CBR and capped VBR over per-layer leaky buckets,
-  drops with restart of the frame behind, temporal-layer pattern sequencing with forced error
-  resilience, and a content-adjusted loop filter level are built and pass their unit tests, but no
-  top-level test runs them yet, because the encoder model has no rate-control step and inter frames
-  are not built. TLAYER_EN=0 removes the layer logic.
+- Rate control: constant QP, and CBR and capped VBR over per-layer leaky buckets with drops, the
+  restart of the frame behind a drop, temporal-layer pattern sequencing with forced error resilience
+  and a content-adjusted loop filter level. Keyframe and intra-only sequences match the model at the
+  top level (`top_seq_cbr_64`, `top_seq_vbr_layers_64`). TLAYER_EN=0 removes the layer logic. The
+  pattern's inter references wait for inter frames.
 
 Not built yet: inter frames and motion estimation, partition search and the budget guard, backward
 adaptation and compressed-header updates, and ROI segmentation (the build parameter ROI_EN exists and
