@@ -2,7 +2,7 @@
 # rc.mk : rate-control unit tests
 # =============================================================================
 
-RC_CASES := random drops reconfig
+RC_CASES := random drops reconfig floor
 
 define rc_case
 TESTS += rc_$(1)

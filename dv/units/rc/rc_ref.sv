@@ -55,6 +55,7 @@ package rc_ref_pkg;
     grant_t          enc;
     grant_t          wr;
     int              floor_raised;
+    int              key_kept_at_max;
 
     function new(bit tlayer_en, bit roi_en);
       this.tlayer_en = tlayer_en;
@@ -290,7 +291,10 @@ package rc_ref_pkg;
           sbs: wr_cfg.sbs,
           floor: 0
       };
-      if (wr_cfg.frame_type == FRAME_KEY && wr.q == int'(wr_cfg.max_qindex)) return 0;
+      if (wr_cfg.frame_type == FRAME_KEY && wr.q == int'(wr_cfg.max_qindex)) begin
+        if (over) key_kept_at_max++;
+        return 0;
+      end
       return over;
     endfunction
 

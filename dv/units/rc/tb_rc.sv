@@ -309,6 +309,9 @@ module tb_rc_core #(
     st.phase = 0;
   endfunction
 
+  bit floor_streams = 0;
+  bit wide_qindex = 0;
+
   function automatic void new_stream(bit const_qp_allowed);
     int pick = $urandom_range(0, 9);
     st.mode = (const_qp_allowed && pick == 0) ? RC_CQP : ((pick < 6) ? RC_CBR : RC_VBR);
@@ -324,6 +327,16 @@ module tb_rc_core #(
     st.lf_override = ($urandom_range(0, 9) == 0);
     st.roi_count = $urandom_range(0, 3);
     new_layers();
+    if (wide_qindex) begin
+      st.min_q = $urandom_range(1, 20);
+      st.max_q = 255;
+    end
+    if (floor_streams) begin
+      st.size_ms = $urandom_range(40, 80);
+      st.initial_ms = st.size_ms;
+      st.max_q = $urandom_range(st.min_q + 20, st.min_q + 60);
+      st.base_q = st.max_q;
+    end
   endfunction
 
   function automatic void reconfigure();
@@ -410,11 +423,14 @@ module tb_rc_core #(
     st.phase = (st.phase >= st.period_m1) ? 0 : st.phase + 1;
   endfunction
 
-  // Frame size around the grant's estimate, sometimes far above it
+  // Frame size around the grant's estimate, sometimes far above it. A
+  // negative share gives sizes just above the estimate, so that a nearly
+  // full bucket drops frames whose successors only the floor raises.
   function automatic int unsigned frame_bytes(int heavy_percent);
     longint est = longint'(model.exp16(model.wr.est)) / 8000;
     longint n;
     if (est < 16) est = 16;
+    if (heavy_percent < 0) return 32'(est * $urandom_range(100, 125) / 100);
     n = est * $urandom_range(40, 250) / 100;
     if ($urandom_range(0, 99) < heavy_percent) n = n * $urandom_range(4, 20);
     if (n > 64'h0FFF_FFFF) n = 64'h0FFF_FFFF;
@@ -424,7 +440,8 @@ module tb_rc_core #(
   // ===========================================================================
   // Stream run: two frames in flight as the frame controller moves them
   // ===========================================================================
-  task automatic run_stream(int frames, int heavy_percent, int reconfig_percent, bit const_qp);
+  task automatic run_stream(int frames, int heavy_percent, int reconfig_percent, bit const_qp,
+                            int key_percent = 3);
     wv_rc_cfg_t next;
     wv_rc_cfg_t written;
     bit         have_wr = 0;
@@ -445,7 +462,7 @@ module tb_rc_core #(
       end
 
       if ($urandom_range(0, 99) < reconfig_percent) reconfigure();
-      key = kf_pending || (st.sbs != last_sbs) || ($urandom_range(0, 29) == 0);
+      key = kf_pending || (st.sbs != last_sbs) || ($urandom_range(0, 99) < key_percent);
       last_sbs = st.sbs;
       next = frame_cfg(key, !key && $urandom_range(0, 9) == 0);
       grant(next);
@@ -479,6 +496,13 @@ module tb_rc_core #(
     end
     if (have_wr) begin
       finish_write(written, heavy_percent, drop_seen, kf_pending);
+    end
+  endtask
+
+  // Small buckets, sizes just above the estimate, a low max_qindex
+  task automatic run_floor();
+    for (int r = 0; r < 4; r++) begin
+      run_stream(60, -1, 0, 0);
     end
   endtask
 
@@ -526,13 +550,19 @@ module tb_rc_core #(
         check(grants_reinit > 2, "too few re-initializations");
         check(drops > 2, "too few drops");
         check(qindex_changes > 20, "qindex hardly moves");
-        check(model.floor_raised > 0, "the drop floor never binds");
       end
       "drops": begin
-        run_stream(200, 30, 0, 0);
+        wide_qindex = 1;
+        run_stream(200, 30, 0, 0, 20);
         check(drops > 20, "too few drops");
         check(key_drops > 0, "no keyframe dropped");
         check(restarts > 5, "too few restarts");
+      end
+      "floor": begin
+        floor_streams = 1;
+    run_floor();
+        check(model.floor_raised > 3, "the drop floor hardly binds");
+        check(model.key_kept_at_max > 0, "no overflowing keyframe kept at max_qindex");
       end
       "reconfig": begin
         run_stream(300, 2, 40, 1);
