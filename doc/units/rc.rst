@@ -490,7 +490,7 @@ Rate Control Units, section 5), which runs the same reference beside it.
 ---------
 
 The cases are listed below. Each passed in the simulator at the seeds of
-rc.mk.
+rc.mk, and rc_random, rc_drops, rc_reconfig and rc_floor also in Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -501,10 +501,15 @@ rc.mk.
    * - rc_random
      - 300 frames of random streams with reconfiguration, drops, restarts,
        aborts and layer patterns. Requires grants on an estimate, grants
-       after a commit, re-initializations, drops and a binding drop floor.
+       after a commit, re-initializations and drops.
    * - rc_drops
-     - 200 frames with 30 percent heavy frames and no reconfiguration.
-       Requires a dropped keyframe and restarts.
+     - 200 frames with 30 percent heavy frames, 20 percent keyframes,
+       max_qindex 255 and no reconfiguration. Requires a dropped keyframe and
+       restarts.
+   * - rc_floor
+     - Four streams of 60 frames with buckets of 40 to 80 ms, sizes just
+       above the estimate and a low max_qindex. Requires the drop floor to
+       raise the qindex and an overflowing keyframe kept at max_qindex.
    * - rc_reconfig
      - 300 frames with a change on 40 percent of them
    * - rc_reduced_random
