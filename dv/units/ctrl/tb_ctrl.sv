@@ -389,8 +389,8 @@ module tb_ctrl_core #(
                           rate_reinit);
         rate_seg[0] = rate_q;
         for (int i = 1; i < SEGMENTS; i++) begin
-          logic [31:0] word = f.desc[DW_ROI0+2*(i-1)];
-          int q = rate_q + int'($signed(word[27:20]));
+          automatic logic [31:0] word = f.desc[DW_ROI0+2*(i-1)];
+          automatic int q = rate_q + int'($signed(word[27:20]));
           if (!f.seg_enable || i > int'(f.desc[DW_ROI_CTRL][2:0])) q = rate_q;
           rate_seg[i] = (q < 0) ? 0 : ((q > 255) ? 255 : q);
         end

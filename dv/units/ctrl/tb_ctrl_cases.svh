@@ -883,8 +883,9 @@ task automatic case_layers();
     desc_spec_t s = spec();
     int pick = $urandom_range(0, 99);
 
-    // The pattern changes now and then: period, layer count and restart
-    if ($urandom_range(0, 19) == 0) begin
+    // The pattern changes now and then after the first 60 frames: period,
+    // layer count and restart
+    if ((i >= 60) && ($urandom_range(0, 9) == 0)) begin
       period_m1 = $urandom_range(0, 7);
       layers_m1 = $urandom_range(0, 2);
     end
