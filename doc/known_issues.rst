@@ -37,6 +37,13 @@ The following table lists the failing tests and the targets that the block misse
      - Eight rows of the mutant table survive, each listed with its reason in
        ``dv/mutants/open_survivors.txt``. Most change reset or default values that are reloaded before
        use, and no equivalence proof has been run for them.
+   * - Bitrate within 5% of target over 90 frames
+     - ``make rc-figures`` on the model meets the target on testsrc2 at 640x360 and 1280x720 in CBR at
+       three rates and in capped VBR, and misses it on a textured pan in seven of eight runs (+6.5% to
+       +14.7% in CBR with drops, +35% and +65% in capped VBR). The qindex oscillates because the pan's
+       bits double in about 17 qindex steps against the rate model's 32, with a reference two frames
+       back. The streams hold only key and hidden intra-only frames, because inter frames are not
+       built. The figures are in the model document, section 5.
    * - Boolean coder proof, cover task
      - The proof in which a decoder in the harness recovers every bin passes at depth 12, but 12 cycles
        do not reach a carry through a run of 0xFF bytes, so its cover fails. The carry itself is proved

@@ -346,6 +346,11 @@ entries are listed in the following table.
        VBR over the layer pattern 0, 2, 1, 2 with per-layer rates, frames
        forced error-resilient below a higher layer, a keyframe request in
        mid-pattern and LAYER_CTRL.restart
+   * - model_seq_drop_ctx, model_seq_abort_ctx, model_seq_io_among_kf,
+       model_seq_abort_phases
+     - The descriptor lists of the top-level tests of the same names
+       (Top-Level Testbench, section 3), so that the decoder checks every
+       frame of them on the model alone
    * - model_config_qindex0, model_config_fixed6, model_config_tiles
      - Descriptors that the External Interface, section 8.4, refuses
        (base_qindex 0, fixed_part 6 and 7, two tile columns at 448 wide):
@@ -367,5 +372,176 @@ the specification.
 
 A decoder comparison shows that the stream and the reconstruction agree,
 not that the model's decisions (candidates, modes, quantized levels, filter
-level) follow the unit documents. Only the comparison with the RTL stream
-checks those.
+level, update choice, qindex, drops) follow the unit documents. Only the
+comparison with the RTL stream checks those. The outcome lists of the
+sequence tests follow from the bucket sizes given in each description.
+
+5. Rate-control figures
+=======================
+
+``make rc-figures`` (outside ``make test``) runs dv/tests/rc_figures.sh on
+the model. It encodes 90 frames of testsrc2 and of a pan across a scaled
+testsrc2 (dv/tests/cases/clips.txt) at 640x360 and 1280x720, each in CBR at
+three bitrates and in capped VBR, with a bucket of 1,000 ms, an initial
+level of 500 ms, qindex 8 to 255 and 30 frames per second. Inter frames are
+not built, so every 30th frame is a keyframe and the others are hidden
+intra-only frames with fixed 32x32 blocks. The bitrate is taken over all 90
+frames, dropped frames counting as 0 bytes. The bucket is replayed by the
+script from the coded sizes, independently of the model's own state, and a
+kept frame that takes the level past the bucket size counts as an overflow.
+A run meets the specification's target when the bitrate is within 5% of
+TARGET_KBPS and no frame overflows.
+
+The results are given in the following table (rates in kbit/s, rates for
+1280x720 four times those for 640x360).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 12 12 12 12 10 12 17
+
+   * - Size
+     - Clip
+     - Mode
+     - Target
+     - Measured
+     - Drops
+     - Overflows
+     - Qindex range
+   * - 640x360
+     - testsrc2
+     - CBR
+     - 1,000
+     - 999 (-0.07%)
+     - 0
+     - 0
+     - 120 to 188
+   * - 640x360
+     - testsrc2
+     - CBR
+     - 2,000
+     - 1,998 (-0.08%)
+     - 0
+     - 0
+     - 120 to 154
+   * - 640x360
+     - testsrc2
+     - CBR
+     - 4,000
+     - 3,969 (-0.78%)
+     - 0
+     - 0
+     - 94 to 120
+   * - 640x360
+     - testsrc2
+     - Capped VBR
+     - 2,000
+     - 1,998 (-0.08%)
+     - 0
+     - 0
+     - 120 to 154
+   * - 640x360
+     - pan
+     - CBR
+     - 1,000
+     - 1,050 (+4.96%)
+     - 0
+     - 0
+     - 120 to 210
+   * - 640x360
+     - pan
+     - CBR
+     - 2,000
+     - 2,130 (+6.51%)
+     - 6
+     - 0
+     - 92 to 188
+   * - 640x360
+     - pan
+     - CBR
+     - 4,000
+     - 4,326 (+8.16%)
+     - 5
+     - 0
+     - 76 to 162
+   * - 640x360
+     - pan
+     - Capped VBR
+     - 2,000
+     - 2,708 (+35.38%)
+     - 0
+     - 0
+     - 92 to 192
+   * - 1280x720
+     - testsrc2
+     - CBR
+     - 4,000
+     - 3,995 (-0.13%)
+     - 0
+     - 0
+     - 120 to 162
+   * - 1280x720
+     - testsrc2
+     - CBR
+     - 8,000
+     - 7,936 (-0.81%)
+     - 0
+     - 0
+     - 116 to 126
+   * - 1280x720
+     - testsrc2
+     - CBR
+     - 16,000
+     - 15,863 (-0.86%)
+     - 0
+     - 0
+     - 42 to 120
+   * - 1280x720
+     - testsrc2
+     - Capped VBR
+     - 8,000
+     - 7,936 (-0.81%)
+     - 0
+     - 0
+     - 116 to 126
+   * - 1280x720
+     - pan
+     - CBR
+     - 4,000
+     - 4,356 (+8.89%)
+     - 15
+     - 0
+     - 62 to 222
+   * - 1280x720
+     - pan
+     - CBR
+     - 8,000
+     - 9,076 (+13.46%)
+     - 21
+     - 0
+     - 32 to 190
+   * - 1280x720
+     - pan
+     - CBR
+     - 16,000
+     - 18,343 (+14.65%)
+     - 14
+     - 0
+     - 68 to 160
+   * - 1280x720
+     - pan
+     - Capped VBR
+     - 8,000
+     - 13,167 (+64.59%)
+     - 14
+     - 0
+     - 40 to 192
+
+The testsrc2 runs meet the target at every rate. Every pan run but CBR at
+1,000 kbit/s at 640x360 misses it. On the pan the bits double in about 17
+qindex steps, against the 32 steps of the rate model (Rate Control Unit,
+section 3.2), and the qindex of each frame follows the reference two frames
+back, so the qindex oscillates with growing amplitude. CBR then drops the
+largest frames and still overshoots, and capped VBR, whose bucket drains at
+the peak rate, overshoots by a third at 640x360 and by two thirds at
+1280x720. The known issues document lists the miss.
+

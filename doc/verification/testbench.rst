@@ -190,8 +190,8 @@ takes the record's push cycle from irq_o.
 When every frame has its record, each record is compared with the model's
 status line of the same frame: tag and outcome always, byte count, qindex,
 loop filter level, keyframe flag, frame type and layer for DONE and
-DROPPED, a byte count of 0 for ABORTED, and only tag and outcome for
-CONFIG_ERROR. The DONE frames, hidden ones included, are then put in record
+DROPPED, a byte count of 0 for ABORTED, with the same fields for a frame
+aborted in its write phase, and only tag and outcome for CONFIG_ERROR. The DONE frames, hidden ones included, are then put in record
 order into a stream and a recon file, which must equal the model's byte for
 byte. A check stream adds a one-byte show_existing_frame header behind
 every hidden frame that refreshes a slot. ffmpeg decodes it, and its output
@@ -411,8 +411,9 @@ The following are not covered by the top-level tests yet.
   refreshing frame without showing the flag's effect.
 * A hidden frame that refreshes no slot is compared with the model only,
   because the check stream cannot show it.
-* The record fields of an ABORTED frame other than tag, outcome and bytes
-  depend on how far the frame got, so they are not compared.
+* The record fields of a frame aborted in its encode phase other than tag,
+  outcome and bytes depend on how far the frame got, so they are not
+  compared.
 
 5. Planned cases
 ================

@@ -865,7 +865,8 @@
   endtask
 
   // Compares one record with the model's line for the frame
-  task automatic check_sequence_record(int index, record_t record, model_record_t expected);
+  task automatic check_sequence_record(int index, record_t record, model_record_t expected,
+                                       int abort_phase);
     string what;
     what = $sformatf("frame %0d (tag %0d)", index, expected.tag);
     if (record.tag != expected.tag || outcome_name(record.outcome) != expected.outcome) begin
@@ -886,6 +887,16 @@
       end
       "ABORTED": begin
         if (record.bytes != 0) note_error($sformatf("%s: ABORTED record with %0d bytes", what, record.bytes));
+        // A frame aborted in its write phase was resolved and granted in full
+        if (abort_phase == 3 &&
+            (record.qindex != expected.qindex || record.lf_level != expected.lf_level ||
+             record.keyframe != expected.keyframe || record.frame_type != expected.frame_type ||
+             int'(record.word[0][21:20]) != expected.layer))
+          note_error($sformatf(
+                     "%s: aborted in its write phase with qindex %0d lf %0d key %0d type %0d layer %0d, model %0d %0d %0d %0d %0d",
+                     what, record.qindex, record.lf_level, record.keyframe, record.frame_type,
+                     record.word[0][21:20], expected.qindex, expected.lf_level, expected.keyframe,
+                     expected.frame_type, expected.layer));
       end
       "CONFIG_ERROR": begin
         if (record.word[1] != 0 || record.word[2] != 0 || record.word[3] != 0 ||
@@ -1038,7 +1049,7 @@
     // Records against the model
     done_count = 0;
     foreach (records[i]) begin
-      check_sequence_record(i, records[i], expected[i]);
+      check_sequence_record(i, records[i], expected[i], events[i].abort_phase);
       if (records[i].outcome == OUTCOME_DONE) done_count++;
     end
 
