@@ -197,10 +197,13 @@ The correction is c = C(view.F[k], B_k) in CBR, and the larger of
 C(view.V[k], Bt_k) and C(view.F[k], B_k) in capped VBR. The raw qindex is
 then
 
-    q_raw = R.q + 2 x (LR - LT + c)
+    q_raw = R.q + LR - LT + c
 
 in signed 13-bit arithmetic. The rate model behind it doubles a frame's bits
-for every 32 qindex steps down. When R is not used, q_raw is base_qindex. The
+for every 16 qindex steps down. Real content needs 17 to 30 steps for a
+doubling, so the loop corrects at most about the whole error in one frame
+and never more, and the two frames in flight cannot drive it into an
+oscillation. When R is not used, q_raw is base_qindex. The
 frame qindex is
 
     q = min(max(q_raw, min_qindex), max_qindex)
@@ -213,10 +216,8 @@ min(R.q + 16, max_qindex).
 
 The grant records the estimate of the frame's own bits, as a logarithm:
 
-    est_L = min(max(LR + ((R.q - q) >>> 1), 0), 767)   when R is used
-    est_L = LT                                          otherwise
-
-where >>> is an arithmetic shift, so the difference is halved rounding down.
+    est_L = min(max(LR + R.q - q, 0), 767)   when R is used
+    est_L = LT                                otherwise
 
 3.4 Segment qindex
 ------------------
