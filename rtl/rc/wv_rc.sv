@@ -427,7 +427,7 @@ module wv_rc
   logic signed [CALC_W-1:0] qindex_step;
 
   assign qindex_step = CALC_W'(grant_ref.qindex) - CALC_W'(qindex_q);
-  assign est_sum = ref_log_q + (qindex_step >>> 1);
+  assign est_sum = ref_log_q + qindex_step;
   assign content = CALC_W'(grant_ref.log_bits) - CALC_W'(log_q[5]);
 
   always_comb begin
@@ -751,8 +751,8 @@ module wv_rc
           ref_log_q <= ref_log;
         end
         3'd1: begin
-          qindex_raw_q <= ref_used ? CALC_W'(grant_ref.qindex)
-              + ((ref_log_q - budget_q + corr_q) <<< 1) : CALC_W'(fctl_rc_cfg_i.base_qindex);
+          qindex_raw_q <= ref_used ? CALC_W'(grant_ref.qindex) + ref_log_q - budget_q + corr_q
+              : CALC_W'(fctl_rc_cfg_i.base_qindex);
         end
         3'd2: begin
           qindex_q <= QINDEX_W'(clamped);

@@ -208,7 +208,7 @@ package rc_ref_pkg;
           logn((c.layer_phases[k] == 0) ? 1 : int'(c.layer_phases[k]));
       cc = corr(f[k], bk.b);
       if (c.rc_mode == RC_VBR && corr(v[k], bk.bt) > cc) cc = corr(v[k], bk.bt);
-      qraw = used ? r.q + 2 * (lr - lt + cc) : int'(c.base_qindex);
+      qraw = used ? r.q + lr - lt + cc : int'(c.base_qindex);
       q = qraw;
       if (q < int'(c.min_qindex)) q = int'(c.min_qindex);
       if (q > int'(c.max_qindex)) q = int'(c.max_qindex);
@@ -222,7 +222,7 @@ package rc_ref_pkg;
       end
       if (used) begin
         int diff = r.q - q;
-        est = lr + ((diff >= 0) ? diff / 2 : -((-diff + 1) / 2));
+        est = lr + diff;
         if (est < 0) est = 0;
         if (est > 767) est = 767;
       end else begin
