@@ -339,7 +339,7 @@ entries are listed in the following table.
      - The descriptor list dv/tests/top/cfg/seq_cbr_64.cfg: CBR with a
        bucket of about three frames, so the first keyframe overflows and is
        dropped and the next frame is a keyframe at least 16 steps higher,
-       then a dropped intra-only frame, a requested keyframe and a rate
+       then dropped intra-only frames, a requested keyframe and a rate
        change
    * - model_seq_vbr_layers
      - The descriptor list dv/tests/top/cfg/seq_vbr_layers_64.cfg: capped

@@ -116,7 +116,7 @@ model_seq_ctx_mandelbrot_CMD := $(MODEL_TEST) model_seq_ctx_mandelbrot mandelbro
 # ============================================================================
 TESTS_SCRIPT += model_seq_cbr
 model_seq_cbr_CMD := $(MODEL_TEST) model_seq_cbr mandelbrot 64x64 frames=7 \
-  descriptors=dv/tests/top/cfg/seq_cbr_64.cfg expect=DROPPED,DONE,DROPPED,DONE,DONE,DONE,DONE
+  descriptors=dv/tests/top/cfg/seq_cbr_64.cfg expect=DROPPED,DONE,DROPPED,DONE,DROPPED,DONE,DONE
 
 TESTS_SCRIPT += model_seq_vbr_layers
 model_seq_vbr_layers_CMD := $(MODEL_TEST) model_seq_vbr_layers mandelbrot 64x64 frames=10 \
@@ -151,3 +151,7 @@ TESTS_SCRIPT += model_seq_abort_phases
 model_seq_abort_phases_CMD := $(MODEL_TEST) model_seq_abort_phases mandelbrot 64x64 frames=10 \
   descriptors=dv/tests/top/cfg/seq_abort_phases_64.cfg \
   expect=DONE,ABORTED,DONE,DONE,ABORTED,DONE,DONE,ABORTED,DONE,DONE
+
+TESTS_SCRIPT += model_seq_tiles
+model_seq_tiles_CMD := $(MODEL_TEST) model_seq_tiles mandelbrot 642x358 frames=3 \
+  descriptors=dv/tests/top/cfg/seq_tiles_642.cfg expect=DONE,DONE,DONE

@@ -497,16 +497,23 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
     status = FrameStatus();
     status.tag = config_.tag;
 
+    // A register request made before the frame starts is pending like one
+    // from an earlier descriptor
+    if (config_.kf_reg) {
+        state_.kf_pending = 1;
+    }
+
+    // A refused descriptor serves its own keyframe request, and its end
+    // returns the request to pending
     if (!check_config(config_, error)) {
+        if (config_.kf_req) {
+            state_.kf_pending = 1;
+        }
         status.outcome = "CONFIG_ERROR";
         return true;
     }
 
-    // Frame type against the committed state. A register request made before
-    // the frame starts is pending like one from an earlier descriptor.
-    if (config_.kf_reg) {
-        state_.kf_pending = 1;
-    }
+    // Frame type against the committed state
     const bool keyframe = state_.frames_committed == 0 || config_.width != state_.last_width ||
                           config_.height != state_.last_height || state_.kf_pending ||
                           config_.kf_req;

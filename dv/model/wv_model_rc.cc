@@ -200,7 +200,7 @@ RcGrant RateControl::grant(const RcConfig &config, const RcFrame &frame) const {
         if (config.mode == 2) {
             c = std::max(correction(view.target_level[k], b.target_size), c);
         }
-        q_raw = ref.q + 2 * (ref_log - budget + c);
+        q_raw = ref.q + ref_log - budget + c;
     }
     int q = std::min(std::max(q_raw, config.min_qindex), config.max_qindex);
     if (used && ref.floor) {
@@ -208,11 +208,9 @@ RcGrant RateControl::grant(const RcConfig &config, const RcFrame &frame) const {
     }
     result.qindex = q;
 
-    // Estimate of the frame's own bits; the halving rounds down
+    // Estimate of the frame's own bits
     if (used) {
-        const int diff = ref.q - q;
-        const int half = diff >= 0 ? diff / 2 : -((-diff + 1) / 2);
-        result.est_log = std::min(std::max(ref_log + half, 0), 767);
+        result.est_log = std::min(std::max(ref_log + ref.q - q, 0), 767);
     } else {
         result.est_log = budget;
     }
