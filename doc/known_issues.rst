@@ -20,11 +20,6 @@ The following table lists the failing tests and the targets that the block misse
 
    * - Item
      - Reason
-   * - Rate-control tests against the encoder model after the loop gain change
-     - Rate Control Unit sections 3.2 and 3.3 halved the loop gain, and the RTL follows it, but the
-       encoder model still has the former gain, so the rate-control unit tests, ``ctrl_rate`` and the
-       top-level sequences with bucket-mode frames fail until the model follows. They are listed in
-       ``dv/known_failing.txt``. The unit tests passed with the model patched to the new gain.
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction before predicting the next,
        so the transform unit's 20-cycle short path sets the pace: 10,980 cycles per SB in
