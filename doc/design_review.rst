@@ -129,7 +129,7 @@ is built.
      - An overflowing keyframe is dropped as a declared drop, its request stays pending and the next frame is
        a keyframe at a higher qindex. A keyframe at max_qindex is kept, so that drops cannot repeat for ever.
      - rc_drops and rc_random (unit, dropped keyframes and the qindex floor), ctrl_keyframe (unit, request
-       kept after a dropped keyframe), top_seq_cbr_64 (a dropped keyframe followed by a keyframe 42 steps
+       kept after a dropped keyframe), top_seq_cbr_64 (a dropped keyframe followed by a keyframe 21 steps
        higher)
    * - S-6
      - An abort that arrives after N has entered its write phase also destroys N+1, which carries the next
