@@ -125,9 +125,9 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - The transform unit and the tokenizer each carry their own generated copy of the VP9 scan tables.
        One shared package would serve both.
    * - Rate-control accuracy
-     - The rate model (16 qindex steps per doubling of bits) and the keyframe class step of 32 were chosen
-       from the model's runs on two clips, keyframes and hidden intra-only frames only. Inter frames will
-       change the bits per step.
+     - ``make rc-figures`` meets the 5 percent target on every run (Rate Control Unit, section 8.4), but
+       with keyframes and hidden intra-only frames only. The rate model of 16 qindex steps per doubling
+       of bits and the keyframe class step of 32 have not been tried on inter frames.
    * - Rate-control grant latency
      - A bucket-mode grant took up to 124 cycles in E_RC in ``rc_random``, on the serial part of every
        frame.

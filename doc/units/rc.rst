@@ -524,7 +524,161 @@ rc.mk, and rc_random, rc_drops, rc_reconfig and rc_floor also in Verilator.
   top_seq_vbr_layers_64 and the other sequences of the top-level
   testbench), and the references of the pattern are exercised only in the
   control unit's testbench.
-* The bitrate accuracy over 90 frames is a target of the model and has not
-  been measured.
 * The exact boundaries of the content thresholds (m of 271, 272, 335 and 336)
   are not aimed at by any case.
+
+8.4 Measured results
+--------------------
+
+``make rc-figures`` encodes 90 frames of two clips (testsrc2, and a pan
+over a textured, scaled testsrc2) with the encoder model, whose rate control
+matches this unit in the top-level sequences. Every 30th frame is a keyframe
+and the others are hidden intra-only frames, because inter frames are not
+built. The bucket is 1,000 ms with an initial level of 500 ms, qindex 8 to
+255, 30 frames per second, and capped VBR has a peak of 1.5 times its
+target. The results are given in the following table, with rates in kbit/s
+and the bucket replayed by the script from the coded sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 14 10 10 10 8 14
+
+   * - Size
+     - Clip
+     - Mode
+     - Target
+     - Measured
+     - Error
+     - Drops
+     - Qindex
+   * - 640x360
+     - testsrc2
+     - CBR
+     - 1,000
+     - 1,002
+     - +0.20 %
+     - 0
+     - 120 to 187
+   * - 640x360
+     - testsrc2
+     - CBR
+     - 2,000
+     - 1,999
+     - -0.03 %
+     - 0
+     - 120 to 154
+   * - 640x360
+     - testsrc2
+     - CBR
+     - 4,000
+     - 3,999
+     - -0.02 %
+     - 0
+     - 96 to 120
+   * - 640x360
+     - testsrc2
+     - capped VBR
+     - 2,000
+     - 1,999
+     - -0.03 %
+     - 0
+     - 120 to 154
+   * - 640x360
+     - pan
+     - CBR
+     - 1,000
+     - 1,006
+     - +0.63 %
+     - 0
+     - 120 to 191
+   * - 640x360
+     - pan
+     - CBR
+     - 2,000
+     - 2,001
+     - +0.04 %
+     - 0
+     - 120 to 158
+   * - 640x360
+     - pan
+     - CBR
+     - 4,000
+     - 3,985
+     - -0.37 %
+     - 0
+     - 120 to 138
+   * - 640x360
+     - pan
+     - capped VBR
+     - 2,000
+     - 2,001
+     - +0.04 %
+     - 0
+     - 120 to 158
+   * - 1280x720
+     - testsrc2
+     - CBR
+     - 4,000
+     - 4,004
+     - +0.11 %
+     - 0
+     - 120 to 161
+   * - 1280x720
+     - testsrc2
+     - CBR
+     - 8,000
+     - 7,952
+     - -0.60 %
+     - 0
+     - 116 to 125
+   * - 1280x720
+     - testsrc2
+     - CBR
+     - 16,000
+     - 16,021
+     - +0.13 %
+     - 0
+     - 36 to 120
+   * - 1280x720
+     - testsrc2
+     - capped VBR
+     - 8,000
+     - 7,952
+     - -0.60 %
+     - 0
+     - 116 to 125
+   * - 1280x720
+     - pan
+     - CBR
+     - 4,000
+     - 4,161
+     - +4.02 %
+     - 0
+     - 120 to 162
+   * - 1280x720
+     - pan
+     - CBR
+     - 8,000
+     - 8,010
+     - +0.12 %
+     - 0
+     - 120 to 144
+   * - 1280x720
+     - pan
+     - CBR
+     - 16,000
+     - 15,975
+     - -0.16 %
+     - 0
+     - 120 to 129
+   * - 1280x720
+     - pan
+     - capped VBR
+     - 8,000
+     - 8,010
+     - +0.12 %
+     - 0
+     - 120 to 144
+
+No run overflowed its bucket, so every run meets the target of 5 percent
+with no overflow beyond declared drops.
