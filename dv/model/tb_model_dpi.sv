@@ -10,6 +10,42 @@ module tb_model_dpi;
     input string output_prefix
   );
 
+  import "DPI-C" function int wv_model_prob_frame_end(
+    input byte unsigned pre[2039],
+    input int unsigned counts[5120],
+    input int frame_type,
+    input int error_res,
+    input int frame_parallel,
+    input int last_was_key,
+    output byte unsigned cur[2039],
+    output byte unsigned pending[2039],
+    output shortint unsigned update_store[2039],
+    output byte unsigned update_probs[4]
+  );
+
+  import "DPI-C" function void wv_model_rc_reset();
+  import "DPI-C" function void wv_model_rc_grant(
+    input int unsigned desc[48],
+    input int layer,
+    input int intra,
+    input int keyframe,
+    input int sbs,
+    output int qindex,
+    output int lf_level,
+    output int est_log,
+    output int reinit
+  );
+  import "DPI-C" function void wv_model_rc_enter_write();
+  import "DPI-C" function int wv_model_rc_overflows(input longint bytes);
+  import "DPI-C" function void wv_model_rc_commit(input longint bytes);
+  import "DPI-C" function void wv_model_rc_drop(input longint bytes);
+  import "DPI-C" function int wv_model_rc_log(input longint x);
+  import "DPI-C" function longint wv_model_rc_exp(input int l);
+
+  localparam int CtxBytes = 2039;
+  localparam int CoefFirst = 12;
+  localparam int SkipFirst = 1740;
+
   localparam int Width  = 64;
   localparam int Height = 64;
 
@@ -24,6 +60,81 @@ module tb_model_dpi;
   int    stream_bytes;
   int    tag;
   int    fields;
+
+  byte unsigned      pre         [CtxBytes];
+  byte unsigned      cur         [CtxBytes];
+  byte unsigned      pending     [CtxBytes];
+  shortint unsigned  update_store[CtxBytes];
+  byte unsigned      update_probs[4];
+  int unsigned       counts      [5120];
+  int                errors = 0;
+  int                updated = 0;
+  int                adapted = 0;
+
+  // Frame end through DPI: the update store must name exactly the changed
+  // bytes, and the pending context must follow the adaptation rules
+  task automatic check_frame_end(int frame_parallel);
+    void'(wv_model_prob_frame_end(pre, counts, 2, 0, frame_parallel, 0, cur, pending, update_store,
+                                  update_probs));
+    for (int i = 0; i < CtxBytes; i++) begin
+      bit in_coef, changed;
+      int word;
+      in_coef = i >= CoefFirst && i < SkipFirst;
+      changed = cur[i] != pre[i];
+      updated += changed;
+      if (update_store[i][8] != changed || (!changed && update_store[i] != 0)) errors++;
+      if (changed && !in_coef && !(i >= SkipFirst && i < SkipFirst + 3)) errors++;
+      if (in_coef && changed && !update_probs[(i - CoefFirst) / 432]) errors++;
+      if (frame_parallel || !in_coef) begin
+        if (pending[i] != cur[i]) errors++;
+      end else begin
+        word = (i - CoefFirst) / 3;
+        adapted += pending[i] != pre[i];
+        if (counts[word*5+3] == 0 && counts[word*5+4] == 0 && (i - CoefFirst) % 3 == 0 &&
+            pending[i] != pre[i])
+          errors++;
+      end
+    end
+  endtask
+
+  // Rate control through DPI, against values worked out from the Rate Control
+  // Unit document: LOG and EXP examples, base_qindex on a new bucket and on
+  // the frame after it, whose view holds no reference yet, and a drop of a
+  // frame larger than the bucket
+  int unsigned desc[48];
+
+  task automatic check_rate_control();
+    int q, lf, est, reinit;
+    if (wv_model_rc_log(1) != 0 || wv_model_rc_log(3) != 24 || wv_model_rc_log(1000) != 159 ||
+        wv_model_rc_exp(159) != 992 || wv_model_rc_exp(64) != 16) begin
+      $display("TEST FAILED: LOG or EXP through DPI");
+      $finish;
+    end
+    foreach (desc[i]) desc[i] = 0;
+    desc[1]  = {16'd64, 16'd64};
+    desc[11] = {6'd0, 2'd1, 8'd200, 8'd20, 8'd90};
+    desc[13] = 300;
+    desc[15] = {16'd100, 16'd200};
+    desc[16] = 33333;
+    wv_model_rc_reset();
+    wv_model_rc_grant(desc, 0, 1, 1, 1, q, lf, est, reinit);
+    if (q != 90 || reinit != 1) errors++;
+    wv_model_rc_enter_write();
+    if (wv_model_rc_overflows(1000) != 0) errors++;
+    wv_model_rc_commit(1000);
+    wv_model_rc_grant(desc, 0, 1, 0, 1, q, lf, est, reinit);
+    if (q != 90 || reinit != 0) errors++;
+    wv_model_rc_enter_write();
+    if (wv_model_rc_overflows(100000) != 1) errors++;
+    wv_model_rc_drop(100000);
+    wv_model_rc_grant(desc, 0, 1, 0, 1, q, lf, est, reinit);
+    if (q < 106) errors++;
+    if (errors != 0) begin
+      $display("TEST FAILED: rate control through DPI, %0d errors, last qindex %0d", errors, q);
+      $finish;
+    end
+    $display("rate control through DPI: qindex %0d after a drop at 90", q);
+  endtask
 
   // Watchdog
   initial begin
@@ -51,6 +162,34 @@ module tb_model_dpi;
       end
     end
     $fclose(fd);
+
+    // Frame end on a made-up context and counts on the intra coefficient
+    // contexts and the skip contexts
+    for (int i = 0; i < CtxBytes; i++) pre[i] = 8'(1 + (i * 37) % 254);
+    foreach (counts[i]) counts[i] = 0;
+    for (int word = 0; word < 576; word++) begin
+      if ((word / 36) % 2 == 0 && word % 5 != 0) begin
+        counts[word*5+0] = $urandom_range(0, 400);
+        counts[word*5+1] = $urandom_range(0, 200);
+        counts[word*5+2] = $urandom_range(0, 100);
+        counts[word*5+3] = $urandom_range(0, 50);
+        counts[word*5+4] = counts[word*5+3] + $urandom_range(0, 300);
+      end
+    end
+    for (int s = 0; s < 3; s++) begin
+      counts[(576+s)*5+0] = $urandom_range(0, 900);
+      counts[(576+s)*5+1] = $urandom_range(0, 900);
+    end
+    check_frame_end(1);
+    check_frame_end(0);
+    if (errors != 0 || updated == 0 || adapted == 0) begin
+      $display("TEST FAILED: frame end through DPI, %0d errors, %0d updates, %0d adapted bytes",
+               errors, updated, adapted);
+      $finish;
+    end
+    $display("frame end through DPI: %0d updates, %0d adapted bytes", updated, adapted);
+
+    check_rate_control();
 
     rc = wv_model_encode(config_path, input_path, prefix);
     if (rc != 0) begin

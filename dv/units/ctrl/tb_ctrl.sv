@@ -11,6 +11,25 @@ module tb_ctrl_core #(
   import wv_ctrl_pkg::*;
   import ctrl_model_pkg::*;
 
+  // Rate control of the encoder model
+  import "DPI-C" function void wv_model_rc_reset();
+  import "DPI-C" function void wv_model_rc_grant(
+    input int unsigned desc[48],
+    input int layer,
+    input int intra,
+    input int keyframe,
+    input int sbs,
+    output int qindex,
+    output int lf_level,
+    output int est_log,
+    output int reinit
+  );
+  import "DPI-C" function void wv_model_rc_enter_write();
+  import "DPI-C" function int wv_model_rc_overflows(input longint bytes);
+  import "DPI-C" function void wv_model_rc_commit(input longint bytes);
+  import "DPI-C" function void wv_model_rc_drop(input longint bytes);
+  import "DPI-C" function void wv_model_rc_discard();
+
   // ===========================================================================
   // Clock, reset and watchdog
   // ===========================================================================
@@ -58,6 +77,11 @@ module tb_ctrl_core #(
   logic                                          rc_ack;
   logic          [   QINDEX_W-1:0]               rc_qindex;
   logic          [   SEGMENTS-1:0][QINDEX_W-1:0] rc_seg_qindex;
+  logic          [ LF_LEVEL_W-1:0]               rc_lf_level;
+  wv_rc_cfg_t                                    rc_wr_cfg;
+  logic                                          rc_transfer;
+  logic                                          rc_wr_drop;
+  logic                                          rc_wr_discard;
   logic                                          prob_setup;
   logic                                          prob_setup_done = 1'b0;
   logic                                          pipe_start;
@@ -116,6 +140,7 @@ module tb_ctrl_core #(
       .rc_fctl_ack_i         (rc_ack),
       .rc_fctl_qindex_i      (rc_qindex),
       .rc_fctl_seg_qindex_i  (rc_seg_qindex),
+      .rc_fctl_lf_level_i    (rc_lf_level),
       .fctl_prob_setup_o     (prob_setup),
       .prob_fctl_setup_done_i(prob_setup_done),
       .fctl_pipe_start_o     (pipe_start),
@@ -133,7 +158,11 @@ module tb_ctrl_core #(
       .bsw_fctl_bytes_i      (bsw_bytes),
       .mem_fctl_wr_wr_idle_i (wr_wr_idle),
       .fctl_rc_bytes_valid_o (rc_bytes_valid),
+      .fctl_rc_wr_cfg_o      (rc_wr_cfg),
+      .fctl_rc_transfer_o    (rc_transfer),
       .fctl_rc_bytes_o       (rc_bytes),
+      .fctl_rc_drop_o        (rc_wr_drop),
+      .fctl_rc_wr_discard_o  (rc_wr_discard),
       .rc_fctl_drop_valid_i  (rc_drop_valid),
       .rc_fctl_drop_i        (rc_drop || drop_force),
       .fctl_commit_o         (commit),
@@ -160,12 +189,16 @@ module tb_ctrl_core #(
       .rc_fctl_ack_o        (rc_ack),
       .rc_fctl_qindex_o     (rc_qindex),
       .rc_fctl_seg_qindex_o (rc_seg_qindex),
+      .rc_fctl_lf_level_o   (rc_lf_level),
+      .fctl_rc_wr_cfg_i     (rc_wr_cfg),
+      .fctl_rc_transfer_i   (rc_transfer),
       .fctl_rc_bytes_valid_i(rc_bytes_valid),
       .fctl_rc_bytes_i      (rc_bytes),
       .rc_fctl_drop_valid_o (rc_drop_valid),
       .rc_fctl_drop_o       (rc_drop),
       .fctl_rc_commit_i     (commit),
-      .fctl_rc_discard_i    (discard)
+      .fctl_rc_drop_i       (rc_wr_drop),
+      .fctl_rc_wr_discard_i (rc_wr_discard)
   );
 
   // ===========================================================================
@@ -269,7 +302,7 @@ module tb_ctrl_core #(
           bsw_pending = 0;
         end else if (bsw_count == 1) begin
           bsw_done  <= 1'b1;
-          bsw_bytes <= $urandom_range(1000, 200000);
+          bsw_bytes <= $urandom_range(1000, bsw_bytes_max);
           bsw_count = 0;
         end else if (bsw_count > 1) bsw_count--;
       end
@@ -305,6 +338,19 @@ module tb_ctrl_core #(
   int frames_started;
   bit no_start_expected;
 
+  // Rate control of the model, driven by the control model's frames
+  bit rate_grant_open;
+  int unsigned rate_desc[48];
+  int rate_est;
+  int rate_reinit;
+  int rate_q;
+  int rate_lf;
+  int rate_seg[SEGMENTS];
+  bit rate_drop;
+  int rate_grants_bucket;
+  int rate_drops;
+  int bsw_bytes_max = 200000;
+
   function automatic bit word_kept(int index);
     if (!TLAYER_EN && index >= DW_LAYER_CTRL && index < DW_ROI_CTRL) return 0;
     if (!ROI_EN && index >= DW_ROI_CTRL && index < DW_ROI0 + 2 * ROI_MAX) return 0;
@@ -314,8 +360,50 @@ module tb_ctrl_core #(
   always @(negedge clk) begin
     if (!rst_n) begin
       model.reset();
+      wv_model_rc_reset();
+      rate_grant_open = 0;
     end else begin
       automatic int level = int'(u_dut.cmdq_reg_level);
+
+      // Rate control: an answer (which may meet the stop that discards it), entry
+      // to the write phase, stop, outcomes, then requests
+      if (rc_ack) begin
+        if (!rate_grant_open) model.fail("rate-control answer with no request");
+        if (int'(rc_qindex) != rate_q)
+          model.fail($sformatf("rate qindex %0d, expected %0d", rc_qindex, rate_q));
+        if (int'(rc_lf_level) != rate_lf)
+          model.fail($sformatf("rate lf_level %0d, expected %0d", rc_lf_level, rate_lf));
+        rate_grant_open = 0;
+      end
+      if (rc_transfer != bsw_start) model.fail("rate-control transfer pulse");
+      if (bsw_start) wv_model_rc_enter_write();
+      if (stop) rate_grant_open = 0;
+      if (commit && model.wr != null) wv_model_rc_commit(longint'(model.wr.bytes));
+      if (rc_wr_drop && model.wr != null) wv_model_rc_drop(longint'(model.wr.bytes));
+      if (rc_wr_discard) wv_model_rc_discard();
+      if (rc_req && model.enc != null) begin
+        automatic ctrl_frame f = model.enc;
+        foreach (rate_desc[i]) rate_desc[i] = f.desc[i];
+        wv_model_rc_grant(rate_desc, f.layer, int'(f.frame_type != 1), int'(f.frame_type == 0),
+                          ((f.width + 63) / 64) * ((f.height + 63) / 64), rate_q, rate_lf, rate_est,
+                          rate_reinit);
+        rate_seg[0] = rate_q;
+        for (int i = 1; i < SEGMENTS; i++) begin
+          automatic logic [31:0] word = f.desc[DW_ROI0+2*(i-1)];
+          automatic int q = rate_q + int'($signed(word[27:20]));
+          if (!f.seg_enable || i > int'(f.desc[DW_ROI_CTRL][2:0])) q = rate_q;
+          rate_seg[i] = (q < 0) ? 0 : ((q > 255) ? 255 : q);
+        end
+        rate_grant_open = 1;
+        if (f.desc[DW_QP_CTRL][25:24] != RC_CQP) rate_grants_bucket++;
+      end
+      if (rc_bytes_valid && model.wr != null)
+        rate_drop = (wv_model_rc_overflows(longint'(model.wr.bytes)) != 0);
+      if (rc_drop_valid) begin
+        if (rc_drop != rate_drop) model.fail($sformatf("rate drop %0b, expected %0b", rc_drop, rate_drop));
+        if (rc_drop) rate_drops++;
+      end
+
       if (level != model.queue.size()) begin
         model.fail($sformatf("queue level %0d != model %0d", level, model.queue.size()));
       end
@@ -329,6 +417,11 @@ module tb_ctrl_core #(
       if (rc_drop_valid && (rc_drop || drop_force) && model.wr != null) model.wr.drop = 1;
       if (prob_setup && model.enc != null) begin
         model.quant(model.enc);
+        if (model.enc.desc[DW_QP_CTRL][25:24] != RC_CQP) begin
+          model.enc.qindex = rate_q;
+          model.enc.lf_level = rate_lf;
+          foreach (rate_seg[i]) model.enc.seg_q[i] = rate_seg[i];
+        end
         model.check_quant(model.enc, enc_cfg);
       end
       if (rc_req) model.check_cfg(model.enc, enc_cfg);
@@ -369,8 +462,15 @@ module tb_ctrl_core #(
         if (u_dut.reg_fctl_abort) abort_at_commit++;
         model.commit();
       end else if (u_dut.u_fctl.rec_push) begin
-        if (u_dut.u_fctl.stopping) model.stop_record();
-        else model.retire_refused();
+        if (u_dut.u_fctl.stopping) begin
+          automatic bit of_wr = (model.plan.size() != 0) && (model.plan[0] == model.wr);
+          automatic bit dropped_wr = of_wr && (model.plan_outcome[0] == OUTCOME_DROPPED);
+          if (rc_wr_drop != dropped_wr) model.fail("rate-control drop pulse");
+          if (rc_wr_discard != (of_wr && !dropped_wr)) model.fail("rate-control discard pulse");
+          model.stop_record();
+        end else model.retire_refused();
+      end else if (rc_wr_drop || rc_wr_discard) begin
+        model.fail("rate-control outcome pulse without a record");
       end
 
       // Encode to write phase
@@ -554,6 +654,10 @@ module tb_ctrl_core #(
     int stride;
     int out_size;
     int lf_override;
+    int target_kbps;
+    int layer_ctrl;
+    int pattern[8];
+    int layer_kbps[3];
 
     function new(int tag);
       this.tag = tag;
@@ -567,6 +671,7 @@ module tb_ctrl_core #(
       qindex = 100;
       out_size = 32'h0010_0000;
       lf_override = -1;
+      target_kbps = 1000;
     endfunction
   endclass
 
@@ -604,6 +709,15 @@ module tb_ctrl_core #(
     words[DW_OUT_SIZE] = s.out_size;
     words[DW_QP_CTRL] = {6'b0, 2'(s.rc_mode), 8'd255, 8'(s.min_qindex), 8'(s.qindex)};
     words[DW_LF_CTRL] = (s.lf_override >= 0) ? (32'h40 | 32'(s.lf_override)) : 32'h0;
+    if (s.rc_mode != RC_CQP) begin
+      words[DW_TARGET_KBPS] = s.target_kbps;
+      words[DW_MAX_KBPS]    = 2 * s.target_kbps;
+      words[DW_BUF_CTRL]    = {16'd500, 16'd1000};
+      words[DW_FRAME_DUR]   = 33333;
+    end
+    words[DW_LAYER_CTRL] = s.layer_ctrl;
+    for (int p = 0; p < 8; p++) words[DW_PATTERN0+p] = s.pattern[p];
+    for (int l = 0; l < 3; l++) words[DW_LAYER_KBPS0+l] = s.layer_kbps[l];
     words[DW_ROI_CTRL] = {28'b0, 1'(s.roi_count != 0), 3'(s.roi_count)};
     for (int r = 0; r < ROI_MAX; r++) begin
       words[DW_ROI0+2*r]   = {4'b0, 8'(s.roi_delta[r]), 10'(r), 10'(r)};

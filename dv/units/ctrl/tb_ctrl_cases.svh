@@ -502,6 +502,14 @@ task automatic case_keyframe();
   auto_bsw = 1;
   wait_idle();
 
+  // A request survives a dropped keyframe, so the next frame is a keyframe
+  cmd(1 << CMD_KF_REQ);
+  drop_force <= 1'b1;
+  push(spec());
+  push(spec());
+  wait_idle();
+  if (model.frames_committed == 0) finish_test("no frame committed");
+
   // Rate change and keyframe request queued behind an aborted frame
   auto_bsw = 0;
   s = spec();
@@ -600,6 +608,19 @@ task automatic case_config();
   s.rc_mode = RC_VBR;
   s.min_qindex = 1;
   push(s);
+
+  // Rate and layer settings
+  s = spec();
+  s.rc_mode = RC_CBR;
+  s.min_qindex = 1;
+  s.target_kbps = 0;
+  push(s);
+  if (TLAYER_EN) begin
+    s = spec();
+    s.layer_ctrl = 32'h4;
+    s.pattern[0] = 1;
+    push(s);
+  end
   wait_idle();
   s = spec();
   s.width = 512;
@@ -658,8 +679,8 @@ task automatic case_config();
   s = spec();
   s.ctx_idx = 2;
   push(s);
-  if (model.refused_count != 16)
-    finish_test($sformatf("%0d refusals, expected 16", model.refused_count));
+  if (model.refused_count != (TLAYER_EN ? 18 : 17))
+    finish_test($sformatf("%0d refusals, expected %0d", model.refused_count, TLAYER_EN ? 18 : 17));
   final_checks();
 endtask
 
@@ -831,6 +852,131 @@ task automatic case_random();
 endtask
 
 // ===========================================================================
+// Temporal layer pattern
+// ===========================================================================
+// One PATTERN word: layer, references and refresh of a phase
+function automatic int pattern_word(int layer, int ref_enable, int slot0, int slot1, int slot2,
+                                   int refresh);
+  return (refresh << 14) | (slot2 << 11) | (slot1 << 8) | (slot0 << 5) | (ref_enable << 2) | layer;
+endfunction
+
+task automatic case_layers();
+  logic [31:0] data;
+  int frames = 120;
+  int layers_m1 = 2;
+  int period_m1 = 3;
+  int pattern[8];
+  stage_delay_max = 30;
+  drain_max = 40;
+  // Three layers over four phases: 0 2 1 2, each layer refreshing its own slot
+  pattern = '{
+      pattern_word(0, 1, 0, 0, 0, 8'h01),
+      pattern_word(2, 3, 0, 1, 0, 8'h04),
+      pattern_word(1, 1, 0, 0, 0, 8'h02),
+      pattern_word(2, 5, 2, 0, 1, 8'h04),
+      pattern_word(1, 2, 0, 2, 0, 8'h10),
+      pattern_word(0, 1, 0, 0, 0, 8'h01),
+      pattern_word(2, 1, 1, 0, 0, 8'h08),
+      pattern_word(1, 1, 3, 0, 0, 8'h02)
+  };
+  for (int i = 0; i < frames; i++) begin
+    desc_spec_t s = spec();
+    int pick = $urandom_range(0, 99);
+
+    // The pattern changes now and then after the first 60 frames: period,
+    // layer count and restart
+    if ((i >= 60) && ($urandom_range(0, 9) == 0)) begin
+      period_m1 = $urandom_range(0, 7);
+      layers_m1 = $urandom_range(0, 2);
+    end
+    s.layer_ctrl = (($urandom_range(0, 24) == 0) ? 32'h20 : 32'h0) | (period_m1 << 2) | layers_m1;
+    foreach (pattern[p]) s.pattern[p] = (pattern[p] & ~3) | ((pattern[p] & 3) % (layers_m1 + 1));
+    s.intra_only = ($urandom_range(0, 14) == 0);
+    s.error_res = ($urandom_range(0, 14) == 0);
+    s.refresh_ctx = $urandom_range(0, 1);
+    s.ctx_idx = $urandom_range(0, 3);
+    axil_read(REG_STATUS, data);
+    if (data[5]) cmd(1 << CMD_ERR_CLEAR);
+    if (data[12:8] > 8) check_records();
+    while (data[3:0] >= 6) begin
+      wait_cycles(50);
+      axil_read(REG_STATUS, data);
+    end
+    push(s);
+    wait_cycles($urandom_range(0, 150));
+
+    // Drops advance the pattern, aborts do not, keyframes restart it
+    if (pick < 10) drop_force <= 1'b1;
+    else if (pick < 16) cmd(1 << CMD_ABORT);
+    else if (pick < 20) cmd(1 << CMD_KF_REQ);
+  end
+  forever begin
+    axil_read(REG_STATUS, data);
+    check_records();
+    if (data[3:0] == 0 && !data[6] && !data[7] && !data[13]) break;
+    wait_cycles(100);
+  end
+  drop_force <= 1'b0;
+  if (model.frames_committed < frames / 2) finish_test("too few frames committed");
+  $display("layers %0d %0d %0d, forced error-resilient %0d, drops inside the pattern %0d",
+           model.layer_count[0], model.layer_count[1], model.layer_count[2],
+           model.forced_resilient, model.drops_in_pattern);
+  if (model.layer_count[1] < 10 || model.layer_count[2] < 10 || model.forced_resilient < 10
+      || model.drops_in_pattern < 3)
+    finish_test("the pattern was not exercised");
+  final_checks();
+endtask
+
+// ===========================================================================
+// Bucket rate control through the frame controller
+// ===========================================================================
+task automatic case_rate();
+  logic [31:0] data;
+  int frames = 100;
+  stage_delay_max = 30;
+  drain_max = 40;
+  bsw_bytes_max = 150000;
+  for (int i = 0; i < frames; i++) begin
+    desc_spec_t s = spec();
+    int pick = $urandom_range(0, 99);
+    s.rc_mode = ($urandom_range(0, 2) == 0) ? RC_VBR : RC_CBR;
+    s.min_qindex = 10;
+    s.target_kbps = (i < 50) ? 8000 : 4000;
+    if (TLAYER_EN && i >= 30) begin
+      s.layer_ctrl = (3 << 2) | 2;
+      s.pattern = '{
+          pattern_word(0, 1, 0, 0, 0, 8'h01),
+          pattern_word(2, 1, 0, 0, 0, 8'h04),
+          pattern_word(1, 1, 0, 0, 0, 8'h02),
+          pattern_word(2, 1, 2, 0, 0, 8'h04),
+          0, 0, 0, 0
+      };
+      s.layer_kbps = '{s.target_kbps / 2, s.target_kbps * 3 / 4, s.target_kbps};
+    end
+    if (i == 70) s.width = 64;
+    axil_read(REG_STATUS, data);
+    if (data[12:8] > 8) check_records();
+    while (data[3:0] >= 6) begin
+      wait_cycles(50);
+      axil_read(REG_STATUS, data);
+    end
+    push(s);
+    wait_cycles($urandom_range(0, 150));
+    if (pick < 6) cmd(1 << CMD_ABORT);
+    else if (pick < 10) cmd(1 << CMD_KF_REQ);
+  end
+  forever begin
+    axil_read(REG_STATUS, data);
+    check_records();
+    if (data[3:0] == 0 && !data[6] && !data[7] && !data[13]) break;
+    wait_cycles(100);
+  end
+  $display("bucket grants %0d, rate drops %0d", rate_grants_bucket, rate_drops);
+  if (rate_grants_bucket < frames || rate_drops < 3) finish_test("rate control was not exercised");
+  final_checks();
+endtask
+
+// ===========================================================================
 // Dispatch
 // ===========================================================================
 task automatic run_case(input string name);
@@ -850,6 +996,8 @@ task automatic run_case(input string name);
     end
     "latency": case_latency();
     "random": case_random();
+    "layers": case_layers();
+    "rate": case_rate();
     default: finish_test($sformatf("unknown case %s", name));
   endcase
 endtask

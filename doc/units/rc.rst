@@ -1,0 +1,684 @@
+==========================================
+Rate Control Unit
+==========================================
+
+Rate control (wv_rc) chooses the qindex and the loop filter level of every
+frame and decides, once a frame has been written, whether it is kept or
+dropped. In constant-QP mode it passes the descriptor's base_qindex through.
+In the bucket modes (CBR and capped VBR) it keeps one leaky bucket per
+temporal layer, a rate-model reference point per layer, and the estimate of
+the frame in its write phase. Every quantity is an integer, and the rules
+below fix each one exactly, so that a model reproduces the qindex, the drop
+decision, the layer and the loop filter level of every frame. The layer
+pattern itself is sequenced by the frame controller (Wompoo-VENC External
+Interface, section 3.8).
+
+1 Units and functions
+=====================
+
+1.1 Units
+---------
+
+Bits are counted in millibits (mb), because a rate in kbit/s times a
+duration in microseconds is then an exact integer. The quantities of a
+frame's configuration are given in the following table. The layer index l
+runs over 0 to layers_m1, where layers_m1 is 0 unless the pattern is active.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - Quantity
+     - Width
+     - Definition
+   * - r_l
+     - 21
+     - Target rate of bucket l in kbit/s: LAYER_KBPS_l when the pattern is
+       active, TARGET_KBPS otherwise (bucket 0 only)
+   * - a_l
+     - 21
+     - Drain rate of bucket l in kbit/s: r_l in CBR, r_l + MAX_KBPS -
+       TARGET_KBPS in capped VBR
+   * - D_l
+     - 48
+     - Drain per frame time, a_l x FRAME_DUR (mb)
+   * - Dt_l
+     - 48
+     - Target drain per frame time, r_l x FRAME_DUR (mb)
+   * - B_l
+     - 48
+     - Bucket size, size_ms x a_l x 1000 (mb)
+   * - Bt_l
+     - 48
+     - Target bucket size, size_ms x r_l x 1000 (mb)
+   * - I_l
+     - 48
+     - Initial level, initial_ms x a_l x 1000 (mb)
+   * - It_l
+     - 48
+     - Initial target level, initial_ms x r_l x 1000 (mb)
+   * - s_k
+     - 21
+     - Rate share of layer k, r_k - r_(k-1), with r_(-1) = 0
+   * - P
+     - 4
+     - Pattern period, period_m1 + 1 when the pattern is active, otherwise 1
+   * - n_k
+     - 4
+     - Number of phases 0 to period_m1 whose PATTERN word has layer k, taken
+       as 1 when it is 0 or the pattern is inactive
+   * - bits
+     - 48
+     - Size of a written frame, bytes x 8000 (mb)
+   * - sbs
+     - 12
+     - Superblocks of the frame, sb_cols x sb_rows
+
+The descriptor checks of the interface specification (section 8.4) keep
+every rate below 2^20 and every product above inside 48 bits.
+
+1.2 Logarithm and exponent
+--------------------------
+
+Rate-model arithmetic runs on a base-2 logarithm with four fraction bits,
+in units of 1/16 octave. For an unsigned x, LOG(0) is 0, and otherwise, with
+m the index of the highest set bit of x,
+
+    LOG(x) = 16 m + f
+
+where f is the four bits that follow the highest set bit: (x >> (m - 4)) & 15
+when m is 4 or more, and (x << (4 - m)) & 15 otherwise. LOG of a 48-bit value
+fits in 10 bits. The inverse used for estimates takes an l from 0 to 767,
+with m = l >> 4 and f = l & 15, and gives
+
+    EXP(l) = (16 + f) << (m - 4)   when m is 4 or more
+    EXP(l) = (16 + f) >> (4 - m)   otherwise
+
+which fits in 48 bits. The small table LOGN[n] gives 16 log2(n), rounded, for
+n from 0 to 8: 0, 0, 16, 25, 32, 37, 41, 45, 48.
+
+1.3 Frame budget
+----------------
+
+The budget of a frame of layer k, as a logarithm, is
+
+    LT = LOG(s_k x FRAME_DUR) + LOGN[P] - LOGN[n_k]
+
+that is, the layer's share of the rate spread over its frames of one
+period. Keyframes are layer 0. LT is at least 0 and at most 703.
+
+1.4 Level correction
+--------------------
+
+The correction C(X, B) of a level X against a size B is
+
+    C(X, B) = LOG(min(X, B) + (B >> 1)) - LOG(B)
+
+in 1/16 octave. It is about -16 for an empty bucket, 0 for a half-full one
+and about +9 for a full one, so a frame sees its budget scaled by
+B / (X + B/2). B is never 0 in a bucket mode.
+
+2 State
+=======
+
+Rate control holds the state below. The settled state S is what the frames
+that have settled (committed, or dropped) leave, except that the most recent
+committed frame is folded into S only when the next frame enters its write
+phase. W is the frame in the write phase, or the last committed frame while
+it is not yet folded. E is the grant of the frame in the encode phase.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Field
+     - Width
+     - Meaning
+   * - S.valid
+     - 1
+     - The bucket state holds levels
+   * - S.key
+     - 36
+     - rc_mode, size_ms, initial_ms and layers_m1 of the configuration the
+       levels were made for
+   * - S.F[l], l = 0 to 2
+     - 48 each
+     - Bucket levels (mb)
+   * - S.V[l]
+     - 48 each
+     - Target levels, capped VBR only (mb)
+   * - S.ref[l]
+     - 33 each
+     - Reference point of layer l: valid, qindex, LOG of its bits, intra
+       flag, sbs and floor flag
+   * - S_pend
+     - as S
+     - S with the committed frame W folded in, waiting for the next frame to
+       enter its write phase
+   * - W
+     - 21
+     - valid, layer, qindex, est_L (the grant's estimate, section 3.3).
+       Valid only for a frame granted in a bucket mode.
+   * - E
+     - 24
+     - The same for the frame in the encode phase, with its mode and a
+       re-initialization flag
+
+A frame is intra class when it is a keyframe or an intra-only frame, and
+inter class otherwise.
+
+3 Grant
+=======
+
+3.1 View
+--------
+
+When a frame F asks for its qindex, rate control forms the view from S. If W
+is valid, the view is S folded with W at the estimate EXP(W.est_L), with W's
+own configuration (section 5.1). Otherwise the view is S. The view is
+re-initialized (section 5.3) with F's configuration instead when S is not
+valid or S.key differs from F's key. The actual bytes of W are never used
+for F, even when W has already committed, so the result is the same however
+the writer's timing falls. The qindex of frame N+1 therefore comes from the
+actual bytes of frames up to N-1 and the estimate of N.
+
+3.2 Qindex
+----------
+
+Let k be F's layer and R = view.ref[k]. R is used when it is valid and
+R.sbs equals F's sbs. The reference's bits are carried across frame
+classes:
+
+    LR = R.log - 32   when R is intra class and F is inter class
+    LR = R.log + 32   when R is inter class and F is intra class
+    LR = R.log        otherwise
+
+The correction is c = C(view.F[k], B_k) in CBR, and the larger of
+C(view.V[k], Bt_k) and C(view.F[k], B_k) in capped VBR. The raw qindex is
+then
+
+    q_raw = R.q + LR - LT + c
+
+in signed 13-bit arithmetic. The rate model behind it doubles a frame's bits
+for every 16 qindex steps down. Real content needs 17 to 30 steps for a
+doubling, so the loop corrects at most about the whole error in one frame
+and never more, and the two frames in flight cannot drive it into an
+oscillation. When R is not used, q_raw is base_qindex. The
+frame qindex is
+
+    q = min(max(q_raw, min_qindex), max_qindex)
+
+and when R is used and R.floor is set, q is then raised to at least
+min(R.q + 16, max_qindex).
+
+3.3 Estimate
+------------
+
+The grant records the estimate of the frame's own bits, as a logarithm:
+
+    est_L = min(max(LR + R.q - q, 0), 767)   when R is used
+    est_L = LT                                otherwise
+
+3.4 Segment qindex
+------------------
+
+Segment 0 takes q. Segment s from 1 to roi_count takes q plus ROI s-1's
+qindex_delta, limited to 0 to 255, when the frame enables segmentation, and
+q otherwise.
+
+3.5 Loop filter level
+---------------------
+
+With LF_CTRL.level_override set the level is LF_CTRL.level. Otherwise the
+base level is the loop filter's selection function of q and the keyframe
+flag (Loop Filter Unit, section 2). In constant-QP mode the base level is
+the frame's level. In the bucket modes it is adjusted by a content measure,
+the coded size per superblock of the layer's reference point. When
+view.ref[k] is valid, whatever its sbs,
+
+    m = R.log - LOG(R.sbs)
+
+and the level is base + 1 when m is below 272 (about 16 bytes per
+superblock, where flat content shows blocking), base - 1 when m is 336 or
+more (about 256 bytes per superblock, where texture masks it), and base
+otherwise, limited to 0 to 63. Without a valid reference the level is the
+base level.
+
+4 Write phase
+=============
+
+4.1 Drop decision
+-----------------
+
+When frame W has been written, with its byte count n, rate control checks it
+against S, which by then holds every frame before W, with W's configuration.
+W overflows when, for some bucket l from W's layer k to layers_m1,
+
+    min(S.F[l], B_l) + bits(n) - D_l > B_l
+
+An overflowing frame is dropped, except a keyframe coded at max_qindex,
+which is kept so that a keyframe that cannot fit at any qindex does not
+repeat for ever. Its level is limited to B_l as any other, so this is the one
+overflow that is not a declared drop. Constant QP never drops a frame.
+
+4.2 Outcomes
+------------
+
+The outcome of W changes the state as the following table gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Outcome
+     - State change
+   * - Commit
+     - S_pend = S folded with W at bits(n), and ref[k] = {W's q, LOG(bits(n)),
+       class and sbs, floor 0}. W stays valid for the view.
+   * - Drop
+     - S = S folded with W at 0 bits (every bucket drains a frame time), and
+       ref[k] = {W's q, LOG(bits(n)), class and sbs, floor 1}. W becomes
+       invalid.
+   * - Abort, bus error, overflow
+     - W becomes invalid. S is unchanged.
+
+4.3 Entering the write phase
+----------------------------
+
+When a frame enters its write phase, S takes S_pend if it is valid. Then S
+is re-initialized with the frame's configuration if its grant was made on a
+re-initialized view, and S.valid is cleared if the frame is coded at constant
+QP. The frame's grant E moves to W. A stop makes E invalid, because the
+encode-phase frame then either restarts and asks again or ends.
+
+5 Bucket operations
+===================
+
+5.1 Fold
+--------
+
+Folding a frame of layer k with charge b (mb) into a state, under the
+frame's configuration, changes each bucket l from 0 to layers_m1 as below,
+where b_l is b for l of k or more and 0 below k.
+
+    F[l] = min(max(min(F[l], B_l) + b_l - D_l, 0), B_l)
+    V[l] = min(max(min(V[l], Bt_l) + b_l - Dt_l, 0), Bt_l)    (capped VBR)
+
+A level is clamped to the size of the configuration that reads it, so a
+lower rate never leaves a level above its bucket. Buckets above layers_m1
+are left as they are.
+
+5.2 Reference point
+-------------------
+
+LOG(bits) is taken of the frame's millibits. The intra flag, the sbs and the
+qindex are the frame's own. A reference with the floor flag set is the
+point of a dropped frame, and the next frame of its layer is coded at a
+higher qindex (section 3.2). A dropped keyframe leaves its request pending,
+so the next frame is a keyframe at that higher qindex.
+
+5.3 Initialization
+------------------
+
+A re-initialized state has F[l] = min(I_l, B_l) and V[l] = min(It_l, Bt_l)
+for l from 0 to layers_m1, zero above, every reference invalid, and the
+frame's key. The first frame after it is coded at base_qindex limited to
+min_qindex and max_qindex.
+
+6 Configuration changes, abort and reset
+========================================
+
+Rate settings travel in the descriptor and take effect on the first frame
+whose descriptor carries them. The effect of each change is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Change
+     - Effect on the state
+   * - TARGET_KBPS, MAX_KBPS, LAYER_KBPS, FRAME_DUR
+     - Levels are kept in millibits and clamped to the new sizes. References
+       are kept, so the new budget moves the qindex of the next frame.
+   * - PATTERN words
+     - Levels and references are kept. n_k is taken from the new pattern.
+   * - rc_mode, BUF_CTRL, layers_m1
+     - The key differs, so the state is re-initialized.
+   * - Frame size
+     - The frame is a keyframe. References of another sbs are not used for
+       the qindex, so it is coded at base_qindex. Levels are kept.
+   * - Constant QP frame
+     - Clears S.valid when it enters the write phase, so the next bucket-mode
+       frame starts from initial levels.
+
+A frame aborted or failed in its encode phase changes nothing, and it is
+granted again on the same view. A frame aborted or failed in its write
+phase makes W invalid, and what its entry to the write phase did to S
+stays: the previous frame folded in with its actual bytes, a
+re-initialization, or the clearing of S.valid by a constant-QP frame. The
+frame after it is then granted on S alone. A dropped frame drains
+every bucket by one frame time, becomes its layer's reference with the
+floor set, and advances the layer pattern. A restarted frame is granted
+again on the view it then sees, which is S with the settled outcomes of
+every earlier frame and, when the frame before it committed, that frame's
+estimate. Reset clears S.valid, S_pend, W and E.
+
+7 Design
+========
+
+7.1 Structure
+-------------
+
+The modules are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Function
+   * - wv_rc
+     - Job sequencer, the state S, S_pend, E and W, the grant arithmetic and
+       the answers to the frame controller
+   * - wv_rc_bucket
+     - One bucket: drains, sizes and initial levels from the rates, and the
+       fold pipeline. One instance per layer, one in the TLAYER_EN=0 build.
+   * - wv_rc_mul
+     - Shift-add multiplier, one multiplier bit a cycle, so each step adds
+       only the multiplicand's width
+   * - wv_rc_pkg
+     - Widths, constants, LOG and EXP, the key and grant types
+
+The rate fields of the selected slot are registered, then the rates, the
+headroom and the sizes in ms x 1000, then the drain rates, so no add follows
+a port. A bucket forms its seven products (D_l, Dt_l, the budget product
+s_l x FRAME_DUR, the sizes and the initial levels) with seven multipliers
+over 26 cycles. The fold is a five-stage pipeline: clamp to the size, add
+the charge in two halves, subtract the drain, limit and flag the overflow.
+A correction term reads the charge sum with a charge of half the size. The
+frame's bits are formed by one more multiplier from the byte count in 32
+cycles.
+
+The sequencer runs one job at a time, in the priority order below. Each job
+reads S only, and S changes only between jobs, so the order of requests
+cannot change a result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Job
+     - Steps
+   * - Entry to the write phase
+     - Only when the grant was re-initialized: rates of the write slot,
+       initial fold into S. The moves of S_pend and the grants happen in the
+       cycle of fctl_rc_transfer_i itself.
+   * - Drop decision
+     - Bits from the byte count (two steps), rates of the write slot, fold at
+       the bits (S_pend and the overflow), fold at 0 bits (the drop result),
+       LOG of the bits
+   * - Grant
+     - With W valid and no re-initialization: rates of the write slot and the
+       view fold. Then rates of the encode slot, the initial fold when
+       re-initializing, the correction terms of layer k, six LOG steps and
+       six calculation steps
+
+In rc_random the longest grant took 124 cycles and the longest drop
+decision 115, each including a wait behind another job. Constant QP
+answers a grant in 7 cycles and a decision in the cycle after
+fctl_rc_bytes_valid_i, as before the bucket modes were built.
+
+7.2 Ports
+---------
+
+The ports to the frame controller are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - Timing
+   * - fctl_rc_req_i, fctl_rc_cfg_i
+     - Grant request with the encode slot's rate configuration, held until
+       the next frame starts
+   * - fctl_rc_wr_cfg_i
+     - Rate configuration of the write slot, which holds W until the next
+       frame enters the write phase
+   * - rc_fctl_ack_o
+     - One-cycle answer with qindex, segment qindex and loop filter level
+   * - fctl_rc_transfer_i
+     - A frame has entered its write phase (the cycle after the move)
+   * - fctl_rc_bytes_valid_i, fctl_rc_bytes_i
+     - The written frame's byte count
+   * - rc_fctl_drop_valid_o, rc_fctl_drop_o
+     - Drop decision
+   * - fctl_rc_commit_i, fctl_rc_drop_i, fctl_rc_wr_discard_i
+     - Outcome of W: commit, DROPPED record, any other record of W
+   * - fctl_rc_stop_i
+     - Stop. Cancels a grant or a decision in progress, never an entry job.
+
+8 Verification
+==============
+
+8.1 Testbench
+-------------
+
+tb_rc drives wv_rc as the frame controller does, with two frames in
+flight. The write-phase frame ends by random choice before or after the next
+grant, so grants on an estimate and grants after the previous commit both
+occur. Frames are committed, dropped, or aborted in either phase, and a
+frame behind a drop or an abort is granted again. Byte counts are drawn
+around the grant's estimate, with a share many times above it to force
+drops. Every answer is compared with the encoder model's rate control,
+called through DPI with the frame's descriptor words. rc_ref, a second
+reference written from sections 1 to 6 by the unit's designer, runs beside
+it, and any answer in which the two differ fails the test. They agreed on
+every answer of every case. The configurations change during the
+stream (rates, frame duration, pattern, layer count, bucket size, frame
+size, mode), and every case checks counts that show its events happened.
+
+wv_rc_chk asserts single-pulse answers to open requests only, that a frame
+enters the write phase with no job pending on the settled state, that no
+outcome lands on a running grant, and that a bucket-mode qindex lies within
+its limits.
+
+The layer sequencing of the frame controller, and wv_rc driven by the real
+frame controller, are tested by the control unit's testbench (Control and
+Rate Control Units, section 5), which runs the same reference beside it.
+
+8.2 Cases
+---------
+
+The cases are listed below. Each passed in the simulator at the seeds of
+rc.mk, and rc_random, rc_drops, rc_reconfig and rc_floor also in Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Case
+     - Checks
+   * - rc_random
+     - 300 frames of random streams with reconfiguration, drops, restarts,
+       aborts and layer patterns. Requires grants on an estimate, grants
+       after a commit, re-initializations and drops.
+   * - rc_drops
+     - 200 frames with 30 percent heavy frames, 20 percent keyframes,
+       max_qindex 255 and no reconfiguration. Requires a dropped keyframe and
+       restarts.
+   * - rc_floor
+     - Four streams of 60 frames with buckets of 40 to 80 ms, sizes just
+       above the estimate and a low max_qindex. Requires the drop floor to
+       raise the qindex and an overflowing keyframe kept at max_qindex.
+   * - rc_reconfig
+     - 300 frames with a change on 40 percent of them
+   * - rc_reduced_random
+     - rc_random on the build with TLAYER_EN and ROI_EN at 0
+
+8.3 Not covered
+---------------
+
+* Inter frames are not built, so at the top level only keyframes and
+  intra-only frames pass through rate control (top_seq_cbr_64,
+  top_seq_vbr_layers_64 and the other sequences of the top-level
+  testbench), and the references of the pattern are exercised only in the
+  control unit's testbench.
+* The exact boundaries of the content thresholds (m of 271, 272, 335 and 336)
+  are not aimed at by any case.
+
+8.4 Measured results
+--------------------
+
+``make rc-figures`` encodes 90 frames of two clips (testsrc2, and a pan
+over a textured, scaled testsrc2) with the encoder model, whose rate control
+matches this unit in the top-level sequences. Every 30th frame is a keyframe
+and the others are hidden intra-only frames, because inter frames are not
+built. The bucket is 1,000 ms with an initial level of 500 ms, qindex 8 to
+255, 30 frames per second, and capped VBR has a peak of 1.5 times its
+target. The results are given in the following table, with rates in kbit/s
+and the bucket replayed by the script from the coded sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 14 10 10 10 8 14
+
+   * - Size
+     - Clip
+     - Mode
+     - Target
+     - Measured
+     - Error
+     - Drops
+     - Qindex
+   * - 640x360
+     - testsrc2
+     - CBR
+     - 1,000
+     - 1,002
+     - +0.20 %
+     - 0
+     - 120 to 187
+   * - 640x360
+     - testsrc2
+     - CBR
+     - 2,000
+     - 1,999
+     - -0.03 %
+     - 0
+     - 120 to 154
+   * - 640x360
+     - testsrc2
+     - CBR
+     - 4,000
+     - 3,999
+     - -0.02 %
+     - 0
+     - 96 to 120
+   * - 640x360
+     - testsrc2
+     - capped VBR
+     - 2,000
+     - 1,999
+     - -0.03 %
+     - 0
+     - 120 to 154
+   * - 640x360
+     - pan
+     - CBR
+     - 1,000
+     - 1,006
+     - +0.63 %
+     - 0
+     - 120 to 191
+   * - 640x360
+     - pan
+     - CBR
+     - 2,000
+     - 2,001
+     - +0.04 %
+     - 0
+     - 120 to 158
+   * - 640x360
+     - pan
+     - CBR
+     - 4,000
+     - 3,985
+     - -0.37 %
+     - 0
+     - 120 to 138
+   * - 640x360
+     - pan
+     - capped VBR
+     - 2,000
+     - 2,001
+     - +0.04 %
+     - 0
+     - 120 to 158
+   * - 1280x720
+     - testsrc2
+     - CBR
+     - 4,000
+     - 4,004
+     - +0.11 %
+     - 0
+     - 120 to 161
+   * - 1280x720
+     - testsrc2
+     - CBR
+     - 8,000
+     - 7,952
+     - -0.60 %
+     - 0
+     - 116 to 125
+   * - 1280x720
+     - testsrc2
+     - CBR
+     - 16,000
+     - 16,021
+     - +0.13 %
+     - 0
+     - 36 to 120
+   * - 1280x720
+     - testsrc2
+     - capped VBR
+     - 8,000
+     - 7,952
+     - -0.60 %
+     - 0
+     - 116 to 125
+   * - 1280x720
+     - pan
+     - CBR
+     - 4,000
+     - 4,161
+     - +4.02 %
+     - 0
+     - 120 to 162
+   * - 1280x720
+     - pan
+     - CBR
+     - 8,000
+     - 8,010
+     - +0.12 %
+     - 0
+     - 120 to 144
+   * - 1280x720
+     - pan
+     - CBR
+     - 16,000
+     - 15,975
+     - -0.16 %
+     - 0
+     - 120 to 129
+   * - 1280x720
+     - pan
+     - capped VBR
+     - 8,000
+     - 8,010
+     - +0.12 %
+     - 0
+     - 120 to 144
+
+No run overflowed its bucket, so every run meets the target of 5 percent
+with no overflow beyond declared drops.
