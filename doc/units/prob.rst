@@ -6,8 +6,10 @@ The probability engine (wv_prob) holds the frame contexts of the decoder and
 the working probabilities of the two frames in flight. It loads a frame's
 context at setup under the reset rules of the VP9 specification, captures
 the frame's end-of-frame context as pending state, and changes the four
-saved contexts only in the commit cycle. The writer reads the working set of
-the frame in its write phase. Backward adaptation, delta updates and the
+saved contexts only in the commit cycle. At frame end it chooses the
+compressed-header updates from the tokenizer's counts and runs the
+decoder's backward adaptation into the pending context. The writer reads
+the working set and the updates of the frame in its write phase. The
 bit-cost tables are not built yet (section 7).
 
 1 Structure
@@ -27,6 +29,12 @@ The modules are listed below.
      - Context fields of a frame, derived as the decoder derives them
    * - wv_prob_default_rom
      - Default context, 128 words of 16 probabilities, one cycle of latency
+   * - wv_prob_end
+     - Frame-end pipeline: counts, divider, gains, update codes, adaptation
+   * - wv_prob_div
+     - Pipelined divider for the count-derived probability
+   * - wv_prob_end_pkg
+     - Bit cost, update code and update factor tables, generated
    * - wv_prob_pkg
      - Store sizes, pointer and rule types
 
@@ -89,8 +97,11 @@ encode phase and one for the frame in its write phase, in three copies: one
 read by the capture and two by the writer's ports. Each copy is one
 wv_ram_1r1w of 256 words of 128 bits.
 
-4 Sequencing
-============
+4 Sequencing and frame end
+==========================
+
+4.1 Requests
+------------
 
 The requests and what each does are listed below.
 
@@ -107,9 +118,11 @@ The requests and what each does are listed below.
        if it resets this index, otherwise the saved context. The frame's own
        resets then apply. ``prob_fctl_setup_done_o`` pulses 130 cycles after the request.
    * - ``fctl_prob_end_i``
-     - Copies the encode working set into a free pool slot as the pending
-       context, records the frame's rules, and makes the encode working set
-       the write-phase set. ``prob_fctl_end_done_o`` pulses 130 cycles after the request.
+     - Runs the frame-end work of section 4.2 on the encode working set and
+       the tokenizer's counts, writes the pending context to a free pool
+       slot, records the frame's rules, and makes the encode working set the
+       write-phase set. ``prob_fctl_end_done_o`` pulses when it is finished
+       (section 4.7).
    * - ``fctl_prob_commit_i``
      - With ``fctl_prob_commit_cfg_i``: applies the resets, then points the
        refreshed index at the pending slot. Saved contexts change in no
@@ -117,21 +130,191 @@ The requests and what each does are listed below.
    * - ``fctl_prob_discard_i``
      - Drops the pending context. Its slot becomes free.
    * - ``fctl_prob_stop_i``
-     - Ends a load or capture at once and drops the pending context, because
-       a stop ends both frames in flight.
+     - Ends a load or a frame-end pass at once and drops the pending
+       context, because a stop ends both frames in flight.
 
-Setup and end must not be requested while a load or capture runs, and a
-frame's end must follow the commit or discard of the frame before it. Until
-adaptation exists the pending context is the frame's working context, so
-frames must use refresh_frame_context 0 or frame_parallel_decoding_mode 1.
+Setup and end must not be requested while a load or frame-end pass runs,
+and a frame's end must follow the commit or discard of the frame before it.
+The tokenizer must be idle from the end request until
+``prob_fctl_end_done_o``, because the count port is read throughout.
+
+4.2 Frame end
+-------------
+
+The frame end works on three sets of probabilities. P_pre is the encode
+working set as loaded at setup, which is the context the decoder holds when
+it starts the frame, resets included. P_cur is P_pre with the frame's
+compressed-header updates applied (section 4.4). The writer codes the
+headers and every tile with P_cur. The pending context is what the decoder
+saves at the frame's index when it refreshes it (section 4.6).
+
+Every frame type runs the same steps. The frame end first makes one pass
+over all probabilities to sum the savings of each transform size (section
+4.4), then a second pass that writes P_cur into the encode working set, the
+pending context into the pool slot, and the update codes into the update
+store that the writer reads (section 5).
+
+4.3 Counts and bit costs
+------------------------
+
+The counts are read from the tokenizer's count store (Tokenizer and counts,
+section 5). Each probability that the frame end treats has a pair of branch
+counts (n0, n1), where n0 counts the zeros and n1 the ones coded with it in
+the frame. The pairs are taken from the count fields as follows, with f0 to
+f4 the fields of the count word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Probability
+     - Count word
+     - (n0, n1)
+   * - Coefficient context c, node 0 (more coefficients)
+     - c
+     - (f3, f4 - f3)
+   * - Coefficient context c, node 1 (zero token)
+     - c
+     - (f0, f1 + f2)
+   * - Coefficient context c, node 2 (one token)
+     - c
+     - (f1, f2)
+   * - Skip context s
+     - 576 + s
+     - (f0, f1)
+
+Coefficient context c = (((tx * 2 + ptype) * 2 + ref) * 6 + band) * 6 + ctx
+holds the three probabilities at context offsets 12 + 3 * c + node. The
+contexts with band 0 and ctx 3 to 5 are never coded, take no part in any
+step below and keep their bytes unchanged.
+
+The count-derived probability of a pair is
+
+  p* = 128 when n0 + n1 = 0, otherwise
+  p* = min(255, max(1, floor((256 * n0 + floor((n0 + n1) / 2)) / (n0 + n1)))).
+
+The cost of a bin is given in 1/256 bit by the table
+C(p) = round(-256 * log2(p / 256)) for p from 1 to 255. A zero at
+probability p costs C(p) and a one costs C(256 - p). Examples are
+C(1) = 2048, C(4) = 1536, C(128) = 256, C(252) = 6 and C(255) = 1.
+
+4.4 Delta updates
+-----------------
+
+Updates are chosen for the coefficient probabilities of all four transform
+sizes and for the three skip probabilities, on every frame type. No other
+probability is updated. For each treated probability with old value
+o = P_pre and counts (n0, n1) the candidate is v = p*, and its gain is
+
+  g = n0 * (C(o) - C(v)) + n1 * (C(256 - o) - C(256 - v)) - 1530 - 256 * L(d)
+
+where d is the update code of the pair (o, v) below and L(d) its length in
+bits. The constant 1530 is C(4) - C(252), the cost of an update flag of 1
+over a flag of 0. The probability is a candidate when v differs from o and
+g > 0. The arithmetic is exact in integers (the gain fits 40 bits, signed).
+
+The update code d of an old value o and a new value v, both 1 to 255 and
+different, is found as follows. When o <= 128, m = o - 1 and x = v - 1.
+Otherwise m = 255 - o and x = 255 - v. Then r = x when x > 2 * m,
+r = 2 * (x - m) when m <= x <= 2 * m, and r = 2 * (m - x) - 1 when x < m.
+This gives r from 1 to 254, and d is the position of r in the
+specification's inverse map table: d = (r - 7) / 13 when r mod 13 = 7,
+otherwise d = 19 + r - floor((r + 5) / 13). The code is written with the
+bins given in the Bitstream Writer Unit, section 5.2, and its length is given
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20
+
+   * - d
+     - L(d)
+   * - 0 to 15
+     - 5
+   * - 16 to 31
+     - 6
+   * - 32 to 63
+     - 8
+   * - 64 to 128
+     - 10
+   * - 129 to 253
+     - 11
+
+The skip probabilities are updated where they are candidates. The
+coefficient probabilities of transform size t are updated only when the
+frame codes update_probs[t] = 1, which it does exactly when S(t) > 2376,
+where S(t) is the sum of g over the candidates of size t and 2376 is the
+cost of the 396 update flags of 0 (396 * C(252)). When update_probs[t] = 1,
+every candidate of size t is updated. P_cur holds v at every updated
+probability and P_pre everywhere else.
+
+4.5 Adaptation
+--------------
+
+Backward adaptation runs when the frame has error_resilient_mode 0 and
+frame_parallel_decoding_mode 0, as in the decoder, and its result is kept
+only where the frame refreshes its context. It adapts the coefficient
+probabilities only, because the decoder adapts nothing else after a
+keyframe or an intra-only frame. Each coded coefficient probability with
+old value o = P_pre (not P_cur, as in the decoder, which starts from the
+context it loaded) and counts (n0, n1) becomes
+
+  a = (o * (256 - f) + p* * f + 128) >> 8, with f = floor(u * min(n0 + n1, 24) / 24),
+
+where the update factor u is 128 for an inter frame whose committed
+last-frame-was-key flag (``last_was_key`` of the frame configuration) is
+set, and 112 for every other frame. A pair with no counts keeps o.
+
+4.6 Pending context
+-------------------
+
+The pending context is written byte for byte as given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Bytes
+     - Adaptation runs
+     - Adaptation off
+   * - Coded coefficient probabilities
+     - a
+     - P_cur
+   * - All other bytes (skip included)
+     - P_cur
+     - P_cur
+
+The saved contexts change only at commit under the rules of section 3, so a
+dropped or aborted frame leaves them as they were. The last-frame-was-key
+flag is committed state of the frame controller and reaches the frame
+through its configuration. A frame N+1 that was set up on N's pending
+context and is restarted after N is dropped loads its context again from
+the committed state, and runs its frame end only after that.
+
+4.7 Timing
+----------
+
+Each pass reads one byte of the context a cycle over all 2,048 bytes, with
+one count read a cycle, through a pipeline of about 20 stages, so the frame
+end takes about 4,200 cycles. The inter-frame groups are copied from P_pre.
+Adaptation of the skip, mode, reference, partition and motion vector
+probabilities of inter frames is not built, so an inter frame that adapts
+would not match the decoder.
 
 5 Writer read ports
 ===================
 
 ``bsw_prob_rd_en_i[k]`` with ``bsw_prob_rd_addr_i[k]`` returns the byte of
-the write-phase working set on ``prob_bsw_rd_data_o[k]`` two cycles later.
-Both ports can read every cycle. The write-phase set is stable from
+the write-phase working set (P_cur) on ``prob_bsw_rd_data_o[k]`` two cycles
+later. Both ports can read every cycle. The write-phase set is stable from
 ``prob_fctl_end_done_o`` until the next end.
+
+The update store gives the compressed header. ``bsw_prob_upd_en_i`` with a
+context offset on ``bsw_prob_upd_addr_i`` returns, two cycles later,
+``prob_bsw_upd_data_o`` = {update, d}: bit 8 is set where the probability is
+updated (section 4.4) and bits 7 to 0 hold its update code. Bytes that are
+never updated read as 0. ``prob_bsw_upd_tx_o[t]`` holds update_probs[t]. Both
+are stable from ``prob_fctl_end_done_o`` until the next end request.
 
 6 Ports
 =======
@@ -163,6 +346,10 @@ The ports are listed below.
    * - ``fctl_prob_discard_i``
      - in
      - Drop the pending context
+   * - ``prob_tok_cnt_en_o``, ``prob_tok_cnt_addr_o``,
+       ``tok_prob_cnt_data_i``
+     - out, in
+     - Count reads, one cycle of latency
    * - ``fctl_prob_stop_i``
      - in
      - Stop
@@ -170,6 +357,10 @@ The ports are listed below.
        ``prob_bsw_rd_data_o[2]``
      - in, out
      - Writer reads, two cycles of latency
+   * - ``bsw_prob_upd_en_i``, ``bsw_prob_upd_addr_i``,
+       ``prob_bsw_upd_data_o``, ``prob_bsw_upd_tx_o[4]``
+     - in, out
+     - Update store reads, two cycles of latency, and update_probs
 
 7 Work not built
 ================

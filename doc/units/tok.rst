@@ -176,8 +176,13 @@ given below.
      -
 
 A coefficient record increments field 4 and its level or EOB field in one
-write. UV modes are counted on every frame. The adaptation of keyframes and
-intra-only frames reads only the coefficient words.
+write. These are the decoder's counting rules: every token counts its level
+class, the EOB branch counts each more-coefficients bin that is coded (so
+never the position after a zero token), and a block that fills all n * n
+positions counts no EOB. UV modes are counted on every frame. The frame end
+of keyframes and intra-only frames reads the coefficient and skip words
+(Probability Engine Unit, section 4.3). Counts do not saturate. A 24-bit
+field holds every count of a 4096x2304 frame.
 
 The probability engine reads the store through the port below. The read
 data follow one cycle after the enable. The port may be used only while the
