@@ -12,6 +12,7 @@ rtl/lf/wv_lf_pkg.sv
 rtl/tok/wv_tok_pkg.sv
 rtl/tok/wv_tok_scan_pkg.sv
 rtl/prob/wv_prob_pkg.sv
+rtl/prob/wv_prob_end_pkg.sv
 rtl/bsw/wv_bsw_pkg.sv
 rtl/bsw/wv_bsw_rom_pkg.sv
 rtl/ctrl/wv_fctl_geom.sv
@@ -72,6 +73,8 @@ rtl/tok/wv_tok_wr.sv
 rtl/tok/wv_tok.sv
 rtl/prob/wv_prob_default_rom.sv
 rtl/prob/wv_prob_ctx_rule.sv
+rtl/prob/wv_prob_div.sv
+rtl/prob/wv_prob_end.sv
 rtl/prob/wv_prob.sv
 rtl/bsw/wv_bool_enc.sv
 rtl/bsw/wv_bsw_pack.sv
@@ -79,6 +82,7 @@ rtl/bsw/wv_bsw_sym_exp.sv
 rtl/bsw/wv_bsw_symfetch.sv
 rtl/bsw/wv_bsw_stgwr.sv
 rtl/bsw/wv_bsw_uhdr.sv
+rtl/bsw/wv_bsw_chdr.sv
 rtl/bsw/wv_bsw_out.sv
 rtl/bsw/wv_bsw.sv
 rtl/common/wv_rst_sync.sv

@@ -6,5 +6,6 @@ rtl/bsw/wv_bsw_sym_exp.sv
 rtl/bsw/wv_bsw_symfetch.sv
 rtl/bsw/wv_bsw_stgwr.sv
 rtl/bsw/wv_bsw_uhdr.sv
+rtl/bsw/wv_bsw_chdr.sv
 rtl/bsw/wv_bsw_out.sv
 rtl/bsw/wv_bsw.sv

@@ -20,6 +20,10 @@ module wv_bsw
     output logic          [              1:0]                  bsw_prob_rd_en_o,
     output logic          [              1:0][PROB_ADDR_W-1:0] bsw_prob_rd_addr_o,
     input  logic          [              1:0][            7:0] prob_bsw_rd_data_i,
+    output logic                                               bsw_prob_upd_en_o,
+    output logic          [  PROB_ADDR_W-1:0]                  bsw_prob_upd_addr_o,
+    input  logic          [  UPD_ENTRY_W-1:0]                  prob_bsw_upd_data_i,
+    input  logic          [COEF_TX_SIZES-1:0]                  prob_bsw_upd_tx_i,
     // Symbol read client
     output logic                                               bsw_mem_sym_rd_cmd_valid_o,
     input  logic                                               mem_bsw_sym_rd_cmd_ready_i,
@@ -52,10 +56,6 @@ module wv_bsw
     input  logic                                               mem_bsw_bs_wr_idle_i
 );
 
-  localparam int unsigned INTRA_CHDR_BINS = 11;
-  localparam int unsigned INTER_CHDR_BINS = INTRA_CHDR_BINS + 184;
-  localparam int unsigned CHDR_BIN_W = 8;
-
   wv_frame_cfg_t                cfg;
   logic                         clear;
   logic                         intra_frame;
@@ -70,30 +70,10 @@ module wv_bsw
   // ===========================================================================
   // Compressed header bins
   // ===========================================================================
-  // tx_mode ALLOW_32X32 as the bits 1, 1, 0 after the marker, four coefficient
-  // update flags, then three skip update flags at 252. Inter frames add 184
-  // update flags at 252 for their mode, reference and motion vector
-  // probabilities. Every flag is zero, so no probability changes.
-  logic                          chdr_active_q;
-  logic         [CHDR_BIN_W-1:0] chdr_bin_q;
-  logic                          chdr_flush_sent_q;
-  logic         [CHDR_BIN_W-1:0] chdr_bins;
-  wv_bool_cmd_t                  chdr_cmd;
-  logic                          chdr_cmd_valid;
-
-  assign chdr_bins      = intra_frame ? CHDR_BIN_W'(INTRA_CHDR_BINS) : CHDR_BIN_W'(INTER_CHDR_BINS);
-  assign chdr_cmd_valid = chdr_active_q && !chdr_flush_sent_q;
-
-  always_comb begin
-    chdr_cmd = '{flush: 1'b0, bit_value: 1'b0, prob: 8'd128};
-    if (chdr_bin_q == chdr_bins) begin
-      chdr_cmd.flush = 1'b1;
-    end else if ((chdr_bin_q == CHDR_BIN_W'(1)) || (chdr_bin_q == CHDR_BIN_W'(2))) begin
-      chdr_cmd.bit_value = 1'b1;
-    end else if (chdr_bin_q >= CHDR_BIN_W'(8)) begin
-      chdr_cmd.prob = 8'd252;
-    end
-  end
+  logic                                          chdr_active_q;
+  logic                                          chdr_gen_valid;
+  wv_bool_cmd_t                                  chdr_cmd;
+  logic                                          chdr_cmd_valid;
 
   // ===========================================================================
   // Coders
@@ -151,6 +131,23 @@ module wv_bsw
         .done_bytes_o(coder_bytes[coder])
     );
   end
+
+  wv_bsw_chdr u_chdr (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (clear),
+      .start_i            (fctl_bsw_start_i),
+      .inter_i            (!intra_frame),
+      .bsw_prob_upd_en_o  (bsw_prob_upd_en_o),
+      .bsw_prob_upd_addr_o(bsw_prob_upd_addr_o),
+      .prob_bsw_upd_data_i(prob_bsw_upd_data_i),
+      .prob_bsw_upd_tx_i  (prob_bsw_upd_tx_i),
+      .cmd_valid_o        (chdr_gen_valid),
+      .cmd_ready_i        (coder_cmd_ready[0] && chdr_active_q),
+      .cmd_o              (chdr_cmd)
+  );
+
+  assign chdr_cmd_valid = chdr_active_q && chdr_gen_valid;
 
   // Coder 0 writes the compressed header first
   always_comb begin
@@ -230,38 +227,25 @@ module wv_bsw
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chdr_active_q     <= 1'b0;
-      chdr_bin_q        <= '0;
-      chdr_flush_sent_q <= 1'b0;
-      chdr_waddr_q      <= '0;
-      chdr_wait_q       <= 1'b0;
-      chdr_ready_q      <= 1'b0;
-      chdr_bytes_q      <= '0;
-      chdr_full_q       <= 1'b0;
+      chdr_active_q <= 1'b0;
+      chdr_waddr_q  <= '0;
+      chdr_wait_q   <= 1'b0;
+      chdr_ready_q  <= 1'b0;
+      chdr_bytes_q  <= '0;
+      chdr_full_q   <= 1'b0;
     end else if (clear) begin
-      chdr_full_q       <= 1'b0;
-      chdr_active_q     <= 1'b0;
-      chdr_bin_q        <= '0;
-      chdr_flush_sent_q <= 1'b0;
-      chdr_waddr_q      <= '0;
-      chdr_wait_q       <= 1'b0;
-      chdr_ready_q      <= 1'b0;
+      chdr_full_q   <= 1'b0;
+      chdr_active_q <= 1'b0;
+      chdr_waddr_q  <= '0;
+      chdr_wait_q   <= 1'b0;
+      chdr_ready_q  <= 1'b0;
     end else begin
       chdr_ready_q <= 1'b0;
       if (fctl_bsw_start_i) begin
-        chdr_active_q     <= 1'b1;
-        chdr_bin_q        <= '0;
-        chdr_flush_sent_q <= 1'b0;
-        chdr_waddr_q      <= '0;
-        chdr_full_q       <= 1'b0;
+        chdr_active_q <= 1'b1;
+        chdr_waddr_q  <= '0;
+        chdr_full_q   <= 1'b0;
       end else begin
-        if (chdr_cmd_valid && coder_cmd_ready[0]) begin
-          if (chdr_cmd.flush) begin
-            chdr_flush_sent_q <= 1'b1;
-          end else begin
-            chdr_bin_q <= chdr_bin_q + 1'b1;
-          end
-        end
         if (chdr_pack_valid) begin
           chdr_waddr_q <= chdr_waddr_q + 1'b1;
           chdr_full_q  <= (chdr_waddr_q == '1);

@@ -23,6 +23,8 @@ package wv_bsw_pkg;
   // Writer limits
   // ===========================================================================
   localparam int unsigned CODERS = 2;
+  localparam int unsigned UPD_ENTRY_W = 9;  // update flag and update code
+  localparam int unsigned COEF_TX_SIZES = 4;
   localparam int unsigned CHDR_BYTES = 4096;
   localparam int unsigned CHDR_WORDS = CHDR_BYTES / 16;
   localparam int unsigned CHDR_WADDR_W = $clog2(CHDR_WORDS);

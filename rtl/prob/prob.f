@@ -1,4 +1,8 @@
+rtl/tok/wv_tok_pkg.sv
 rtl/prob/wv_prob_pkg.sv
+rtl/prob/wv_prob_end_pkg.sv
 rtl/prob/wv_prob_default_rom.sv
 rtl/prob/wv_prob_ctx_rule.sv
+rtl/prob/wv_prob_div.sv
+rtl/prob/wv_prob_end.sv
 rtl/prob/wv_prob.sv

@@ -5,24 +5,35 @@
 module wv_prob
   import wv_pkg::*;
   import wv_prob_pkg::*;
+  import wv_tok_pkg::CNT_ADDR_W;
+  import wv_tok_pkg::CNT_WORD_W;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 fctl_prob_stop_i,
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             fctl_prob_stop_i,
     // Encode phase
-    input  logic                                 fctl_prob_setup_i,
-    input  wv_frame_cfg_t                        fctl_prob_enc_cfg_i,
-    output logic                                 prob_fctl_setup_done_o,
-    input  logic                                 fctl_prob_end_i,
-    output logic                                 prob_fctl_end_done_o,
+    input  logic                                             fctl_prob_setup_i,
+    input  wv_frame_cfg_t                                    fctl_prob_enc_cfg_i,
+    output logic                                             prob_fctl_setup_done_o,
+    input  logic                                             fctl_prob_end_i,
+    output logic                                             prob_fctl_end_done_o,
     // Commit and discard
-    input  logic                                 fctl_prob_commit_i,
-    input  wv_frame_cfg_t                        fctl_prob_commit_cfg_i,
-    input  logic                                 fctl_prob_discard_i,
+    input  logic                                             fctl_prob_commit_i,
+    input  wv_frame_cfg_t                                    fctl_prob_commit_cfg_i,
+    input  logic                                             fctl_prob_discard_i,
+    // Tokenizer counts
+    output logic                                             prob_tok_cnt_en_o,
+    output logic          [ CNT_ADDR_W-1:0]                  prob_tok_cnt_addr_o,
+    input  logic          [ CNT_WORD_W-1:0]                  tok_prob_cnt_data_i,
     // Writer read ports, write-phase working set
-    input  logic          [1:0]                  bsw_prob_rd_en_i,
-    input  logic          [1:0][PROB_ADDR_W-1:0] bsw_prob_rd_addr_i,
-    output logic          [1:0][            7:0] prob_bsw_rd_data_o
+    input  logic          [            1:0]                  bsw_prob_rd_en_i,
+    input  logic          [            1:0][PROB_ADDR_W-1:0] bsw_prob_rd_addr_i,
+    output logic          [            1:0][            7:0] prob_bsw_rd_data_o,
+    // Writer update store port
+    input  logic                                             bsw_prob_upd_en_i,
+    input  logic          [PROB_ADDR_W-1:0]                  bsw_prob_upd_addr_i,
+    output logic          [      UPD_W-1:0]                  prob_bsw_upd_data_o,
+    output logic          [   TX_SIZES-1:0]                  prob_bsw_upd_tx_o
 );
 
   localparam int unsigned WORK_ADDR_W = CTX_WADDR_W + 1;
@@ -33,8 +44,8 @@ module wv_prob
     ST_IDLE,
     ST_LOAD,
     ST_LOAD_DONE,
-    ST_CAPTURE,
-    ST_CAPTURE_DONE
+    ST_END,
+    ST_END_DONE
   } state_e;
 
   // ===========================================================================
@@ -131,7 +142,7 @@ module wv_prob
       pend_rule_q  <= '0;
     end else if (fctl_prob_stop_i || fctl_prob_commit_i || fctl_prob_discard_i) begin
       pend_valid_q <= 1'b0;
-    end else if (state_q == ST_CAPTURE_DONE) begin
+    end else if (state_q == ST_END_DONE) begin
       pend_valid_q <= 1'b1;
       pend_slot_q  <= capture_slot_q;
       pend_rule_q  <= enc_rule;
@@ -139,11 +150,12 @@ module wv_prob
   end
 
   // ===========================================================================
-  // Load and capture sequencer
+  // Load and frame-end sequencer
   // ===========================================================================
-  assign copy_issue = ((state_q == ST_LOAD) || (state_q == ST_CAPTURE)) &&
-                      (copy_count_q != COPY_CNT_W'(CTX_WORDS));
-  assign copy_last = copy_data_valid_q && (copy_data_word_q == CTX_WADDR_W'(CTX_WORDS - 1));
+  logic end_done;
+
+  assign copy_issue = (state_q == ST_LOAD) && (copy_count_q != COPY_CNT_W'(CTX_WORDS));
+  assign copy_last  = copy_data_valid_q && (copy_data_word_q == CTX_WADDR_W'(CTX_WORDS - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -163,7 +175,7 @@ module wv_prob
             state_q    <= ST_LOAD;
             load_src_q <= view_ptr;
           end else if (fctl_prob_end_i) begin
-            state_q        <= ST_CAPTURE;
+            state_q        <= ST_END;
             capture_slot_q <= free_slot;
           end
         end
@@ -175,15 +187,12 @@ module wv_prob
             state_q <= ST_LOAD_DONE;
           end
         end
-        ST_CAPTURE: begin
-          if (copy_issue) begin
-            copy_count_q <= copy_count_q + 1'b1;
-          end
-          if (copy_last) begin
-            state_q <= ST_CAPTURE_DONE;
+        ST_END: begin
+          if (end_done) begin
+            state_q <= ST_END_DONE;
           end
         end
-        ST_CAPTURE_DONE: begin
+        ST_END_DONE: begin
           state_q   <= ST_IDLE;
           enc_set_q <= !enc_set_q;
         end
@@ -195,7 +204,7 @@ module wv_prob
   end
 
   assign prob_fctl_setup_done_o = (state_q == ST_LOAD_DONE);
-  assign prob_fctl_end_done_o   = (state_q == ST_CAPTURE_DONE);
+  assign prob_fctl_end_done_o   = (state_q == ST_END_DONE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,6 +234,72 @@ module wv_prob
   logic                   work_we;
   logic [WORK_ADDR_W-1:0] work_waddr;
   logic                   load_from_rom_q;
+  logic [          127:0] work_wdata;
+  logic                   end_work_re;
+  logic [CTX_WADDR_W-1:0] end_work_raddr;
+  logic                   end_word_we;
+  logic [CTX_WADDR_W-1:0] end_word_addr;
+  logic [          127:0] end_cur_word;
+  logic [          127:0] end_pend_word;
+  logic                   end_upd_we;
+  logic [PROB_ADDR_W-1:0] end_upd_waddr;
+  logic [      UPD_W-1:0] end_upd_wdata;
+  logic                   end_adapt;
+  logic                   end_after_key;
+
+  // ===========================================================================
+  // Frame end
+  // ===========================================================================
+  assign end_adapt = !fctl_prob_enc_cfg_i.error_res && !fctl_prob_enc_cfg_i.frame_parallel;
+  assign end_after_key = (fctl_prob_enc_cfg_i.frame_type == FRAME_INTER) &&
+                         fctl_prob_enc_cfg_i.last_was_key;
+
+  wv_prob_end u_end (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .stop_i             (fctl_prob_stop_i),
+      .start_i            ((state_q == ST_IDLE) && fctl_prob_end_i && !fctl_prob_setup_i),
+      .adapt_i            (end_adapt),
+      .after_key_i        (end_after_key),
+      .done_o             (end_done),
+      .end_work_re_o      (end_work_re),
+      .end_work_raddr_o   (end_work_raddr),
+      .work_end_rdata_i   (enc_rdata),
+      .prob_tok_cnt_en_o  (prob_tok_cnt_en_o),
+      .prob_tok_cnt_addr_o(prob_tok_cnt_addr_o),
+      .tok_prob_cnt_data_i(tok_prob_cnt_data_i),
+      .end_word_we_o      (end_word_we),
+      .end_word_addr_o    (end_word_addr),
+      .end_cur_word_o     (end_cur_word),
+      .end_pend_word_o    (end_pend_word),
+      .end_upd_we_o       (end_upd_we),
+      .end_upd_waddr_o    (end_upd_waddr),
+      .end_upd_wdata_o    (end_upd_wdata),
+      .end_upd_tx_o       (prob_bsw_upd_tx_o)
+  );
+
+  // Update store, read by the writer for the compressed header
+  logic [UPD_W-1:0] upd_rdata;
+  logic [UPD_W-1:0] upd_data_q;
+
+  wv_ram_1r1w #(
+      .WIDTH(UPD_W),
+      .DEPTH(CTX_WORDS * 16)
+  ) u_upd_ram (
+      .clk_i  (clk_i),
+      .we_i   (end_upd_we),
+      .waddr_i(end_upd_waddr),
+      .wdata_i(end_upd_wdata),
+      .re_i   (bsw_prob_upd_en_i),
+      .raddr_i(bsw_prob_upd_addr_i),
+      .rdata_o(upd_rdata)
+  );
+
+  always_ff @(posedge clk_i) begin
+    upd_data_q <= upd_rdata;
+  end
+
+  assign prob_bsw_upd_data_o = upd_data_q;
 
   wv_prob_default_rom u_default_rom (
       .clk_i (clk_i),
@@ -235,8 +310,8 @@ module wv_prob
 
   assign pool_re    = copy_issue && (state_q == ST_LOAD) && !load_src_q.is_default;
   assign pool_raddr = POOL_ADDR_W'(load_src_q.slot * CTX_WORDS + CTX_WADDR_W'(copy_count_q));
-  assign pool_we    = copy_data_valid_q && (state_q == ST_CAPTURE);
-  assign pool_waddr = POOL_ADDR_W'(capture_slot_q * CTX_WORDS + copy_data_word_q);
+  assign pool_we    = end_word_we && (state_q == ST_END);
+  assign pool_waddr = POOL_ADDR_W'(capture_slot_q * CTX_WORDS + end_word_addr);
 
   wv_ram_1r1w #(
       .WIDTH(128),
@@ -245,7 +320,7 @@ module wv_prob
       .clk_i  (clk_i),
       .we_i   (pool_we),
       .waddr_i(pool_waddr),
-      .wdata_i(enc_rdata),
+      .wdata_i(end_pend_word),
       .re_i   (pool_re),
       .raddr_i(pool_raddr),
       .rdata_o(pool_rdata)
@@ -259,9 +334,12 @@ module wv_prob
     end
   end
 
-  assign load_data  = load_from_rom_q ? rom_data : pool_rdata;
-  assign work_we    = copy_data_valid_q && (state_q == ST_LOAD);
-  assign work_waddr = {enc_set_q, copy_data_word_q};
+  // The frame end writes the frame's probabilities back in place. A word is
+  // written only after its last byte was read, so no read sees a new word.
+  assign load_data = load_from_rom_q ? rom_data : pool_rdata;
+  assign work_we    = (copy_data_valid_q && (state_q == ST_LOAD)) || (end_word_we && (state_q == ST_END));
+  assign work_waddr = (state_q == ST_END) ? {enc_set_q, end_word_addr} : {enc_set_q, copy_data_word_q};
+  assign work_wdata = (state_q == ST_END) ? end_cur_word : load_data;
 
   // Encode-side copy, read by the capture
   wv_ram_1r1w #(
@@ -271,9 +349,9 @@ module wv_prob
       .clk_i  (clk_i),
       .we_i   (work_we),
       .waddr_i(work_waddr),
-      .wdata_i(load_data),
-      .re_i   (copy_issue && (state_q == ST_CAPTURE)),
-      .raddr_i({enc_set_q, CTX_WADDR_W'(copy_count_q)}),
+      .wdata_i(work_wdata),
+      .re_i   (end_work_re),
+      .raddr_i({enc_set_q, end_work_raddr}),
       .rdata_o(enc_rdata)
   );
 
@@ -290,7 +368,7 @@ module wv_prob
         .clk_i  (clk_i),
         .we_i   (work_we),
         .waddr_i(work_waddr),
-        .wdata_i(load_data),
+        .wdata_i(work_wdata),
         .re_i   (bsw_prob_rd_en_i[port]),
         .raddr_i({!enc_set_q, bsw_prob_rd_addr_i[port][PROB_ADDR_W-1:4]}),
         .rdata_o(word_data)

@@ -10,6 +10,9 @@ package wv_prob_pkg;
   localparam int unsigned POOL_SLOT_W = 3;
   localparam int unsigned SAVED_CTXS = 4;
   localparam int unsigned WORK_SETS = 2;
+  localparam int unsigned TX_SIZES = 4;
+  localparam int unsigned COEF_CTXS = 576;  // count words of the coefficient contexts
+  localparam int unsigned UPD_W = 9;  // update flag and update code
 
   // A saved context points at the default ROM or at a pool slot
   typedef struct packed {

@@ -270,12 +270,10 @@ module wv_venc_top
   wv_dma_wdata_t                                                        tok_mem_wr_data;
   logic                   [         MAX_TILE_COLS-1:0][           31:0] tok_bsw_tile_beats;
 
-  // counts, read once backward adaptation is built
+  // counts for the frame end
   logic                                                                 prob_tok_cnt_en;
   logic                   [wv_tok_pkg::CNT_ADDR_W-1:0]                  prob_tok_cnt_addr;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                   [wv_tok_pkg::CNT_WORD_W-1:0]                  tok_prob_cnt_data;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // writer clients
   logic                                                                 bsw_mem_sym_rd_cmd_valid;
@@ -309,6 +307,10 @@ module wv_venc_top
   logic                   [                       1:0]                  bsw_prob_rd_en;
   logic                   [                       1:0][PROB_ADDR_W-1:0] bsw_prob_rd_addr;
   logic                   [                       1:0][            7:0] prob_bsw_rd_data;
+  logic                                                                 bsw_prob_upd_en;
+  logic                   [           PROB_ADDR_W-1:0]                  bsw_prob_upd_addr;
+  logic                   [    wv_prob_pkg::UPD_W-1:0]                  prob_bsw_upd_data;
+  logic                   [ wv_prob_pkg::TX_SIZES-1:0]                  prob_bsw_upd_tx;
 
   // ===========================================================================
   // Memory engine (stage F source fetch, recon write, DMA clients)
@@ -578,14 +580,17 @@ module wv_venc_top
       .fctl_prob_commit_i    (fctl_commit),
       .fctl_prob_commit_cfg_i(fctl_commit_cfg),
       .fctl_prob_discard_i   (fctl_discard),
+      .prob_tok_cnt_en_o     (prob_tok_cnt_en),
+      .prob_tok_cnt_addr_o   (prob_tok_cnt_addr),
+      .tok_prob_cnt_data_i   (tok_prob_cnt_data),
       .bsw_prob_rd_en_i      (bsw_prob_rd_en),
       .bsw_prob_rd_addr_i    (bsw_prob_rd_addr),
-      .prob_bsw_rd_data_o    (prob_bsw_rd_data)
+      .prob_bsw_rd_data_o    (prob_bsw_rd_data),
+      .bsw_prob_upd_en_i     (bsw_prob_upd_en),
+      .bsw_prob_upd_addr_i   (bsw_prob_upd_addr),
+      .prob_bsw_upd_data_o   (prob_bsw_upd_data),
+      .prob_bsw_upd_tx_o     (prob_bsw_upd_tx)
   );
-
-  // Counts are read by backward adaptation, which is not built yet
-  assign prob_tok_cnt_en   = 1'b0;
-  assign prob_tok_cnt_addr = '0;
 
   // ===========================================================================
   // Bitstream writer
@@ -603,6 +608,10 @@ module wv_venc_top
       .bsw_prob_rd_en_o          (bsw_prob_rd_en),
       .bsw_prob_rd_addr_o        (bsw_prob_rd_addr),
       .prob_bsw_rd_data_i        (prob_bsw_rd_data),
+      .bsw_prob_upd_en_o         (bsw_prob_upd_en),
+      .bsw_prob_upd_addr_o       (bsw_prob_upd_addr),
+      .prob_bsw_upd_data_i       (prob_bsw_upd_data),
+      .prob_bsw_upd_tx_i         (prob_bsw_upd_tx),
       .bsw_mem_sym_rd_cmd_valid_o(bsw_mem_sym_rd_cmd_valid),
       .mem_bsw_sym_rd_cmd_ready_i(mem_bsw_sym_rd_cmd_ready),
       .bsw_mem_sym_rd_cmd_o      (bsw_mem_sym_rd_cmd),

@@ -67,6 +67,13 @@ module tb_bsw_frame;
   logic [1:0] prob_rd_en;
   logic [1:0][PROB_ADDR_W-1:0] prob_rd_addr;
   logic [1:0][7:0] prob_rd_data;
+  logic prob_upd_en;
+  logic [PROB_ADDR_W-1:0] prob_upd_addr;
+  logic [8:0] prob_upd_data;
+  logic [3:0] prob_upd_tx;
+  logic cnt_en;
+  logic [9:0] cnt_addr;
+  logic [119:0] cnt_data;
 
   logic sym_cmd_valid, sym_cmd_ready, sym_rd_valid, sym_rd_ready;
   wv_dma_cmd_t   sym_cmd;
@@ -78,8 +85,15 @@ module tb_bsw_frame;
   wv_dma_cmd_t   stgw_cmd;
   wv_dma_wdata_t stgw_data;
   logic bs_cmd_valid, bs_cmd_ready, bs_valid, bs_ready, bs_idle;
-  wv_dma_cmd_t   bs_cmd;
+  wv_dma_cmd_t bs_cmd;
   wv_dma_wdata_t bs_data;
+
+  // Count store stand-in, one cycle of read latency
+  logic [119:0] count_mem[1024];
+
+  always @(posedge clk) begin
+    if (cnt_en) cnt_data <= count_mem[cnt_addr];
+  end
 
   wv_prob u_prob (
       .clk_i                 (clk),
@@ -93,9 +107,16 @@ module tb_bsw_frame;
       .fctl_prob_commit_i    (1'b0),
       .fctl_prob_commit_cfg_i(cfg),
       .fctl_prob_discard_i   (1'b0),
+      .prob_tok_cnt_en_o     (cnt_en),
+      .prob_tok_cnt_addr_o   (cnt_addr),
+      .tok_prob_cnt_data_i   (cnt_data),
       .bsw_prob_rd_en_i      (prob_rd_en),
       .bsw_prob_rd_addr_i    (prob_rd_addr),
-      .prob_bsw_rd_data_o    (prob_rd_data)
+      .prob_bsw_rd_data_o    (prob_rd_data),
+      .bsw_prob_upd_en_i     (prob_upd_en),
+      .bsw_prob_upd_addr_i   (prob_upd_addr),
+      .prob_bsw_upd_data_o   (prob_upd_data),
+      .prob_bsw_upd_tx_o     (prob_upd_tx)
   );
 
   wv_bsw u_bsw (
@@ -111,6 +132,10 @@ module tb_bsw_frame;
       .bsw_prob_rd_en_o          (prob_rd_en),
       .bsw_prob_rd_addr_o        (prob_rd_addr),
       .prob_bsw_rd_data_i        (prob_rd_data),
+      .bsw_prob_upd_en_o         (prob_upd_en),
+      .bsw_prob_upd_addr_o       (prob_upd_addr),
+      .prob_bsw_upd_data_i       (prob_upd_data),
+      .prob_bsw_upd_tx_i         (prob_upd_tx),
       .bsw_mem_sym_rd_cmd_valid_o(sym_cmd_valid),
       .mem_bsw_sym_rd_cmd_ready_i(sym_cmd_ready),
       .bsw_mem_sym_rd_cmd_o      (sym_cmd),
@@ -482,8 +507,9 @@ module tb_bsw_frame;
     int status;
     string outdir;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = "build/bsw";
-    cycles        = 0;
-    errors        = 0;
+    cycles = 0;
+    errors = 0;
+    foreach (count_mem[word]) count_mem[word] = '0;
     ready_percent = 70;
     rst_n         = 1'b0;
     stop          = 1'b0;

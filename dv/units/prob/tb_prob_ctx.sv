@@ -41,9 +41,16 @@ module tb_prob_ctx;
       .fctl_prob_commit_i    (commit),
       .fctl_prob_commit_cfg_i(commit_cfg),
       .fctl_prob_discard_i   (discard),
+      .prob_tok_cnt_en_o     (),
+      .prob_tok_cnt_addr_o   (),
+      .tok_prob_cnt_data_i   ('0),
       .bsw_prob_rd_en_i      (rd_en),
       .bsw_prob_rd_addr_i    (rd_addr),
-      .prob_bsw_rd_data_o    (rd_data)
+      .prob_bsw_rd_data_o    (rd_data),
+      .bsw_prob_upd_en_i     (1'b0),
+      .bsw_prob_upd_addr_i   ('0),
+      .prob_bsw_upd_data_o   (),
+      .prob_bsw_upd_tx_o     ()
   );
 
   initial clk = 1'b0;
@@ -138,9 +145,9 @@ module tb_prob_ctx;
     return 8'((id * 37 + lane * 11 + 5) ^ 8'hA5);
   endfunction
 
-  // Adaptation and delta updates will write the encode working set. Until
-  // they exist, word 0 of it is overwritten here so that every frame leaves
-  // its own context behind.
+  // Word 0 of the encode working set is overwritten here so that every frame
+  // leaves its own context behind. With no counts the frame end changes no
+  // probability, so the signature passes through to the pending context.
   task automatic mark_working_set(input int id);
     logic [127:0] word;
     for (int lane = 0; lane < 16; lane++) word[lane*8+:8] = signature(id, lane);
@@ -153,12 +160,46 @@ module tb_prob_ctx;
     end
   endtask
 
-  // Reads the whole write-phase working set through both ports
+  // Byte of the encode working set, read behind the ports
+  function automatic logic [7:0] enc_byte(input int index);
+    logic [127:0] word;
+    int           addr;
+    addr = index / 16;
+    if (u_dut.enc_set_q) begin
+      word[63:0]   = u_dut.u_work_enc_ram.g_macros.g_row[1].g_col[0].g_m128.u_macro.mem[addr];
+      word[127:64] = u_dut.u_work_enc_ram.g_macros.g_row[1].g_col[1].g_m128.u_macro.mem[addr];
+    end else begin
+      word[63:0]   = u_dut.u_work_enc_ram.g_macros.g_row[0].g_col[0].g_m128.u_macro.mem[addr];
+      word[127:64] = u_dut.u_work_enc_ram.g_macros.g_row[0].g_col[1].g_m128.u_macro.mem[addr];
+    end
+    return word[(index%16)*8+:8];
+  endfunction
+
+  function automatic int expected_byte(input int id, input int index);
+    return (id != DEFAULT_ID && index < 16) ? int'(signature(id, index)) : prob_ref_default(index);
+  endfunction
+
+  // Compares the loaded encode working set with the context of a frame
   task automatic check_loaded(input int expect_id, input int frame, input bit full);
     int size;
-    int last;
     size = full ? prob_ref_ctx_size() : 16;
-    for (int base = 0; base < size + 2; base += 2) begin
+    for (int index = 0; index < size; index++) begin
+      if (int'(enc_byte(index)) != expected_byte(expect_id, index)) begin
+        errors++;
+        if (errors < 10) begin
+          $display("frame %0d loaded byte %0d is %0d, expected %0d (context of %0d)", frame, index,
+                   enc_byte(index), expected_byte(expect_id, index), expect_id);
+        end
+      end
+    end
+  endtask
+
+  // Reads the write-phase working set through both ports. With no counts the
+  // frame end changes nothing, so it holds the frame's own marked context.
+  task automatic check_write_set(input int id, input int frame, input bit full);
+    int size;
+    size = full ? prob_ref_ctx_size() : 16;
+    for (int base = 0; base < size + 4; base += 2) begin
       @(negedge clk);
       for (int port = 0; port < 2; port++) begin
         rd_en[port]   = (base + port < size);
@@ -168,17 +209,12 @@ module tb_prob_ctx;
       if (base >= 4) begin
         for (int port = 0; port < 2; port++) begin
           int index;
-          int want;
           index = base - 4 + port;
-          if (index < size) begin
-            want = (expect_id != DEFAULT_ID && index < 16) ? int'(signature(expect_id, index)) :
-                prob_ref_default(index);
-            if (int'(rd_data[port]) != want) begin
-              errors++;
-              if (errors < 10) begin
-                $display("frame %0d byte %0d port %0d is %0d, expected %0d (context of %0d)",
-                         frame, index, port, rd_data[port], want, expect_id);
-              end
+          if (index < size && int'(rd_data[port]) != expected_byte(id, index)) begin
+            errors++;
+            if (errors < 10) begin
+              $display("frame %0d byte %0d port %0d is %0d, expected %0d", frame, index, port,
+                       rd_data[port], expected_byte(id, index));
             end
           end
         end
@@ -273,10 +309,11 @@ module tb_prob_ctx;
           load(cfg, expect_id);
         end
 
+        check_loaded(expect_id, frame, (frame % 8) == 0);
         mark_working_set(frame);
         pulse(frame_end);
         while (!end_done) @(negedge clk);
-        check_loaded(expect_id, frame, (frame % 8) == 0);
+        check_write_set(frame, frame, (frame % 8) == 0);
         pend_valid = 1'b1;
         pend_id    = frame;
         pend_cfg   = cfg;

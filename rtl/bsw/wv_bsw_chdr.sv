@@ -1,0 +1,414 @@
+// =============================================================================
+// wv_bsw_chdr.sv : compressed header bins
+// =============================================================================
+
+module wv_bsw_chdr
+  import wv_pkg::*;
+  import wv_bsw_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           clear_i,
+    input  logic                           start_i,
+    input  logic                           inter_i,
+    // Update store of the probability engine, two cycles of latency
+    output logic                           bsw_prob_upd_en_o,
+    output logic         [PROB_ADDR_W-1:0] bsw_prob_upd_addr_o,
+    input  logic         [            8:0] prob_bsw_upd_data_i,
+    input  logic         [            3:0] prob_bsw_upd_tx_i,
+    // Bins to coder 0
+    output logic                           cmd_valid_o,
+    input  logic                           cmd_ready_i,
+    output wv_bool_cmd_t                   cmd_o
+);
+
+  localparam int unsigned TX_ENTRIES = 396;
+  localparam int unsigned TX_BYTES = 432;
+  localparam int unsigned SKIP_ENTRIES = 3;
+  localparam int unsigned INTER_FLAGS = 184;
+  localparam int unsigned ENTRY_W = 9;
+  localparam int unsigned FETCH_DEPTH = 4;
+  localparam int unsigned LEVEL_W = $clog2(FETCH_DEPTH + 1);
+  localparam logic [7:0] UPDATE_PROB = 8'd252;
+  localparam logic [7:0] HALF_PROB = 8'd128;
+
+  // Lowest transform size from a given one whose update_probs is set
+  function automatic logic [1:0] tx_first(input logic [COEF_TX_SIZES-1:0] set,
+                                          input logic [2:0] from);
+    logic [1:0] first;
+    first = 2'd3;
+    for (int size = COEF_TX_SIZES - 1; size >= 0; size--) begin
+      if (set[size] && (3'(size) >= from)) begin
+        first = 2'(size);
+      end
+    end
+    return first;
+  endfunction
+
+  function automatic logic tx_more(input logic [COEF_TX_SIZES-1:0] set, input logic [1:0] size);
+    return (set & ~((4'd2 << size) - 4'd1)) != '0;
+  endfunction
+
+  function automatic logic [PROB_ADDR_W-1:0] coef_base(input logic [1:0] size);
+    return PROB_ADDR_W'(PROB_OFS_COEF) + PROB_ADDR_W'(size) * PROB_ADDR_W'(TX_BYTES);
+  endfunction
+
+  // ===========================================================================
+  // Entry fetch
+  // ===========================================================================
+  // Entries are read in the order they are coded: the coded coefficient
+  // probabilities of every size whose update_probs is set, then the skip
+  // probabilities. Credits keep the read latency inside the queue.
+  typedef enum logic [1:0] {
+    FETCH_IDLE,
+    FETCH_COEF,
+    FETCH_SKIP
+  } fetch_state_e;
+
+  fetch_state_e                     fetch_state_q;
+  logic         [              1:0] fetch_tx_q;
+  logic         [  PROB_ADDR_W-1:0] fetch_addr_q;
+  logic         [              1:0] fetch_node_q;
+  logic         [              2:0] fetch_ctx_q;
+  logic         [              2:0] fetch_band_q;
+  logic         [              8:0] fetch_count_q;
+  logic         [COEF_TX_SIZES-1:0] fetch_tx_set_q;
+  logic         [              1:0] inflight_q;
+  logic                             fetch;
+  logic                             coded;
+  logic         [      LEVEL_W-1:0] queue_level;
+  logic                             rd_valid_q;
+  logic                             data_valid_q;
+
+  assign coded = !((fetch_band_q == 3'd0) && (fetch_ctx_q >= 3'd3));
+  assign fetch = (fetch_state_q != FETCH_IDLE) &&
+                 ((32'(queue_level) + 32'(inflight_q)) < FETCH_DEPTH) &&
+                 ((fetch_state_q == FETCH_SKIP) || coded);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_state_q  <= FETCH_IDLE;
+      fetch_tx_q     <= '0;
+      fetch_addr_q   <= '0;
+      fetch_node_q   <= '0;
+      fetch_ctx_q    <= '0;
+      fetch_band_q   <= '0;
+      fetch_count_q  <= '0;
+      fetch_tx_set_q <= '0;
+    end else if (clear_i) begin
+      fetch_state_q <= FETCH_IDLE;
+    end else if (start_i) begin
+      fetch_tx_set_q <= prob_bsw_upd_tx_i;
+      fetch_node_q   <= '0;
+      fetch_ctx_q    <= '0;
+      fetch_band_q   <= '0;
+      fetch_count_q  <= '0;
+      if (prob_bsw_upd_tx_i != '0) begin
+        fetch_state_q <= FETCH_COEF;
+        fetch_tx_q    <= tx_first(prob_bsw_upd_tx_i, 3'd0);
+        fetch_addr_q  <= coef_base(tx_first(prob_bsw_upd_tx_i, 3'd0));
+      end else begin
+        fetch_state_q <= FETCH_SKIP;
+        fetch_addr_q  <= PROB_ADDR_W'(PROB_OFS_SKIP);
+      end
+    end else if (fetch_state_q == FETCH_COEF) begin
+      // Uncoded positions are stepped over without a read
+      if (fetch || !coded) begin
+        fetch_addr_q <= fetch_addr_q + 1'b1;
+        fetch_node_q <= (fetch_node_q == 2'd2) ? 2'd0 : fetch_node_q + 1'b1;
+        if (fetch_node_q == 2'd2) begin
+          fetch_ctx_q <= (fetch_ctx_q == 3'd5) ? 3'd0 : fetch_ctx_q + 1'b1;
+          if (fetch_ctx_q == 3'd5) begin
+            fetch_band_q <= (fetch_band_q == 3'd5) ? 3'd0 : fetch_band_q + 1'b1;
+          end
+        end
+        fetch_count_q <= fetch_count_q + 1'b1;
+        if (fetch_count_q == 9'(TX_BYTES - 1)) begin
+          fetch_count_q <= '0;
+          if (tx_more(fetch_tx_set_q, fetch_tx_q)) begin
+            fetch_tx_q   <= tx_first(fetch_tx_set_q, 3'(fetch_tx_q) + 3'd1);
+            fetch_addr_q <= coef_base(tx_first(fetch_tx_set_q, 3'(fetch_tx_q) + 3'd1));
+          end else begin
+            fetch_state_q <= FETCH_SKIP;
+            fetch_addr_q  <= PROB_ADDR_W'(PROB_OFS_SKIP);
+          end
+        end
+      end
+    end else if (fetch_state_q == FETCH_SKIP) begin
+      if (fetch) begin
+        fetch_addr_q  <= fetch_addr_q + 1'b1;
+        fetch_count_q <= fetch_count_q + 1'b1;
+        if (fetch_count_q == 9'(SKIP_ENTRIES - 1)) begin
+          fetch_state_q <= FETCH_IDLE;
+        end
+      end
+    end
+  end
+
+  assign bsw_prob_upd_en_o   = fetch;
+  assign bsw_prob_upd_addr_o = fetch_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q   <= 1'b0;
+      data_valid_q <= 1'b0;
+    end else if (clear_i || start_i) begin
+      rd_valid_q   <= 1'b0;
+      data_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q   <= fetch;
+      data_valid_q <= rd_valid_q;
+    end
+  end
+
+  // ===========================================================================
+  // Entry queue
+  // ===========================================================================
+  logic                   queue_pop;
+  logic                   queue_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the credits keep room for every read
+  logic                   queue_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [UPD_ENTRY_W-1:0] queue_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+    end else if (clear_i || start_i) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + 2'(fetch) - 2'(data_valid_q);
+    end
+  end
+
+  wv_fifo #(
+      .WIDTH(UPD_ENTRY_W),
+      .DEPTH(FETCH_DEPTH)
+  ) u_entry_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i || start_i),
+      .push_valid_i(data_valid_q),
+      .push_ready_o(queue_push_ready),
+      .push_data_i (prob_bsw_upd_data_i),
+      .pop_valid_o (queue_valid),
+      .pop_ready_i (queue_pop),
+      .pop_data_o  (queue_data),
+      .level_o     (queue_level)
+  );
+
+  // ===========================================================================
+  // Bins
+  // ===========================================================================
+  typedef enum logic [2:0] {
+    BIN_IDLE,
+    BIN_FIXED,
+    BIN_TX_FLAG,
+    BIN_ENTRY,
+    BIN_CODE,
+    BIN_INTER,
+    BIN_FLUSH
+  } bin_state_e;
+
+  bin_state_e                     bin_state_q;
+  bin_state_e                     bin_state_d;
+  logic       [              1:0] fixed_q;
+  logic       [              1:0] tx_q;
+  logic       [              1:0] tx_d;
+  logic       [COEF_TX_SIZES-1:0] tx_set_q;
+  logic                           skip_group_q;
+  logic                           skip_group_d;
+  logic       [      ENTRY_W-1:0] entry_q;
+  logic       [      ENTRY_W-1:0] entry_d;
+  logic                           entry_last_q;
+  logic       [             10:0] code_bits_q;
+  logic       [              3:0] code_left_q;
+  logic       [              7:0] inter_q;
+  logic                           inter_frame_q;
+  logic                           bin_take;
+  logic                           entry_last;
+  logic                           entry_done;
+  logic                           done_last;
+  logic       [             10:0] code_bits;
+  logic       [              3:0] code_len;
+
+  assign bin_take = cmd_valid_o && cmd_ready_i;
+  assign entry_last = skip_group_q ? (entry_q == ENTRY_W'(SKIP_ENTRIES - 1)) :
+                                     (entry_q == ENTRY_W'(TX_ENTRIES - 1));
+  assign queue_pop = (bin_state_q == BIN_ENTRY) && bin_take;
+
+  // Update code to bins, right-aligned and sent from bit code_len - 1 down
+  always_comb begin
+    logic [7:0] code;
+    logic [7:0] offset;
+    code      = queue_data[7:0];
+    code_bits = '0;
+    code_len  = '0;
+    offset    = '0;
+    if (code < 8'd16) begin
+      code_len  = 4'd5;
+      code_bits = 11'({1'b0, code[3:0]});
+    end else if (code < 8'd32) begin
+      offset    = code - 8'd16;
+      code_len  = 4'd6;
+      code_bits = 11'({2'b10, offset[3:0]});
+    end else if (code < 8'd64) begin
+      offset    = code - 8'd32;
+      code_len  = 4'd8;
+      code_bits = 11'({3'b110, offset[4:0]});
+    end else if (code < 8'd129) begin
+      offset    = code - 8'd64;
+      code_len  = 4'd10;
+      code_bits = 11'({3'b111, offset[6:0]});
+    end else begin
+      offset    = code - 8'd129;
+      code_len  = 4'd11;
+      code_bits = {3'b111, 7'(8'd65 + (offset >> 1)), offset[0]};
+    end
+  end
+
+  always_comb begin
+    cmd_valid_o = 1'b0;
+    cmd_o       = '{flush: 1'b0, bit_value: 1'b0, prob: HALF_PROB};
+    unique case (bin_state_q)
+      BIN_FIXED: begin
+        // Marker bit, then tx_mode 3 and tx_mode_select 0
+        cmd_valid_o     = 1'b1;
+        cmd_o.bit_value = (fixed_q == 2'd1) || (fixed_q == 2'd2);
+      end
+      BIN_TX_FLAG: begin
+        cmd_valid_o     = 1'b1;
+        cmd_o.bit_value = tx_set_q[tx_q];
+      end
+      BIN_ENTRY: begin
+        cmd_valid_o     = queue_valid;
+        cmd_o.bit_value = queue_data[8];
+        cmd_o.prob      = UPDATE_PROB;
+      end
+      BIN_CODE: begin
+        cmd_valid_o     = 1'b1;
+        cmd_o.bit_value = code_bits_q[code_left_q-1'b1];
+      end
+      BIN_INTER: begin
+        cmd_valid_o = 1'b1;
+        cmd_o.prob  = UPDATE_PROB;
+      end
+      BIN_FLUSH: begin
+        cmd_valid_o = 1'b1;
+        cmd_o.flush = 1'b1;
+      end
+      default: begin
+        cmd_valid_o = 1'b0;
+      end
+    endcase
+  end
+
+  // An entry ends with its flag when it is not updated, else with its code
+  assign entry_done = bin_take && (((bin_state_q == BIN_ENTRY) && !queue_data[8]) ||
+                                   ((bin_state_q == BIN_CODE) && (code_left_q == 4'd1)));
+  assign done_last = (bin_state_q == BIN_ENTRY) ? entry_last : entry_last_q;
+
+  always_comb begin
+    bin_state_d  = bin_state_q;
+    tx_d         = tx_q;
+    skip_group_d = skip_group_q;
+    entry_d      = entry_q;
+    if (bin_take) begin
+      unique case (bin_state_q)
+        BIN_FIXED: begin
+          if (fixed_q == 2'd3) begin
+            bin_state_d = BIN_TX_FLAG;
+          end
+        end
+        BIN_TX_FLAG: begin
+          entry_d = '0;
+          if (tx_set_q[tx_q]) begin
+            bin_state_d = BIN_ENTRY;
+          end else if (tx_q == 2'(COEF_TX_SIZES - 1)) begin
+            bin_state_d  = BIN_ENTRY;
+            skip_group_d = 1'b1;
+          end else begin
+            tx_d = tx_q + 1'b1;
+          end
+        end
+        BIN_ENTRY: begin
+          if (queue_data[8]) begin
+            bin_state_d = BIN_CODE;
+          end
+        end
+        BIN_INTER: begin
+          if (inter_q == 8'(INTER_FLAGS - 1)) begin
+            bin_state_d = BIN_FLUSH;
+          end
+        end
+        BIN_FLUSH: begin
+          bin_state_d = BIN_IDLE;
+        end
+        default: begin
+          bin_state_d = bin_state_q;
+        end
+      endcase
+    end
+    if (entry_done) begin
+      if (!done_last) begin
+        bin_state_d = BIN_ENTRY;
+        entry_d     = entry_q + 1'b1;
+      end else if (skip_group_q) begin
+        bin_state_d = inter_frame_q ? BIN_INTER : BIN_FLUSH;
+      end else if (tx_q == 2'(COEF_TX_SIZES - 1)) begin
+        bin_state_d  = BIN_ENTRY;
+        skip_group_d = 1'b1;
+        entry_d      = '0;
+      end else begin
+        bin_state_d = BIN_TX_FLAG;
+        tx_d        = tx_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bin_state_q   <= BIN_IDLE;
+      fixed_q       <= '0;
+      tx_q          <= '0;
+      tx_set_q      <= '0;
+      skip_group_q  <= 1'b0;
+      entry_q       <= '0;
+      entry_last_q  <= 1'b0;
+      code_bits_q   <= '0;
+      code_left_q   <= '0;
+      inter_q       <= '0;
+      inter_frame_q <= 1'b0;
+    end else if (clear_i) begin
+      bin_state_q <= BIN_IDLE;
+    end else if (start_i) begin
+      bin_state_q   <= BIN_FIXED;
+      fixed_q       <= '0;
+      tx_q          <= '0;
+      tx_set_q      <= prob_bsw_upd_tx_i;
+      skip_group_q  <= 1'b0;
+      entry_q       <= '0;
+      inter_q       <= '0;
+      inter_frame_q <= inter_i;
+    end else begin
+      bin_state_q  <= bin_state_d;
+      tx_q         <= tx_d;
+      skip_group_q <= skip_group_d;
+      entry_q      <= entry_d;
+      if (bin_take && (bin_state_q == BIN_FIXED)) begin
+        fixed_q <= fixed_q + 1'b1;
+      end
+      if (queue_pop && queue_data[8]) begin
+        code_bits_q  <= code_bits;
+        code_left_q  <= code_len;
+        entry_last_q <= entry_last;
+      end else if (bin_take && (bin_state_q == BIN_CODE)) begin
+        code_left_q <= code_left_q - 1'b1;
+      end
+      if (bin_take && (bin_state_q == BIN_INTER)) begin
+        inter_q <= inter_q + 1'b1;
+      end
+    end
+  end
+
+endmodule : wv_bsw_chdr
