@@ -45,7 +45,7 @@ module wv_prob_end
 
   localparam int unsigned BYTES = CTX_WORDS * 16;
   localparam int unsigned BYTE_W = PROB_ADDR_W;
-  localparam int unsigned TOTAL_W = CNT_W + 1;
+  localparam int unsigned TOTAL_W = CNT_W + 2;  // holds the sum of three fields
   localparam int unsigned NUM_W = TOTAL_W + 8;
   localparam int unsigned SAT_W = 5;
   localparam int unsigned GAIN_W = 42;
@@ -439,7 +439,7 @@ module wv_prob_end
   logic signed [          25:0] zero_low_q;
   logic signed [          25:0] zero_high_q;
   logic signed [          25:0] one_low_q;
-  logic signed [          26:0] one_high_q;
+  logic signed [          27:0] one_high_q;
   logic signed [          17:0] merge_q;
   logic        [UPD_CODE_W-1:0] code_q;
   logic        [           3:0] code_len_q;

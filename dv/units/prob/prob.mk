@@ -3,3 +3,9 @@ prob_ctx_FILES := dv/units/prob/tb_prob_ctx.f
 prob_ctx_TOP   := tb_prob_ctx
 prob_ctx_CSRC  := dv/units/prob/prob_ref.cc
 prob_ctx_SEED  := 1
+
+TESTS += prob_adapt
+prob_adapt_FILES := dv/units/prob/tb_prob_adapt.f
+prob_adapt_TOP   := tb_prob_adapt
+prob_adapt_CSRC  := dv/units/prob/prob_ref.cc dv/units/prob/prob_end_ref.cc
+prob_adapt_SEED  := 1
