@@ -307,7 +307,7 @@ module wv_prob_end
       num_item_q <= total_item_q;
       num_item_q.sat <= (total_item_q.total > TOTAL_W'(COUNT_SAT)) ? SAT_W'(COUNT_SAT) :
                                                                     SAT_W'(total_item_q.total);
-      num_q <= {total_item_q.zeros, 8'd0} + NUM_W'(total_item_q.total >> 1);
+      num_q <= NUM_W'({total_item_q.zeros, 8'd0}) + NUM_W'(total_item_q.total >> 1);
     end
   end
 
