@@ -12,6 +12,7 @@
 
 #include "wv_model_lf.h"
 #include "wv_model_pred.h"
+#include "wv_model_rc.h"
 #include "wv_model_tables.h"
 
 namespace wv {
@@ -42,6 +43,30 @@ struct FrameConfig {
     int roi_enable      = 0;
     int roi_count       = 0;
 
+    // REF_CTRL
+    int last_slot       = 0;
+    int golden_slot     = 0;
+    int altref_slot     = 0;
+    int ref_enable      = 0;
+    int refresh_flags   = 0;
+
+    // Rate control and layers
+    int target_kbps     = 0;
+    int max_kbps        = 0;
+    int bucket_ms       = 0;
+    int initial_ms      = 0;
+    int frame_dur_us    = 0;
+    int layers_m1       = 0;
+    int period_m1       = 0;
+    int layer_restart   = 0;
+    int pattern[8]      = {0, 0, 0, 0, 0, 0, 0, 0};
+    int layer_kbps[3]   = {0, 0, 0};
+
+    // Events of this descriptor only, never copied to the next one
+    int abort           = 0;
+    int kf_reg          = 0;
+    int hold            = 0;
+
     // Model options, not descriptor fields
     int debug_candidates = 0;
     int recon_full = 0;
@@ -54,6 +79,9 @@ struct FrameConfig {
 // One descriptor per frame. A line "frame" starts the next descriptor, which
 // begins as a copy of the one before. The last descriptor repeats.
 bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, std::string &error);
+
+// Descriptor fields from the 48 descriptor words, as a PUSH takes them
+FrameConfig config_from_words(const uint32_t *words);
 bool check_config(const FrameConfig &config, std::string &error);
 
 // ----------------------------------------------------------------------------
@@ -165,14 +193,48 @@ struct SymRecord {
 // ----------------------------------------------------------------------------
 
 // ----------------------------------------------------------------------------
-// Probability context, the adaptable tables the coder uses
+// Probability context. coef and skip are the fields that key and intra-only
+// frames code and adapt. The transform-size and inter fields are carried
+// through unchanged, so that a context converts to and from the flat layout
+// of the Probability Engine Unit, section 2, without loss.
 // ----------------------------------------------------------------------------
 
+constexpr int kProbOfsTx8   = 0;
+constexpr int kProbOfsCoef  = 12;
+constexpr int kProbOfsSkip  = 1740;
+constexpr int kProbOfsInter = 1743;
+constexpr int kProbCtxSize  = 2039;
+
+constexpr int kCountWords     = 1024;
+constexpr int kCountFields    = 5;
+constexpr int kCountSkipWord  = 576;
+
 struct ProbContext {
+    uint8_t tx[kProbOfsCoef - kProbOfsTx8];
     uint8_t coef[4][2][2][6][6][3];
     uint8_t skip[3];
+    uint8_t inter[kProbCtxSize - kProbOfsInter];
 
     void set_defaults();
+    void to_flat(uint8_t *flat) const;
+    void from_flat(const uint8_t *flat);
+};
+
+// Context fields of one frame, derived as the decoder derives them
+struct ContextRules {
+    int frame_type      = 0;   // 0 key, 1 inter, 2 intra-only
+    int error_res       = 0;
+    int reset_ctx       = 0;   // coded reset_frame_context
+    int refresh_ctx     = 0;   // effective refresh_frame_context
+    int frame_parallel  = 0;   // effective frame_parallel_decoding_mode
+    int ctx_idx         = 0;   // coded and used frame_context_idx
+};
+
+// Compressed-header probability updates of one frame
+struct ProbUpdates {
+    int coef_update[4] = {0, 0, 0, 0};   // update_coef_probs flag per transform size
+    ProbContext before;                  // probabilities as loaded
+    ProbContext after;                   // probabilities the frame codes with
 };
 
 struct FrameState {
@@ -181,13 +243,18 @@ struct FrameState {
     int qindex = 0;
     int lf_level = 0;
     bool keyframe = true;
+    int show_frame = 1;
+    int layer = 0;
+    int last_was_key = 0;
+    ContextRules rules;
+    ProbContext context;        // as loaded, before the delta updates
+    ProbUpdates updates;
     Picture source;
     Picture recon;
     std::vector<SbItems> sbs;
     std::vector<LfBlock> lf_blocks;
     std::vector<std::vector<SymRecord>> tile_records;
     std::vector<uint8_t> frame_bytes;
-    ProbContext context;
     FILE *dump_candidates = nullptr;
     FILE *dump_ie_table = nullptr;
 };
@@ -199,27 +266,98 @@ bool ie_candidates(const FrameState &frame, int mi_row, int mi_col, int block_si
                    BlockCandidates &candidates, std::string &error);
 bool md_encode_frame(FrameState &frame, std::string &error);
 int lf_level_from_qindex(int qindex, bool keyframe, bool &defined);
-void prob_setup_frame(FrameState &frame);
 void tok_frame(FrameState &frame);
 void tok_counts(const FrameState &frame, std::vector<uint32_t> &counts);
 void bsw_write_frame(FrameState &frame);
+
+// ----------------------------------------------------------------------------
+// Probability contexts, adaptation and delta updates
+// ----------------------------------------------------------------------------
+
+ContextRules derive_context_rules(const FrameConfig &config, int frame_type);
+
+// The four saved contexts as the decoder holds them after the frame's resets
+void apply_context_resets(const ContextRules &rules, ProbContext saved[4]);
+
+// Backward adaptation of the coefficient probabilities. pre is the loaded
+// context, coded the probabilities after the delta updates, and every byte
+// other than a coded coefficient probability is taken from coded.
+void adapt_context(const ProbContext &pre, const ProbContext &coded,
+                   const std::vector<uint32_t> &counts, uint32_t update_factor, ProbContext &out);
+uint32_t update_factor(int frame_type, int last_was_key);
+
+// Context saved by a refreshing frame
+void pending_context(const FrameState &frame, const std::vector<uint32_t> &counts,
+                     ProbContext &out);
+
+// Chooses the compressed-header updates from the counts
+void choose_updates(const ProbContext &loaded, const std::vector<uint32_t> &counts,
+                    ProbUpdates &updates);
+
+// Compressed header of a key or intra-only frame
+std::vector<uint8_t> compressed_header(const ProbUpdates &updates);
+
+// Delta coding of one probability: the index the decoder maps back to
+// new_prob, the probability it derives from an index, and the bits of the
+// index's term-subexp code
+int delta_index(int new_prob, int old_prob);
+int delta_decode(int d, int old_prob);
+int delta_bits(int d);
+
+// Update choice terms: C(p) in 1/256 bit, the count-derived probability, the
+// gain of one update and the branch counts of a coefficient node
+int zero_cost(int p);
+int count_probability(uint32_t n0, uint32_t n1);
+int64_t update_gain(int old_prob, uint32_t n0, uint32_t n1, int &new_prob);
+void coef_branch_counts(const std::vector<uint32_t> &counts, int word, int node, uint32_t &n0,
+                        uint32_t &n1);
 
 // ----------------------------------------------------------------------------
 // Whole encoder
 // ----------------------------------------------------------------------------
 
 struct FrameStatus {
-    int tag;
+    int tag = 0;
     std::string outcome;
-    int bytes;
-    int qindex;
-    int lf_level;
-    int keyframe;
+    int bytes = 0;
+    int qindex = 0;
+    int lf_level = 0;
+    int keyframe = 0;
+    int frame_type = 0;
+    int layer = 0;
+    int show = 0;
+    int refresh = 0;
+};
+
+// Header of a frame that shows the lowest slot of a refresh mask, used to
+// let the decoder show a hidden frame in check streams
+std::vector<uint8_t> show_existing_frame(int refresh);
+
+// State that changes only when a frame commits
+struct RefSlot {
+    int width  = 0;
+    int height = 0;
+};
+
+struct CommittedState {
+    int frames_committed = 0;
+    int last_width = 0;
+    int last_height = 0;
+    int last_keyframe = 0;
+    int last_show = 0;
+    int last_intra_only = 0;
+    int kf_pending = 0;
+    int phase = 0;
+    int last_layer = 0;
+    RefSlot slots[8];
+    ProbContext contexts[4];
 };
 
 class Encoder {
 public:
+    Encoder();
     void set_config(const FrameConfig &config) { config_ = config; }
+    const CommittedState &committed() const { return state_; }
 
     bool encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
                 std::vector<uint8_t> &recon_nv12, std::vector<uint8_t> &recon_buffer,
@@ -227,10 +365,12 @@ public:
 
 private:
     FrameConfig config_;
-    int frames_committed_ = 0;
-    int last_width_ = 0;
-    int last_height_ = 0;
+    CommittedState state_;
+    RateControl rc_;
 };
+
+// Rate-control settings of a descriptor
+RcConfig rc_config(const FrameConfig &config);
 
 int encode_files(const std::string &config_path, const std::string &input_path,
                  const std::string &output_prefix, std::string &error);
