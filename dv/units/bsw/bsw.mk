@@ -5,5 +5,5 @@ bsw_bool_CSRC   := dv/units/bsw/bool_ref.cc
 bsw_bool_SEED   := 1
 bsw_frame_FILES := dv/units/bsw/tb_bsw_frame.f
 bsw_frame_TOP   := tb_bsw_frame
-bsw_frame_CSRC  := dv/units/bsw/bsw_ref.cc
+bsw_frame_CSRC  := dv/units/bsw/bsw_ref.cc dv/units/prob/prob_ref.cc dv/units/prob/prob_end_ref.cc
 bsw_frame_SEED  := 1

@@ -224,6 +224,12 @@ const int8_t kSegmentTree[14] = {2, 4, 6, 8, 10, 12, 0, -1, -2, -3, -4, -5, -6, 
 
 int g_errors = 0;
 
+// Probabilities the tiles are coded with: the default context with the
+// compressed header's updates applied
+uint8_t g_probs[2048];
+int g_updates = 0;
+int g_code_classes = 0;  // bit per code length seen: 5, 6, 8, 10 and 11 bits
+
 void fail(const std::string &what) {
   if (g_errors < 10) std::printf("bsw_ref: %s\n", what.c_str());
   g_errors++;
@@ -231,7 +237,7 @@ void fail(const std::string &what) {
 
 // Coefficient token as the decoder reads it, returning the level
 int read_coef(BoolDecoder &d, int ctx, bool skip_eob_check, bool *eob) {
-  const uint8_t *p = &vp9t_default_ctx[VP9T_OFS_COEF + ctx * 3];
+  const uint8_t *p = &g_probs[VP9T_OFS_COEF + ctx * 3];
   *eob = false;
   if (!skip_eob_check && !d.read(p[0])) {
     *eob = true;
@@ -303,7 +309,7 @@ void check_tile(int tile, const uint8_t *data, size_t size) {
         break;
       }
       case 2:
-        got = d.read(vp9t_default_ctx[VP9T_OFS_SKIP + (ctx & 3)]);
+        got = d.read(g_probs[VP9T_OFS_SKIP + (ctx & 3)]);
         value &= 1;
         break;
       case 3:
@@ -352,6 +358,45 @@ void check_tile(int tile, const uint8_t *data, size_t size) {
       return;
     }
     index++;
+  }
+}
+
+// Update code as the decoder's decode_term_subexp reads it
+int read_update_code(BoolDecoder &d) {
+  auto literal = [&d](int bits) {
+    int value = 0;
+    while (bits--) value = (value << 1) | d.read(128);
+    return value;
+  };
+  if (!d.read(128)) return literal(4);
+  if (!d.read(128)) return literal(4) + 16;
+  if (!d.read(128)) return literal(5) + 32;
+  int code = literal(7);
+  if (code >= 65) code = (code << 1) - 65 + d.read(128);
+  return code + 64;
+}
+
+}  // namespace
+
+extern "C" int per_cur(int index);
+extern "C" int per_upd_tx(int size);
+extern "C" int per_inv_remap(int code, int old_prob);
+
+namespace {
+
+// Reads one update entry and checks the new value against the frame-end
+// reference
+void read_entry(BoolDecoder &d, int offset, int *updates) {
+  int old_prob = g_probs[offset];
+  if (d.read(252)) {
+    int code = read_update_code(d);
+    g_code_classes |= code < 16 ? 1 : code < 32 ? 2 : code < 64 ? 4 : code < 129 ? 8 : 16;
+    g_probs[offset] = static_cast<uint8_t>(per_inv_remap(code, old_prob));
+    (*updates)++;
+  }
+  if (g_probs[offset] != per_cur(offset)) {
+    fail("probability " + std::to_string(offset) + " decodes to " +
+         std::to_string(g_probs[offset]) + ", expected " + std::to_string(per_cur(offset)));
   }
 }
 
@@ -439,12 +484,29 @@ extern "C" int bsw_ref_check() {
     }
     std::printf("\n");
   }
+  for (int index = 0; index < 2048; index++) {
+    g_probs[index] = index < static_cast<int>(sizeof(vp9t_default_ctx)) ? vp9t_default_ctx[index] : 0;
+  }
+  int updates = 0;
   for (int tx = 0; tx <= 3; tx++) {
-    if (d.read(128)) fail("coefficient update flag set");
+    int update_probs = d.read(128);
+    if (update_probs != per_upd_tx(tx)) fail("update_probs of size " + std::to_string(tx));
+    if (!update_probs) continue;
+    for (int ptype = 0; ptype < 2; ptype++) {
+      for (int ref = 0; ref < 2; ref++) {
+        for (int band = 0; band < 6; band++) {
+          for (int ctx = 0; ctx < (band == 0 ? 3 : 6); ctx++) {
+            int word = (((tx * 2 + ptype) * 2 + ref) * 6 + band) * 6 + ctx;
+            for (int node = 0; node < 3; node++) {
+              read_entry(d, VP9T_OFS_COEF + 3 * word + node, &updates);
+            }
+          }
+        }
+      }
+    }
   }
-  for (int i = 0; i < 3; i++) {
-    if (d.read(252)) fail("skip update flag set");
-  }
+  for (int i = 0; i < 3; i++) read_entry(d, VP9T_OFS_SKIP + i, &updates);
+  g_updates += updates;
   if (g_cfg.frame_type == 1) {
     for (int i = 0; i < 184; i++) {
       if (d.read(252)) fail("inter update flag set");
@@ -477,6 +539,10 @@ extern "C" int bsw_ref_check() {
   }
   return g_errors;
 }
+
+// Updates read from every compressed header so far
+extern "C" int bsw_ref_updates() { return g_updates; }
+extern "C" int bsw_ref_code_classes() { return g_code_classes; }
 
 // Writes the frame as a one-frame IVF file
 extern "C" int bsw_ref_write_ivf(const char *path) {

@@ -30,6 +30,23 @@ module tb_bsw_frame;
   );
   import "DPI-C" function void bsw_ref_byte(input int value);
   import "DPI-C" function int bsw_ref_check();
+  import "DPI-C" function int bsw_ref_updates();
+  import "DPI-C" function int bsw_ref_code_classes();
+  import "DPI-C" function int prob_ref_default(input int index);
+  import "DPI-C" function void per_set_pre(
+    input int index,
+    input int value
+  );
+  import "DPI-C" function void per_set_count(
+    input int word,
+    input int index,
+    input int value
+  );
+  import "DPI-C" function void per_clear_counts();
+  import "DPI-C" function void per_run(
+    input int adaptation,
+    input int after_key
+  );
   import "DPI-C" function int bsw_ref_write_ivf(input string path);
   import "DPI-C" function int bsw_ref_ffmpeg_flat(
     input string ivf,
@@ -469,14 +486,40 @@ module tb_bsw_frame;
     signal = 1'b0;
   endtask
 
-  // Loads the default context into the write-phase working set, then writes
-  // the frame and parses it back
+  // Counts of the frame end: none, or random counts of every coefficient and
+  // skip context, so that the compressed header carries updates
+  task automatic set_counts(input bit random);
+    per_clear_counts();
+    for (int word = 0; word < 1024; word++) begin
+      int fields[5];
+      for (int f = 0; f < 5; f++) fields[f] = 0;
+      if (random && word < 576 && $urandom_range(99) < 60) begin
+        for (int f = 0; f < 4; f++)
+        fields[f] = $urandom_range(($urandom_range(3) == 0) ? 200000 : 60);
+        fields[4] = fields[3] + $urandom_range(400);
+      end else if (random && word >= 576 && word < 579) begin
+        fields[0] = $urandom_range(5000);
+        fields[1] = $urandom_range(5000);
+      end
+      for (int f = 0; f < 5; f++) begin
+        count_mem[word][f*24+:24] = 24'(fields[f]);
+        per_set_count(word, f, fields[f]);
+      end
+    end
+  endtask
+
+  // Loads the default context into the write-phase working set, runs the
+  // frame end on the counts, then writes the frame and parses it back
   task automatic run_frame(input string name);
     int status;
     pulse(prob_setup);
     while (!prob_setup_done) @(negedge clk);
     pulse(prob_end);
     while (!prob_end_done) @(negedge clk);
+    for (int index = 0; index < 2048; index++) begin
+      per_set_pre(index, (prob_ref_default(index) < 0) ? 0 : prob_ref_default(index));
+    end
+    per_run(0, 0);
     coder_end[0].delete();
     coder_end[1].delete();
     pulse(bsw_start);
@@ -510,6 +553,7 @@ module tb_bsw_frame;
     cycles = 0;
     errors = 0;
     foreach (count_mem[word]) count_mem[word] = '0;
+    per_clear_counts();
     ready_percent = 70;
     rst_n         = 1'b0;
     stop          = 1'b0;
@@ -558,7 +602,9 @@ module tb_bsw_frame;
       $display("ffmpeg check of the two-tile keyframe failed");
     end
 
-    // Random records in several header configurations
+    // Random records in several header configurations, with counts that
+    // give compressed-header updates
+    set_counts(1'b1);
     set_cfg(FRAME_KEY, 642, 358, 1, 1'b1);
     random_tile(0, 900, 1'b1);
     random_tile(1, 700, 1'b1);
@@ -576,6 +622,14 @@ module tb_bsw_frame;
     load_symbols(8);
     run_frame("random inter header 2048x128, eight tiles, slow memory");
     ready_percent = 70;
+    if (bsw_ref_code_classes() != 5'h1f) begin
+      errors++;
+      $display("update codes of every length were not coded (lengths seen %b)",
+               bsw_ref_code_classes());
+    end else begin
+      $display("%0d compressed-header updates parsed back", bsw_ref_updates());
+    end
+    set_counts(1'b0);
 
     // An output buffer too small for the frame raises overflow, and a stop
     // returns the writer to idle for the next frame
