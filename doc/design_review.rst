@@ -48,12 +48,14 @@ is built.
        uses slot 0. The same happens for error-resilient frames and for reset_frame_context on inter frames.
      - high
      - Context fields are derived as the decoder derives them (microarchitecture, section 2.4).
-     - prob_ctx (unit), ctrl_random (unit)
+     - prob_ctx and prob_adapt (unit), ctrl_random (unit), top_seq_ctx_64 (key, intra-only and
+       error-resilient frames on every frame_context_idx)
    * - R2-2
      - After a keyframe and a dropped inter frame, adaptation takes its update factor from the dropped frame.
      - high
      - The last-frame-was-key flag is committed state.
-     - not yet covered (adaptation not built)
+     - prob_adapt (unit, update factor from the committed flag in the frame configuration). The
+       top-level case needs inter frames, which are not built.
    * - R2-3
      - A staging read right after its last write can return stale bytes, and a commit before the last B can
        commit a frame whose B later returns SLVERR.
@@ -70,7 +72,8 @@ is built.
      - A shown intra-only frame corrupts the header, because intra_only is read only when show_frame is 0.
      - high
      - Intra-only frames are coded hidden, with frame_context_idx 0.
-     - not yet covered (intra-only frames not encoded yet)
+     - bsw_frame (unit, header parsed back), top_seq_ctx_64 (hidden intra-only frames, byte for byte
+       with the model and read by ffmpeg without error)
    * - R3-1
      - The partition search needs about 2.5 times its budget.
      - high

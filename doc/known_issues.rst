@@ -61,16 +61,15 @@ The following features of the requirements are not built yet.
    * - Cost tables and coefficient rate
      - The probability engine defines the read port only. The transform unit's rate field is zero and
        no decision uses it.
-   * - Backward adaptation and compressed-header updates
-     - Counts are kept by the tokenizer and not read. Frames must use refresh_frame_context 0 or
-       frame_parallel_decoding_mode 1.
+   * - Adaptation of inter-frame probabilities
+     - Delta updates of the coefficient and skip probabilities and coefficient adaptation run on every
+       frame. Inter frames would also need the adaptation of skip, mode, reference, partition and
+       motion vector probabilities, which is not built.
    * - CBR and VBR rate control, drops
      - Rate control runs constant QP. The bucket ports exist.
    * - Temporal layers and ROI segmentation
      - The TLAYER_EN and ROI_EN parameters remove registers only. The layer and keyframe-overflow rules
        are in the interface specification. Segment ids are always 0.
-   * - Intra-only frames
-     - The frame controller resolves them, but the datapath codes keyframes only.
    * - Line and branch coverage, make synth and make pnr in CI
      - Coverage has not been measured. Synthesis figures are in the synthesis document where they were
        measured.
@@ -116,6 +115,17 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Scan tables held twice
      - The transform unit and the tokenizer each carry their own generated copy of the VP9 scan tables.
        One shared package would serve both.
+   * - Delta update choice
+     - The gain of an update counts only the binary branch costs of each coefficient node, not the
+       token tree below node 2 that shares its probability, and the new probability is always the
+       count-derived one, with no search around it. Both are exact and stated, but can miss a better
+       update.
+   * - Frame-end reference
+     - The C++ reference of prob_adapt and of the writer test's update parser was written by the
+       designer of the probability engine. The top-level tests compare with the encoder model.
+   * - Frame-end time
+     - The frame end reads one probability a cycle in two passes, about 4,140 cycles per frame, which
+       counts against the 30,000-cycle serial remainder of a frame.
    * - Simulator crash
      - One run with memory tracing ended in a crash of the simulator's foreign code. It was not
        reproduced.

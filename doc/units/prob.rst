@@ -419,18 +419,48 @@ The entries are laid out as follows.
 8 Verification
 ==============
 
-prob_ctx (dv/units/prob) runs 160 frames of random type, error-resilient
-flag, reset_frame_context, refresh flag and index through setup, end and a
-random commit (75 percent) or discard, half of them with the next frame's
-setup ahead of the decision, a dropped frame restarting the frame behind it,
-and a stop in mid-load every 23 frames. Each frame overwrites word 0 of its
-encode working set with its own signature, standing in for adaptation, and
-the loaded working set of every frame is read back through both writer
-ports and compared with a reference of the decoder's context rules (every
-byte on every eighth frame, word 0 otherwise). The test passes in the
-simulator and in Verilator. wv_prob_chk asserts that the saved contexts
-change only in a commit cycle, that a commit has a pending context with the
-same rules, and that a capture never writes a slot a saved context points
-at. dv/formal/prob proves without a bound (abc pdr) that the saved contexts
-change only in the cycle after a commit and that no pool write reaches a
-slot a saved or pending context holds. It passes on this version.
+The unit tests are listed below. Both pass in the simulator (``make test``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Test
+     - Checks
+   * - prob_ctx
+     - 160 frames of random type, error-resilient flag, reset_frame_context,
+       refresh flag and index through setup, end and a random commit (75
+       percent) or discard, half of them with the next frame's setup ahead of
+       the decision, a dropped frame restarting the frame behind it, and a
+       stop in mid-load every 23 frames. Each frame overwrites word 0 of its
+       encode working set with its own signature, so that every frame leaves
+       its own context behind, and runs its frame end with no counts. The
+       loaded working set is compared with a reference of the decoder's
+       context rules (every byte on every eighth frame, word 0 otherwise),
+       and the write-phase set is read back through both writer ports.
+   * - prob_adapt
+     - 48 frames of key, intra-only and inter type with random context
+       fields, frame_parallel_decoding_mode and last-frame-was-key flag, with
+       dense, sparse, absent or very large counts, commits, discards,
+       restarts after a discard, and a stop in mid-frame-end every seventh
+       frame. After each frame end, update_probs, every byte of P_cur through
+       the writer ports and every entry of the update store are compared
+       with a C++ reference written from sections 4.3 to 4.6
+       (dv/units/prob/prob_end_ref.cc), and the pending context is checked
+       through the loads of later frames. The test fails unless updates,
+       adaptation, both values of update_probs and restarts occur, and unless
+       the frame end stays within 4,300 cycles (4,137 measured).
+
+wv_prob_chk asserts that the saved contexts change only in a commit cycle,
+that a commit has a pending context with the same rules, and that a frame
+end never writes a slot a saved context points at. dv/formal/prob proves
+without a bound (abc pdr) that the saved contexts change only in the cycle
+after a commit and that no pool write reaches a slot a saved or pending
+context holds. The frame-end pipeline takes part in the proof as built, with
+its counts, the working-set bytes and its divider result free, so every
+pool write of the frame end is covered. It passes on this version (17
+seconds).
+
+The reference of prob_adapt was written by the designer of the unit. The
+top-level tests compare the same frame end with the encoder model, which
+was written from this document by the verification team.

@@ -1,6 +1,8 @@
 # Context store: the four saved contexts of wv_prob change only in the cycle
 # after fctl_prob_commit_i, and no pool write reaches a slot that a saved or
-# pending context holds. Unbounded proof (abc pdr). RAM and ROM data are cut
+# pending context holds. Unbounded proof (abc pdr). The frame-end pipeline
+# runs as built, with its counts and working-set bytes free, so its pool
+# writes are covered. RAM and ROM data and the frame-end arithmetic are cut
 # free, because no property reads them.
 [options]
 mode prove
@@ -9,10 +11,10 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DFORMAL --top wv_prob_formal fakeregfile_128x64.sv fakeregfile_64x64.sv wv_pkg.sv wv_prob_pkg.sv wv_ram_1r1w.sv wv_prob_default_rom.sv wv_prob_ctx_rule.sv wv_prob.sv wv_prob_formal.sv
+read_slang -DFORMAL --top wv_prob_formal fakeregfile_128x64.sv fakeregfile_64x64.sv wv_pkg.sv wv_tok_pkg.sv wv_prob_pkg.sv wv_prob_end_pkg.sv wv_ram_1r1w.sv wv_prob_default_rom.sv wv_prob_ctx_rule.sv wv_prob_div.sv wv_prob_end.sv wv_prob.sv wv_prob_formal.sv
 prep -top wv_prob_formal
 flatten
-cutpoint w:u_dut.pool_rdata w:u_dut.enc_rdata w:u_dut.rom_data
+cutpoint w:u_dut.pool_rdata w:u_dut.enc_rdata w:u_dut.rom_data w:u_dut.u_end.div_quo w:u_dut.u_end.cand_prob_q
 setundef -anyseq
 opt_clean
 
@@ -20,9 +22,13 @@ opt_clean
 ../../../rtl/common/macros/fakeregfile_128x64.sv
 ../../../rtl/common/macros/fakeregfile_64x64.sv
 ../../../rtl/common/wv_pkg.sv
+../../../rtl/tok/wv_tok_pkg.sv
 ../../../rtl/prob/wv_prob_pkg.sv
+../../../rtl/prob/wv_prob_end_pkg.sv
 ../../../rtl/common/wv_ram_1r1w.sv
 ../../../rtl/prob/wv_prob_default_rom.sv
 ../../../rtl/prob/wv_prob_ctx_rule.sv
+../../../rtl/prob/wv_prob_div.sv
+../../../rtl/prob/wv_prob_end.sv
 ../../../rtl/prob/wv_prob.sv
 wv_prob_formal.sv

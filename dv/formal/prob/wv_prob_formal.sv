@@ -15,7 +15,10 @@ module wv_prob_formal
     input wv_frame_cfg_t                        commit_cfg_i,
     input logic                                 discard_i,
     input logic          [1:0]                  rd_en_i,
-    input logic          [1:0][PROB_ADDR_W-1:0] rd_addr_i
+    input logic          [1:0][PROB_ADDR_W-1:0] rd_addr_i,
+    input logic                                 upd_en_i,
+    input logic          [     PROB_ADDR_W-1:0] upd_addr_i,
+    input logic          [               119:0] cnt_data_i
 );
 
   logic rst_n_q;
@@ -67,9 +70,16 @@ module wv_prob_formal
       .fctl_prob_commit_i    (commit_i),
       .fctl_prob_commit_cfg_i(commit_cfg_i),
       .fctl_prob_discard_i   (discard_i),
+      .prob_tok_cnt_en_o     (),
+      .prob_tok_cnt_addr_o   (),
+      .tok_prob_cnt_data_i   (cnt_data_i),
       .bsw_prob_rd_en_i      (rd_en_i),
       .bsw_prob_rd_addr_i    (rd_addr_i),
-      .prob_bsw_rd_data_o    ()
+      .prob_bsw_rd_data_o    (),
+      .bsw_prob_upd_en_i     (upd_en_i),
+      .bsw_prob_upd_addr_i   (upd_addr_i),
+      .prob_bsw_upd_data_o   (),
+      .prob_bsw_upd_tx_o     ()
   );
 
 endmodule : wv_prob_formal

@@ -40,9 +40,12 @@ What the RTL does now:
   buffers, committed reference and context state, abort, flush, keyframe requests, bus-error halt,
   configuration checks, a status FIFO and an interrupt.
 - Constant-QP rate control.
+- Hidden intra-only frames, compressed-header updates of the coefficient and skip probabilities chosen
+  from the frame's counts, and backward adaptation of the coefficient probabilities into the four saved
+  contexts.
 
-Not built yet: inter frames and motion estimation, partition search and the budget guard, backward
-adaptation and compressed-header updates, CBR and VBR rate control, temporal layers and ROI
+Not built yet: inter frames and motion estimation, partition search and the budget guard, adaptation
+of the inter-frame probabilities, CBR and VBR rate control, temporal layers and ROI
 segmentation (the build parameters TLAYER_EN and ROI_EN exist and reduce the register file only). The
 full list, with reasons, is in the known issues document (`doc/known_issues.rst`).
 
