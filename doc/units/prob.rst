@@ -253,17 +253,67 @@ probability and P_pre everywhere else.
 
 Backward adaptation runs when the frame has error_resilient_mode 0 and
 frame_parallel_decoding_mode 0, as in the decoder, and its result is kept
-only where the frame refreshes its context. It adapts the coefficient
-probabilities only, because the decoder adapts nothing else after a
-keyframe or an intra-only frame. Each coded coefficient probability with
+only where the frame refreshes its context. Each adapted probability with
 old value o = P_pre (not P_cur, as in the decoder, which starts from the
 context it loaded) and counts (n0, n1) becomes
 
-  a = (o * (256 - f) + p* * f + 128) >> 8, with f = floor(u * min(n0 + n1, 24) / 24),
+  a = (o * (256 - f) + p* * f + 128) >> 8, with f = floor(u * min(n0 + n1, s) / s).
 
-where the update factor u is 128 for an inter frame whose committed
-last-frame-was-key flag (``last_was_key`` of the frame configuration) is
-set, and 112 for every other frame. A pair with no counts keeps o.
+A pair with no counts keeps o. The groups adapted, with their saturation s
+and update factor u, are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Group
+     - Frames
+     - s, u
+   * - Coded coefficient probabilities
+     - every frame type
+     - 24, and u = 128 on an inter frame whose committed last-frame-was-key
+       flag (``last_was_key`` of the frame configuration) is set, else 112
+   * - Skip, intra_inter, single_ref, inter mode, y mode, uv mode,
+       partition, MV joint, and per MV component the sign, classes, class0,
+       bits, class0_fp and fp
+     - inter frames only
+     - 20, 128
+
+The transform size, interpolation filter, compound and high-precision MV
+probabilities are never adapted, because the frames use tx_mode
+ALLOW_32X32, the EIGHTTAP filter, single reference and
+allow_high_precision_mv 0.
+
+The counts of a tree probability are sums over the leaves of its tree: n0
+sums the leaves under its zero branch and n1 those under its one branch.
+The count word of each group is given in Tokenizer and counts, section 5,
+and the leaves of each node are listed below. Intra modes are numbered in
+the specification's order (DC 0, V 1, H 2, D45 3, D135 4, D117 5, D153 6,
+D207 7, D63 8, TM 9), inter modes as NEARESTMV 0, NEARMV 1, ZEROMV 2 and
+NEWMV 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Tree
+     - Nodes, as zero leaves against one leaves
+   * - Intra mode (y and uv)
+     - {DC} : rest; {TM} : rest but DC; {V} : {H, D45, D135, D117, D153,
+       D207, D63}; {H, D135, D117} : {D45, D153, D207, D63}; {H} : {D135,
+       D117}; {D135} : {D117}; {D45} : {D153, D207, D63}; {D63} : {D153,
+       D207}; {D153} : {D207}
+   * - Partition, MV joint, class0_fp, fp (four leaves 0 to 3)
+     - {0} : {1, 2, 3}; {1} : {2, 3}; {2} : {3}
+   * - Inter mode
+     - {ZEROMV} : {NEARESTMV, NEARMV, NEWMV}; {NEARESTMV} : {NEARMV, NEWMV};
+       {NEARMV} : {NEWMV}
+   * - MV class (leaves 0 to 10)
+     - {0} : {1..10}; {1} : {2..10}; {2, 3} : {4..10}; {2} : {3};
+       {4, 5} : {6..10}; {4} : {5}; {6} : {7..10}; {7, 8} : {9, 10};
+       {7} : {8}; {9} : {10}
+   * - Binary (skip, intra_inter, single_ref, sign, class0, each MV bit)
+     - {0} : {1}
 
 4.6 Pending context
 -------------------
@@ -280,7 +330,10 @@ The pending context is written byte for byte as given below.
    * - Coded coefficient probabilities
      - a
      - P_cur
-   * - All other bytes (skip included)
+   * - Groups of the second row of the table above, on inter frames
+     - a
+     - P_cur
+   * - All other bytes
      - P_cur
      - P_cur
 
@@ -291,15 +344,17 @@ through its configuration. A frame N+1 that was set up on N's pending
 context and is restarted after N is dropped loads its context again from
 the committed state, and runs its frame end only after that.
 
+Inter frames are not coded yet, so the adaptation of the inter-frame groups
+is exercised by the unit test only, and the tokenizer does not yet count
+their symbols.
+
 4.7 Timing
 ----------
 
-Each pass reads one byte of the context a cycle over all 2,048 bytes, with
-one count read a cycle, through a pipeline of about 20 stages, so the frame
-end takes about 4,200 cycles. The inter-frame groups are copied from P_pre.
-Adaptation of the skip, mode, reference, partition and motion vector
-probabilities of inter frames is not built, so an inter frame that adapts
-would not match the decoder.
+Each pass reads one byte of the context a cycle, and one count word a
+cycle. A byte whose leaves span two or three count words (intra modes and
+MV classes) takes one cycle a word. With a pipeline of about 25 stages the
+frame end takes about 4,460 cycles.
 
 5 Writer read ports
 ===================
@@ -449,7 +504,7 @@ The unit tests are listed below. Both pass in the simulator (``make test``).
        (dv/units/prob/prob_end_ref.cc), and the pending context is checked
        through the loads of later frames. The test fails unless updates,
        adaptation, both values of update_probs and restarts occur, and unless
-       the frame end stays within 4,300 cycles (4,137 measured).
+       the frame end stays within 4,600 cycles (4,457 measured).
 
 wv_prob_chk asserts that the saved contexts change only in a commit cycle,
 that a commit has a pending context with the same rules, and that a frame

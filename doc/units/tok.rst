@@ -163,16 +163,35 @@ given below.
      - Partition, by partition context
      - partition
    * - 595 to 602
-     - Y mode by size group, two words a group (inter frames)
+     - Y mode by size group, two words a group (inter frames), at
+       595 + 2 * group
      - mode mod 5 in word mode / 5
    * - 603 to 622
-     - UV mode by y mode, two words a y mode
+     - UV mode by y mode, two words a y mode, at 603 + 2 * y mode
      - uv mode mod 5 in word uv mode / 5
    * - 623 to 624
      - Segment id
      - id mod 5 in word id / 5
-   * - 625 to 1023
-     - Reserved for transform size and inter symbols
+   * - 625 to 628
+     - intra_inter, by context
+     - value
+   * - 629 to 638
+     - single_ref, word 629 + 2 * context + node
+     - value
+   * - 639 to 645
+     - Inter mode, by context
+     - NEARESTMV 0, NEARMV 1, ZEROMV 2, NEWMV 3
+   * - 646
+     - MV joint
+     - joint
+   * - 647 to 672
+     - MV component c (0 vertical, 1 horizontal) at 647 + 13 * c + w: sign
+       (w 0), class (w 1 to 3), class0 (w 4), bits (w 5 to 9), class0_fp
+       (w 10 and 11, by class0 value), fp (w 12)
+     - sign, class0 and fp: value. Class: class mod 5 in w = 1 + class / 5.
+       Bit j with value v: field 2 * (j mod 2) + v in w = 5 + j / 2
+   * - 673 to 1023
+     - Reserved
      -
 
 A coefficient record increments field 4 and its level or EOB field in one

@@ -260,6 +260,7 @@ module wv_prob
       .stop_i             (fctl_prob_stop_i),
       .start_i            ((state_q == ST_IDLE) && fctl_prob_end_i && !fctl_prob_setup_i),
       .adapt_i            (end_adapt),
+      .inter_i            (fctl_prob_enc_cfg_i.frame_type == FRAME_INTER),
       .after_key_i        (end_after_key),
       .done_o             (end_done),
       .end_work_re_o      (end_work_re),

@@ -21,6 +21,7 @@ module wv_prob_end
     input  logic                   stop_i,
     input  logic                   start_i,
     input  logic                   adapt_i,
+    input  logic                   inter_i,
     input  logic                   after_key_i,
     output logic                   done_o,
     // Encode working set, one cycle of latency
@@ -45,14 +46,15 @@ module wv_prob_end
 
   localparam int unsigned BYTES = CTX_WORDS * 16;
   localparam int unsigned BYTE_W = PROB_ADDR_W;
-  localparam int unsigned TOTAL_W = CNT_W + 2;  // holds the sum of three fields
+  localparam int unsigned TOTAL_W = CNT_W + 4;  // holds the sum of eleven fields
+  localparam int unsigned PART_W = CNT_W + 3;  // holds the sum of five fields
   localparam int unsigned NUM_W = TOTAL_W + 8;
   localparam int unsigned SAT_W = 5;
-  localparam int unsigned GAIN_W = 42;
-  localparam int unsigned ACC_W = 50;
+  localparam int unsigned GAIN_W = 44;
+  localparam int unsigned ACC_W = 52;
+  localparam int unsigned MASK_W = 15;
   localparam int unsigned COEF_FIRST = PROB_OFS_COEF;
   localparam int unsigned COEF_END = PROB_OFS_COEF + 3 * COEF_CTXS;
-  localparam int unsigned SKIP_END = PROB_OFS_SKIP + 3;
   localparam int unsigned CTXS_PER_TX = COEF_CTXS / TX_SIZES;
   localparam logic signed [GAIN_W-1:0] FLAG_COST = GAIN_W'(BIT_COST[4] - BIT_COST[252]);
   localparam logic [ACC_W-1:0] TX_FLAGS_COST = ACC_W'(396 * BIT_COST[252]);
@@ -65,15 +67,31 @@ module wv_prob_end
     ST_DONE
   } state_e;
 
+  // How a byte is treated
+  typedef enum logic [1:0] {
+    KIND_NONE = 2'd0,
+    KIND_COEF = 2'd1,
+    KIND_SKIP = 2'd2,
+    KIND_TREE = 2'd3
+  } kind_e;
+
+  // Count source of a byte past the coefficients
+  typedef struct packed {
+    logic [1:0]            kind;
+    logic [1:0]            words;
+    logic [CNT_ADDR_W-1:0] word;
+    logic [MASK_W-1:0]     zeros;
+    logic [MASK_W-1:0]     ones;
+  } tail_source_t;
+
   // Position of one byte and its counts
   typedef struct packed {
     logic [BYTE_W-1:0]  index;
+    kind_e              kind;
     logic [1:0]         node;
-    logic               skip;
-    logic               coded;
     logic [1:0]         tx;
     logic [7:0]         old;
-    logic [CNT_W-1:0]   zeros;
+    logic [TOTAL_W-1:0] zeros;
     logic [TOTAL_W-1:0] ones;
     logic [TOTAL_W-1:0] total;
     logic [SAT_W-1:0]   sat;
@@ -81,36 +99,68 @@ module wv_prob_end
 
   localparam int unsigned END_ITEM_W = $bits(end_item_t);
 
+  // One count word of a byte on its way to the accumulator
+  typedef struct packed {
+    end_item_t         item;
+    logic [1:0]        step;
+    logic              last;
+    logic [MASK_W-1:0] zero_mask;
+    logic [MASK_W-1:0] one_mask;
+  } end_read_t;
+
   // ===========================================================================
   // Pass sequencer
   // ===========================================================================
-  state_e                             state_q;
-  logic                               pass_q;
-  logic   [      BYTE_W:0]            issue_q;
-  logic   [           1:0]            node_q;
-  logic   [           2:0]            ctx_q;
-  logic   [           2:0]            band_q;
-  logic   [           7:0]            tx_ctx_q;
-  logic   [           1:0]            tx_q;
-  logic   [CNT_ADDR_W-1:0]            cnt_word_q;
-  logic                               adapt_q;
-  logic                               after_key_q;
-  logic                               issue;
-  logic                               in_coef;
-  logic                               in_skip;
-  logic                               last_out;
-  logic   [  TX_SIZES-1:0]            upd_tx_q;
-  logic   [  TX_SIZES-1:0][ACC_W-1:0] acc_q;
+  state_e                                   state_q;
+  logic                                     pass_q;
+  logic         [      BYTE_W:0]            issue_q;
+  logic         [           1:0]            step_q;
+  logic         [           1:0]            node_q;
+  logic         [           2:0]            ctx_q;
+  logic         [           2:0]            band_q;
+  logic         [           7:0]            tx_ctx_q;
+  logic         [           1:0]            tx_q;
+  logic         [CNT_ADDR_W-1:0]            cnt_word_q;
+  logic                                     adapt_q;
+  logic                                     inter_q;
+  logic                                     after_key_q;
+  logic                                     issue;
+  logic                                     issue_last;
+  logic                                     in_coef;
+  logic                                     in_tail;
+  logic                                     coded;
+  tail_source_t                             tail;
+  kind_e                                    issue_kind;
+  logic                                     last_out;
+  logic         [  TX_SIZES-1:0]            upd_tx_q;
+  logic         [  TX_SIZES-1:0][ACC_W-1:0] acc_q;
 
-  assign issue = (state_q == ST_PASS) && (issue_q != (BYTE_W + 1)'(BYTES));
+  assign issue   = (state_q == ST_PASS) && (issue_q != (BYTE_W + 1)'(BYTES));
   assign in_coef = (issue_q >= (BYTE_W + 1)'(COEF_FIRST)) && (issue_q < (BYTE_W + 1)'(COEF_END));
-  assign in_skip = (issue_q >= (BYTE_W + 1)'(PROB_OFS_SKIP)) && (issue_q < (BYTE_W + 1)'(SKIP_END));
+  assign in_tail = (issue_q >= (BYTE_W + 1)'(TAIL_FIRST)) && (issue_q < (BYTE_W + 1)'(BYTES));
+  assign coded   = !((band_q == 3'd0) && (ctx_q >= 3'd3));
+
+  always_comb begin
+    tail = '0;
+    if (in_tail) begin
+      tail = tail_source_t'(TAIL_SOURCE[BYTE_W'(issue_q-(BYTE_W+1)'(TAIL_FIRST))]);
+    end
+    if (in_coef) begin
+      issue_kind = coded ? KIND_COEF : KIND_NONE;
+    end else begin
+      issue_kind = kind_e'(tail.kind);
+    end
+  end
+
+  // A byte whose counts span several words takes one cycle a word
+  assign issue_last = !in_tail || (step_q == (tail.words - 2'd1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= ST_IDLE;
       pass_q      <= 1'b0;
       adapt_q     <= 1'b0;
+      inter_q     <= 1'b0;
       after_key_q <= 1'b0;
     end else if (stop_i) begin
       state_q <= ST_IDLE;
@@ -122,6 +172,7 @@ module wv_prob_end
             state_q     <= ST_PASS;
             pass_q      <= 1'b0;
             adapt_q     <= adapt_i;
+            inter_q     <= inter_i;
             after_key_q <= after_key_i;
           end
         end
@@ -153,6 +204,7 @@ module wv_prob_end
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_q    <= '0;
+      step_q     <= '0;
       node_q     <= '0;
       ctx_q      <= '0;
       band_q     <= '0;
@@ -161,6 +213,7 @@ module wv_prob_end
       cnt_word_q <= '0;
     end else if (stop_i || (state_q == ST_IDLE) || (state_q == ST_DECIDE)) begin
       issue_q    <= '0;
+      step_q     <= '0;
       node_q     <= '0;
       ctx_q      <= '0;
       band_q     <= '0;
@@ -168,7 +221,10 @@ module wv_prob_end
       tx_q       <= '0;
       cnt_word_q <= '0;
     end else if (issue) begin
-      issue_q <= issue_q + 1'b1;
+      step_q <= issue_last ? 2'd0 : step_q + 2'd1;
+      if (issue_last) begin
+        issue_q <= issue_q + 1'b1;
+      end
       if (in_coef) begin
         node_q <= (node_q == 2'd2) ? 2'd0 : node_q + 1'b1;
         if (node_q == 2'd2) begin
@@ -182,22 +238,20 @@ module wv_prob_end
             tx_q <= tx_q + 1'b1;
           end
         end
-      end else if (in_skip) begin
-        cnt_word_q <= cnt_word_q + 1'b1;
       end
     end
   end
 
   assign end_work_re_o       = issue;
   assign end_work_raddr_o    = CTX_WADDR_W'(issue_q[BYTE_W-1:4]);
-  assign prob_tok_cnt_en_o   = issue && (in_coef || in_skip);
-  assign prob_tok_cnt_addr_o = cnt_word_q;
+  assign prob_tok_cnt_en_o   = issue && (issue_kind != KIND_NONE);
+  assign prob_tok_cnt_addr_o = in_coef ? cnt_word_q : tail.word + CNT_ADDR_W'(step_q);
 
   // ===========================================================================
   // Read stage
   // ===========================================================================
   logic      rd_valid_q;
-  end_item_t rd_item_q;
+  end_read_t rd_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -211,52 +265,131 @@ module wv_prob_end
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      rd_item_q       <= '0;
-      rd_item_q.index <= BYTE_W'(issue_q);
-      rd_item_q.node  <= node_q;
-      rd_item_q.skip  <= in_skip;
-      rd_item_q.coded <= in_coef && !((band_q == 3'd0) && (ctx_q >= 3'd3));
-      rd_item_q.tx    <= tx_q;
+      rd_q            <= '0;
+      rd_q.item.index <= BYTE_W'(issue_q);
+      rd_q.item.kind  <= issue_kind;
+      rd_q.item.node  <= node_q;
+      rd_q.item.tx    <= tx_q;
+      rd_q.step       <= step_q;
+      rd_q.last       <= issue_last;
+      rd_q.zero_mask  <= tail.zeros;
+      rd_q.one_mask   <= tail.ones;
     end
   end
 
-  // Branch counts of the node
-  logic      [CNT_W-1:0] field    [CNT_FIELDS];
-  end_item_t             cnt_item;
+  // The RAM outputs are registered before any arithmetic
+  logic                       word_valid_q;
+  end_read_t                  word_q;
+  logic      [CNT_WORD_W-1:0] word_counts_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_valid_q <= 1'b0;
+    end else if (stop_i) begin
+      word_valid_q <= 1'b0;
+    end else begin
+      word_valid_q <= rd_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_q) begin
+      word_q          <= rd_q;
+      word_q.item.old <= work_end_rdata_i[rd_q.item.index[3:0]*8+:8];
+      word_counts_q   <= tok_prob_cnt_data_i;
+    end
+  end
+
+  // ===========================================================================
+  // Branch counts of one word
+  // ===========================================================================
+  logic [ CNT_W-1:0] field      [CNT_FIELDS];
+  logic [PART_W-1:0] part_zeros;
+  logic [PART_W-1:0] part_ones;
 
   always_comb begin
+    logic [MASK_W-1:0] zero_mask;
+    logic [MASK_W-1:0] one_mask;
     for (int idx = 0; idx < CNT_FIELDS; idx++) begin
-      field[idx] = tok_prob_cnt_data_i[idx*CNT_W+:CNT_W];
+      field[idx] = word_counts_q[idx*CNT_W+:CNT_W];
     end
-    cnt_item     = rd_item_q;
-    cnt_item.old = work_end_rdata_i[rd_item_q.index[3:0]*8+:8];
-    if (rd_item_q.skip) begin
-      cnt_item.zeros = field[0];
-      cnt_item.ones  = TOTAL_W'(field[1]);
-    end else if (!rd_item_q.coded) begin
-      cnt_item.zeros = '0;
-      cnt_item.ones  = '0;
+    zero_mask  = word_q.zero_mask >> (CNT_FIELDS * word_q.step);
+    one_mask   = word_q.one_mask >> (CNT_FIELDS * word_q.step);
+    part_zeros = '0;
+    part_ones  = '0;
+    unique case (word_q.item.kind)
+      KIND_COEF: begin
+        unique case (word_q.item.node)
+          2'd0: begin
+            part_zeros = PART_W'(field[CNT_FIELD_EOB]);
+            part_ones  = PART_W'(field[CNT_FIELD_BRANCH]) - PART_W'(field[CNT_FIELD_EOB]);
+          end
+          2'd1: begin
+            part_zeros = PART_W'(field[CNT_FIELD_ZERO]);
+            part_ones  = PART_W'(field[CNT_FIELD_ONE]) + PART_W'(field[CNT_FIELD_TWO]);
+          end
+          default: begin
+            part_zeros = PART_W'(field[CNT_FIELD_ONE]);
+            part_ones  = PART_W'(field[CNT_FIELD_TWO]);
+          end
+        endcase
+      end
+      KIND_SKIP, KIND_TREE: begin
+        for (int idx = 0; idx < CNT_FIELDS; idx++) begin
+          part_zeros = part_zeros + (zero_mask[idx] ? PART_W'(field[idx]) : '0);
+          part_ones  = part_ones + (one_mask[idx] ? PART_W'(field[idx]) : '0);
+        end
+      end
+      default: begin
+        part_zeros = '0;
+        part_ones  = '0;
+      end
+    endcase
+  end
+
+  logic                   part_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the masks end here
+  end_read_t              part_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [PART_W-1:0] part_zeros_q;
+  logic      [PART_W-1:0] part_ones_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_valid_q <= 1'b0;
+    end else if (stop_i) begin
+      part_valid_q <= 1'b0;
     end else begin
-      unique case (rd_item_q.node)
-        2'd0: begin
-          cnt_item.zeros = field[CNT_FIELD_EOB];
-          cnt_item.ones  = TOTAL_W'(field[CNT_FIELD_BRANCH]) - TOTAL_W'(field[CNT_FIELD_EOB]);
-        end
-        2'd1: begin
-          cnt_item.zeros = field[CNT_FIELD_ZERO];
-          cnt_item.ones  = TOTAL_W'(field[CNT_FIELD_ONE]) + TOTAL_W'(field[CNT_FIELD_TWO]);
-        end
-        default: begin
-          cnt_item.zeros = field[CNT_FIELD_ONE];
-          cnt_item.ones  = TOTAL_W'(field[CNT_FIELD_TWO]);
-        end
-      endcase
+      part_valid_q <= word_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (word_valid_q) begin
+      part_q       <= word_q;
+      part_zeros_q <= part_zeros;
+      part_ones_q  <= part_ones;
     end
   end
 
   // ===========================================================================
-  // Total, numerator and saturated count
+  // Sum over the words of a byte
   // ===========================================================================
+  logic [TOTAL_W-1:0] sum_zeros;
+  logic [TOTAL_W-1:0] sum_ones;
+  logic [TOTAL_W-1:0] run_zeros_q;
+  logic [TOTAL_W-1:0] run_ones_q;
+
+  assign sum_zeros = TOTAL_W'(part_zeros_q) + ((part_q.step == '0) ? '0 : run_zeros_q);
+  assign sum_ones  = TOTAL_W'(part_ones_q) + ((part_q.step == '0) ? '0 : run_ones_q);
+
+  always_ff @(posedge clk_i) begin
+    if (part_valid_q) begin
+      run_zeros_q <= sum_zeros;
+      run_ones_q  <= sum_ones;
+    end
+  end
+
   logic      cnt_valid_q;
   end_item_t cnt_item_q;
   logic      total_valid_q;
@@ -270,27 +403,35 @@ module wv_prob_end
       cnt_valid_q   <= 1'b0;
       total_valid_q <= 1'b0;
     end else begin
-      cnt_valid_q   <= rd_valid_q;
+      cnt_valid_q   <= part_valid_q && part_q.last;
       total_valid_q <= cnt_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_valid_q) begin
-      cnt_item_q <= cnt_item;
+    if (part_valid_q && part_q.last) begin
+      cnt_item_q       <= part_q.item;
+      cnt_item_q.zeros <= sum_zeros;
+      cnt_item_q.ones  <= sum_ones;
     end
   end
 
+  // ===========================================================================
+  // Total, numerator and saturated count
+  // ===========================================================================
   always_ff @(posedge clk_i) begin
     if (cnt_valid_q) begin
       total_item_q       <= cnt_item_q;
-      total_item_q.total <= TOTAL_W'(cnt_item_q.zeros) + cnt_item_q.ones;
+      total_item_q.total <= cnt_item_q.zeros + cnt_item_q.ones;
     end
   end
 
   logic                  num_valid_q;
   end_item_t             num_item_q;
   logic      [NUM_W-1:0] num_q;
+  logic      [SAT_W-1:0] sat_limit;
+
+  assign sat_limit = (total_item_q.kind == KIND_COEF) ? SAT_W'(COUNT_SAT) : SAT_W'(MODE_COUNT_SAT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -305,7 +446,7 @@ module wv_prob_end
   always_ff @(posedge clk_i) begin
     if (total_valid_q) begin
       num_item_q <= total_item_q;
-      num_item_q.sat <= (total_item_q.total > TOTAL_W'(COUNT_SAT)) ? SAT_W'(COUNT_SAT) :
+      num_item_q.sat <= (total_item_q.total > TOTAL_W'(sat_limit)) ? sat_limit :
                                                                     SAT_W'(total_item_q.total);
       num_q <= NUM_W'({total_item_q.zeros, 8'd0}) + NUM_W'(total_item_q.total >> 1);
     end
@@ -398,7 +539,13 @@ module wv_prob_end
     end else begin
       recentred = 8'({center - target, 1'b0} - 9'd1);
     end
-    factor = after_key_q ? FACTOR_128[cand_item_q.sat] : FACTOR_112[cand_item_q.sat];
+    if (cand_item_q.kind != KIND_COEF) begin
+      factor = FACTOR_MODE[cand_item_q.sat];
+    end else if (after_key_q) begin
+      factor = FACTOR_128[cand_item_q.sat];
+    end else begin
+      factor = FACTOR_112[cand_item_q.sat];
+    end
   end
 
   logic                       cost_valid_q;
@@ -437,9 +584,9 @@ module wv_prob_end
   end_item_t                    prod_item_q;
   logic        [           7:0] prod_prob_q;
   logic signed [          25:0] zero_low_q;
-  logic signed [          25:0] zero_high_q;
+  logic signed [          29:0] zero_high_q;
   logic signed [          25:0] one_low_q;
-  logic signed [          27:0] one_high_q;
+  logic signed [          29:0] one_high_q;
   logic signed [          17:0] merge_q;
   logic        [UPD_CODE_W-1:0] code_q;
   logic        [           3:0] code_len_q;
@@ -464,7 +611,7 @@ module wv_prob_end
       prod_item_q <= cost_item_q;
       prod_prob_q <= cost_prob_q;
       zero_low_q  <= ($signed({1'b0, cost_item_q.zeros[11:0]}) * diff_zero_q);
-      zero_high_q <= ($signed({1'b0, cost_item_q.zeros[CNT_W-1:12]}) * diff_zero_q);
+      zero_high_q <= ($signed({1'b0, cost_item_q.zeros[TOTAL_W-1:12]}) * diff_zero_q);
       one_low_q   <= ($signed({1'b0, cost_item_q.ones[11:0]}) * diff_one_q);
       one_high_q  <= ($signed({1'b0, cost_item_q.ones[TOTAL_W-1:12]}) * diff_one_q);
       merge_q     <= (step * $signed({1'b0, factor_q}));
@@ -580,7 +727,7 @@ module wv_prob_end
       out_item_q <= gain_item_q;
       out_prob_q <= gain_prob_q;
       out_gain_q <= gain;
-      out_cand_q    <= (gain_item_q.coded || gain_item_q.skip) &&
+      out_cand_q    <= ((gain_item_q.kind == KIND_COEF) || (gain_item_q.kind == KIND_SKIP)) &&
                        (gain_prob_q != gain_item_q.old) && (gain > 0);
       out_adapted_q <= gain_adapted_q;
       out_code_q <= gain_code_q;
@@ -603,7 +750,7 @@ module wv_prob_end
       for (int size = 0; size < TX_SIZES; size++) begin
         upd_tx_q[size] <= (acc_q[size] > TX_FLAGS_COST);
       end
-    end else if (out_valid_q && !pass_q && out_cand_q && out_item_q.coded) begin
+    end else if (out_valid_q && !pass_q && out_cand_q && (out_item_q.kind == KIND_COEF)) begin
       acc_q[out_item_q.tx] <= acc_q[out_item_q.tx] + ACC_W'(out_gain_q);
     end
   end
@@ -617,10 +764,14 @@ module wv_prob_end
   logic [7:0] cur_byte;
   logic [7:0] pend_byte;
 
+  // Coefficients adapt on every frame, the other groups on inter frames only
   always_comb begin
-    update    = out_cand_q && (out_item_q.skip || (out_item_q.coded && upd_tx_q[out_item_q.tx]));
-    cur_byte  = update ? out_prob_q : out_item_q.old;
-    pend_byte = (adapt_q && out_item_q.coded) ? out_adapted_q : cur_byte;
+    logic adapted;
+    update = out_cand_q && ((out_item_q.kind == KIND_SKIP) || upd_tx_q[out_item_q.tx]);
+    cur_byte = update ? out_prob_q : out_item_q.old;
+    adapted   = adapt_q && ((out_item_q.kind == KIND_COEF) ||
+                            (inter_q && (out_item_q.kind != KIND_NONE)));
+    pend_byte = adapted ? out_adapted_q : cur_byte;
   end
 
   assign end_upd_we_o    = out_valid_q && pass_q;

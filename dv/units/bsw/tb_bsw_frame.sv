@@ -45,7 +45,8 @@ module tb_bsw_frame;
   import "DPI-C" function void per_clear_counts();
   import "DPI-C" function void per_run(
     input int adaptation,
-    input int after_key
+    input int after_key,
+    input int inter
   );
   import "DPI-C" function int bsw_ref_write_ivf(input string path);
   import "DPI-C" function int bsw_ref_ffmpeg_flat(
@@ -519,7 +520,7 @@ module tb_bsw_frame;
     for (int index = 0; index < 2048; index++) begin
       per_set_pre(index, (prob_ref_default(index) < 0) ? 0 : prob_ref_default(index));
     end
-    per_run(0, 0);
+    per_run(0, 0, 0);
     coder_end[0].delete();
     coder_end[1].delete();
     pulse(bsw_start);

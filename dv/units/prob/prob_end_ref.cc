@@ -4,6 +4,7 @@
 
 #include <cmath>
 #include <cstdint>
+#include <initializer_list>
 #include <vector>
 
 namespace {
@@ -100,12 +101,81 @@ Choice choose(int old_prob, Pair pair) {
   return choice;
 }
 
-int adapt(int old_prob, Pair pair, int update_factor) {
+int adapt(int old_prob, Pair pair, int update_factor, int saturation = 24) {
   int64_t total = pair.zeros + pair.ones;
-  int64_t saturated = total < 24 ? total : 24;
-  int64_t factor = update_factor * saturated / 24;
+  int64_t saturated = total < saturation ? total : saturation;
+  int64_t factor = update_factor * saturated / saturation;
   int target = derived(pair.zeros, pair.ones);
   return static_cast<int>((old_prob * (256 - factor) + target * factor + 128) >> 8);
+}
+
+// Leaf counts of a tree group: leaf l is field l mod 5 of word first + l / 5
+int64_t leaf(int first, int index) { return field(first + index / 5, index % 5); }
+
+Pair tree_pair(int first, std::initializer_list<int> zeros, std::initializer_list<int> ones) {
+  Pair pair{0, 0};
+  for (int index : zeros) pair.zeros += leaf(first, index);
+  for (int index : ones) pair.ones += leaf(first, index);
+  return pair;
+}
+
+// Adaptation of the inter-frame groups, from the unit document's tables
+void adapt_inter_groups() {
+  auto set = [](int offset, Pair pair) { g_pend[offset] = adapt(g_pre[offset], pair, 128, 20); };
+  auto four_leaves = [&](int offset, int word) {
+    set(offset, tree_pair(word, {0}, {1, 2, 3}));
+    set(offset + 1, tree_pair(word, {1}, {2, 3}));
+    set(offset + 2, tree_pair(word, {2}, {3}));
+  };
+  // DC 0, V 1, H 2, D45 3, D135 4, D117 5, D153 6, D207 7, D63 8, TM 9
+  auto intra_modes = [&](int offset, int word) {
+    set(offset + 0, tree_pair(word, {0}, {1, 2, 3, 4, 5, 6, 7, 8, 9}));
+    set(offset + 1, tree_pair(word, {9}, {1, 2, 3, 4, 5, 6, 7, 8}));
+    set(offset + 2, tree_pair(word, {1}, {2, 3, 4, 5, 6, 7, 8}));
+    set(offset + 3, tree_pair(word, {2, 4, 5}, {3, 6, 7, 8}));
+    set(offset + 4, tree_pair(word, {2}, {4, 5}));
+    set(offset + 5, tree_pair(word, {4}, {5}));
+    set(offset + 6, tree_pair(word, {3}, {6, 7, 8}));
+    set(offset + 7, tree_pair(word, {8}, {6, 7}));
+    set(offset + 8, tree_pair(word, {6}, {7}));
+  };
+  for (int ctx = 0; ctx < 3; ctx++) set(kSkipOfs + ctx, tree_pair(576 + ctx, {0}, {1}));
+  for (int ctx = 0; ctx < 7; ctx++) {
+    int offset = 1743 + 3 * ctx;
+    int word = 639 + ctx;
+    set(offset, tree_pair(word, {2}, {0, 1, 3}));
+    set(offset + 1, tree_pair(word, {0}, {1, 3}));
+    set(offset + 2, tree_pair(word, {1}, {3}));
+  }
+  for (int ctx = 0; ctx < 4; ctx++) set(1772 + ctx, tree_pair(625 + ctx, {0}, {1}));
+  for (int index = 0; index < 10; index++) set(1781 + index, tree_pair(629 + index, {0}, {1}));
+  for (int group = 0; group < 4; group++) intra_modes(1796 + 9 * group, 595 + 2 * group);
+  for (int y_mode = 0; y_mode < 10; y_mode++) intra_modes(1832 + 9 * y_mode, 603 + 2 * y_mode);
+  for (int ctx = 0; ctx < 16; ctx++) four_leaves(1922 + 3 * ctx, 579 + ctx);
+  four_leaves(1970, 646);
+  for (int comp = 0; comp < 2; comp++) {
+    int base = 647 + 13 * comp;
+    set(1973 + comp, tree_pair(base, {0}, {1}));
+    int classes = 1975 + 10 * comp;
+    int word = base + 1;
+    set(classes + 0, tree_pair(word, {0}, {1, 2, 3, 4, 5, 6, 7, 8, 9, 10}));
+    set(classes + 1, tree_pair(word, {1}, {2, 3, 4, 5, 6, 7, 8, 9, 10}));
+    set(classes + 2, tree_pair(word, {2, 3}, {4, 5, 6, 7, 8, 9, 10}));
+    set(classes + 3, tree_pair(word, {2}, {3}));
+    set(classes + 4, tree_pair(word, {4, 5}, {6, 7, 8, 9, 10}));
+    set(classes + 5, tree_pair(word, {4}, {5}));
+    set(classes + 6, tree_pair(word, {6}, {7, 8, 9, 10}));
+    set(classes + 7, tree_pair(word, {7, 8}, {9, 10}));
+    set(classes + 8, tree_pair(word, {7}, {8}));
+    set(classes + 9, tree_pair(word, {9}, {10}));
+    set(1995 + comp, tree_pair(base + 4, {0}, {1}));
+    for (int bit = 0; bit < 10; bit++) {
+      int f = 2 * (bit % 2);
+      set(1997 + 10 * comp + bit, {field(base + 5 + bit / 2, f), field(base + 5 + bit / 2, f + 1)});
+    }
+    for (int index = 0; index < 2; index++) four_leaves(2017 + 6 * comp + 3 * index, base + 10 + index);
+    four_leaves(2029 + 3 * comp, base + 12);
+  }
 }
 
 }  // namespace
@@ -120,7 +190,7 @@ extern "C" void per_clear_counts() {
   for (auto &count : g_count) count = 0;
 }
 
-extern "C" void per_run(int adaptation, int after_key) {
+extern "C" void per_run(int adaptation, int after_key, int inter) {
   int update_factor = after_key ? 128 : 112;
   g_cur = g_pre;
   for (auto &entry : g_upd) entry = 0;
@@ -177,6 +247,7 @@ extern "C" void per_run(int adaptation, int after_key) {
         g_pend[offset] = adapt(g_pre[offset], coef_pair(word, node), update_factor);
       }
     }
+    if (inter) adapt_inter_groups();
   }
 }
 

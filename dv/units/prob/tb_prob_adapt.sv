@@ -18,7 +18,8 @@ module tb_prob_adapt;
   import "DPI-C" function void per_clear_counts();
   import "DPI-C" function void per_run(
     input int adaptation,
-    input int after_key
+    input int after_key,
+    input int inter
   );
   import "DPI-C" function int per_cur(input int index);
   import "DPI-C" function int per_pend(input int index);
@@ -28,7 +29,7 @@ module tb_prob_adapt;
   localparam int unsigned FRAMES = 48;
   localparam int unsigned BYTES = 2048;
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
-  localparam int unsigned END_CYCLES_MAX = 4_300;
+  localparam int unsigned END_CYCLES_MAX = 4_600;
 
   logic                                             clk;
   logic                                             rst_n;
@@ -207,16 +208,18 @@ module tb_prob_adapt;
     for (int word = 0; word < 1024; word++) begin
       int fields[5];
       bit fill;
-      fill = (word < 579) && ((kind == 0) || (kind == 3) ||
+      fill = (word < 673) && ((kind == 0) || (kind == 3) ||
                               ((kind == 1) && (word / 144 == sparse_tx) && ($urandom_range(99) <
           4)) || ((kind == 1) && (word >= 576)));
       for (int f = 0; f < 5; f++) fields[f] = 0;
       if (fill && word < 576) begin
         for (int f = 0; f < 4; f++) fields[f] = random_count(scale);
         fields[4] = fields[3] + random_count(scale);
-      end else if (fill) begin
+      end else if (fill && word < 579) begin
         fields[0] = random_count(scale);
         fields[1] = random_count(scale);
+      end else if (fill) begin
+        for (int f = 0; f < 5; f++) fields[f] = random_count(scale);
       end
       for (int f = 0; f < 5; f++) begin
         if (fields[f] > 24'hFFFFFF) fields[f] = 24'hFFFFFF;
@@ -278,6 +281,56 @@ module tb_prob_adapt;
     @(negedge clk);
     rd_en  = '0;
     upd_en = 1'b0;
+  endtask
+
+  // Byte of the pending context, read from its pool slot behind the ports
+  function automatic int pool_byte(input int slot, input int index);
+    logic [127:0] word;
+    int           addr;
+    addr = index / 16;
+    case (slot)
+      0: begin
+        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[0].g_col[0].g_m128.u_macro.mem[addr];
+        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[0].g_col[1].g_m128.u_macro.mem[addr];
+      end
+      1: begin
+        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[1].g_col[0].g_m128.u_macro.mem[addr];
+        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[1].g_col[1].g_m128.u_macro.mem[addr];
+      end
+      2: begin
+        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[2].g_col[0].g_m128.u_macro.mem[addr];
+        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[2].g_col[1].g_m128.u_macro.mem[addr];
+      end
+      3: begin
+        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[3].g_col[0].g_m128.u_macro.mem[addr];
+        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[3].g_col[1].g_m128.u_macro.mem[addr];
+      end
+      default: begin
+        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[4].g_col[0].g_m128.u_macro.mem[addr];
+        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[4].g_col[1].g_m128.u_macro.mem[addr];
+      end
+    endcase
+    return int'(word[(index%16)*8+:8]);
+  endfunction
+
+  // The pending context against the reference, every byte
+  task automatic check_pending(input int frame);
+    int slot;
+    slot = int'(u_dut.pend_slot_q);
+    if (!u_dut.pend_valid_q) begin
+      errors++;
+      $display("frame %0d has no pending context after its frame end", frame);
+      return;
+    end
+    for (int index = 0; index < BYTES; index++) begin
+      if (pool_byte(slot, index) != per_pend(index)) begin
+        errors++;
+        if (errors < 20) begin
+          $display("frame %0d pending byte %0d is %0d, expected %0d", frame, index, pool_byte(
+                   slot, index), per_pend(index));
+        end
+      end
+    end
   endtask
 
   // ===========================================================================
@@ -359,7 +412,7 @@ module tb_prob_adapt;
       make_counts(frame % 4);
       for (int index = 0; index < BYTES; index++) per_set_pre(index, loaded[index]);
       per_run(!cfg.error_res && !cfg.frame_parallel,
-              (cfg.frame_type == FRAME_INTER) && cfg.last_was_key);
+              (cfg.frame_type == FRAME_INTER) && cfg.last_was_key, cfg.frame_type == FRAME_INTER);
 
       // A stop in the middle of the frame end drops the frame, which is
       // then encoded again
@@ -383,6 +436,7 @@ module tb_prob_adapt;
       end_window = 1'b0;
       if (end_cycles > end_cycles_max) end_cycles_max = end_cycles;
       check_write_set(frame);
+      check_pending(frame);
 
       for (int size = 0; size < 4; size++) tx_updates += per_upd_tx(size);
       for (int index = 0; index < BYTES; index++) begin

@@ -33,8 +33,121 @@ def update_codes():
     return codes
 
 
-def factors(update):
-    return [update * count // 24 for count in range(25)]
+def factors(update, saturation=24):
+    return [update * count // saturation for count in range(saturation + 1)]
+
+
+# Count words of the inter-frame symbols (Tokenizer and counts, section 5)
+WORD_SKIP = 576
+WORD_PARTITION = 579
+WORD_Y_MODE = 595
+WORD_UV_MODE = 603
+WORD_INTRA_INTER = 625
+WORD_SINGLE_REF = 629
+WORD_INTER_MODE = 639
+WORD_MV_JOINT = 646
+WORD_MV_COMP = 647
+MV_COMP_WORDS = 13
+
+OFS_SKIP = 1740
+OFS_INTER_MODE = 1743
+OFS_INTRA_INTER = 1772
+OFS_SINGLE_REF = 1781
+OFS_Y_MODE = 1796
+OFS_UV_MODE = 1832
+OFS_PARTITION = 1922
+OFS_MV_JOINT = 1970
+OFS_MV_SIGN = 1973
+OFS_MV_CLASS = 1975
+OFS_MV_CLASS0 = 1995
+OFS_MV_BITS = 1997
+OFS_MV_CLASS0_FP = 2017
+OFS_MV_FP = 2029
+TAIL_FIRST = OFS_SKIP
+TAIL_BYTES = 2048 - TAIL_FIRST
+
+KIND_NONE = 0
+KIND_SKIP = 2
+KIND_TREE = 3
+
+# Tree nodes as (leaves counted as zeros, leaves counted as ones)
+INTRA_MODE_NODES = [  # DC V H D45 D135 D117 D153 D207 D63 TM
+    ([0], [1, 2, 3, 4, 5, 6, 7, 8, 9]),
+    ([9], [1, 2, 3, 4, 5, 6, 7, 8]),
+    ([1], [2, 3, 4, 5, 6, 7, 8]),
+    ([2, 4, 5], [3, 6, 7, 8]),
+    ([2], [4, 5]),
+    ([4], [5]),
+    ([3], [6, 7, 8]),
+    ([8], [6, 7]),
+    ([6], [7]),
+]
+FOUR_LEAF_NODES = [([0], [1, 2, 3]), ([1], [2, 3]), ([2], [3])]
+INTER_MODE_NODES = [([2], [0, 1, 3]), ([0], [1, 3]), ([1], [3])]  # NEAREST NEAR ZERO NEW
+MV_CLASS_NODES = [
+    ([0], list(range(1, 11))),
+    ([1], list(range(2, 11))),
+    ([2, 3], list(range(4, 11))),
+    ([2], [3]),
+    ([4, 5], list(range(6, 11))),
+    ([4], [5]),
+    ([6], list(range(7, 11))),
+    ([7, 8], [9, 10]),
+    ([7], [8]),
+    ([9], [10]),
+]
+
+
+def tail_entries():
+    """Count source of every context byte from the skip probabilities on."""
+    entries = [(KIND_NONE, 0, 1, [], [])] * TAIL_BYTES
+
+    def put(offset, kind, word, zeros, ones):
+        words = max(zeros + ones) // 5 + 1
+        entries[offset - TAIL_FIRST] = (kind, word, words, zeros, ones)
+
+    for ctx in range(3):
+        put(OFS_SKIP + ctx, KIND_SKIP, WORD_SKIP + ctx, [0], [1])
+    for ctx in range(7):
+        for node, (zeros, ones) in enumerate(INTER_MODE_NODES):
+            put(OFS_INTER_MODE + 3 * ctx + node, KIND_TREE, WORD_INTER_MODE + ctx, zeros, ones)
+    for ctx in range(4):
+        put(OFS_INTRA_INTER + ctx, KIND_TREE, WORD_INTRA_INTER + ctx, [0], [1])
+    for ctx in range(5):
+        for bit in range(2):
+            put(OFS_SINGLE_REF + 2 * ctx + bit, KIND_TREE, WORD_SINGLE_REF + 2 * ctx + bit, [0], [1])
+    for group in range(4):
+        for node, (zeros, ones) in enumerate(INTRA_MODE_NODES):
+            put(OFS_Y_MODE + 9 * group + node, KIND_TREE, WORD_Y_MODE + 2 * group, zeros, ones)
+    for y_mode in range(10):
+        for node, (zeros, ones) in enumerate(INTRA_MODE_NODES):
+            put(OFS_UV_MODE + 9 * y_mode + node, KIND_TREE, WORD_UV_MODE + 2 * y_mode, zeros, ones)
+    for ctx in range(16):
+        for node, (zeros, ones) in enumerate(FOUR_LEAF_NODES):
+            put(OFS_PARTITION + 3 * ctx + node, KIND_TREE, WORD_PARTITION + ctx, zeros, ones)
+    for node, (zeros, ones) in enumerate(FOUR_LEAF_NODES):
+        put(OFS_MV_JOINT + node, KIND_TREE, WORD_MV_JOINT, zeros, ones)
+    for comp in range(2):
+        base = WORD_MV_COMP + MV_COMP_WORDS * comp
+        put(OFS_MV_SIGN + comp, KIND_TREE, base, [0], [1])
+        for node, (zeros, ones) in enumerate(MV_CLASS_NODES):
+            put(OFS_MV_CLASS + 10 * comp + node, KIND_TREE, base + 1, zeros, ones)
+        put(OFS_MV_CLASS0 + comp, KIND_TREE, base + 4, [0], [1])
+        for bit in range(10):
+            field = (bit % 2) * 2
+            put(OFS_MV_BITS + 10 * comp + bit, KIND_TREE, base + 5 + bit // 2, [field], [field + 1])
+        for index in range(2):
+            for node, (zeros, ones) in enumerate(FOUR_LEAF_NODES):
+                put(OFS_MV_CLASS0_FP + 6 * comp + 3 * index + node, KIND_TREE, base + 10 + index,
+                    zeros, ones)
+        for node, (zeros, ones) in enumerate(FOUR_LEAF_NODES):
+            put(OFS_MV_FP + 3 * comp + node, KIND_TREE, base + 12, zeros, ones)
+    packed = []
+    for kind, word, words, zeros, ones in entries:
+        mask_zeros = sum(1 << leaf for leaf in zeros)
+        mask_ones = sum(1 << leaf for leaf in ones)
+        packed.append((kind << 42) | (words << 40) | (word << 30) | (mask_zeros << 15) | mask_ones)
+    return packed
 
 
 def sv_table(name, width, values):
@@ -84,6 +197,16 @@ def main():
     text.append(sv_table("FACTOR_112", 8, factors(112)))
     text.append("")
     text.append(sv_table("FACTOR_128", 8, factors(128)))
+    text.append("")
+    text.append("  // Update factor of the mode and motion vector probabilities")
+    text.append(sv_table("FACTOR_MODE", 8, factors(128, 20)))
+    text.append("")
+    text.append(f"  localparam int unsigned TAIL_FIRST = {TAIL_FIRST};")
+    text.append("  localparam int unsigned MODE_COUNT_SAT = 20;")
+    text.append("")
+    text.append("  // Count source of each byte from the skip probabilities on: kind,")
+    text.append("  // words, first count word, and the fields summed as zeros and as ones")
+    text.append(sv_table("TAIL_SOURCE", 44, tail_entries()))
     text.append("")
     text.append("endpackage : wv_prob_end_pkg")
     with open(OUT, "w") as handle:
