@@ -62,9 +62,9 @@ The following features of the requirements are not built yet.
      - The probability engine defines the read port only. The transform unit's rate field is zero and
        no decision uses it.
    * - Adaptation of inter-frame probabilities
-     - Delta updates of the coefficient and skip probabilities and coefficient adaptation run on every
-       frame. Inter frames would also need the adaptation of skip, mode, reference, partition and
-       motion vector probabilities, which is not built.
+     - The frame end adapts the skip, mode, reference, partition and motion vector probabilities of
+       inter frames, but only the unit test prob_adapt exercises it, because inter frames are not
+       coded and the tokenizer does not count their symbols yet.
    * - CBR and VBR rate control, drops
      - Rate control runs constant QP. The bucket ports exist.
    * - Temporal layers and ROI segmentation
@@ -124,8 +124,12 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - The C++ reference of prob_adapt and of the writer test's update parser was written by the
        designer of the probability engine. The top-level tests compare with the encoder model.
    * - Frame-end time
-     - The frame end reads one probability a cycle in two passes, about 4,140 cycles per frame, which
-       counts against the 30,000-cycle serial remainder of a frame.
+     - The frame end reads one probability a cycle in two passes, 4,457 cycles per frame in
+       prob_adapt, which count against the 30,000-cycle serial remainder of a frame.
+   * - Adaptation seen by the decoder
+     - Key and intra-only frames reset or load contexts that only hidden intra-only frames use, so
+       ffmpeg's output never depends on an adapted context yet. Adaptation is checked against the
+       encoder model and the unit reference, both written from the unit document.
    * - Simulator crash
      - One run with memory tracing ended in a crash of the simulator's foreign code. It was not
        reproduced.

@@ -496,13 +496,14 @@ The unit tests are listed below. Both pass in the simulator (``make test``).
    * - prob_adapt
      - 48 frames of key, intra-only and inter type with random context
        fields, frame_parallel_decoding_mode and last-frame-was-key flag, with
-       dense, sparse, absent or very large counts, commits, discards,
-       restarts after a discard, and a stop in mid-frame-end every seventh
-       frame. After each frame end, update_probs, every byte of P_cur through
-       the writer ports and every entry of the update store are compared
-       with a C++ reference written from sections 4.3 to 4.6
-       (dv/units/prob/prob_end_ref.cc), and the pending context is checked
-       through the loads of later frames. The test fails unless updates,
+       dense, sparse, absent or very large counts (inter-frame count words
+       included), commits, discards, restarts after a discard, and a stop in
+       mid-frame-end every seventh frame. After each frame end, update_probs,
+       every byte of P_cur through the writer ports, every entry of the
+       update store and every byte of the pending context in its pool slot
+       are compared with a C++ reference written from sections 4.3 to 4.6
+       (dv/units/prob/prob_end_ref.cc). Later frames load the pending
+       contexts under the context rules. The test fails unless updates,
        adaptation, both values of update_probs and restarts occur, and unless
        the frame end stays within 4,600 cycles (4,457 measured).
 
