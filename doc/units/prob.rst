@@ -354,7 +354,9 @@ their symbols.
 Each pass reads one byte of the context a cycle, and one count word a
 cycle. A byte whose leaves span two or three count words (intra modes and
 MV classes) takes one cycle a word. With a pipeline of about 25 stages the
-frame end takes about 4,460 cycles.
+frame end takes about 4,460 cycles. The longest path of the unit in trial
+synthesis at the slow corner (``make synth``, wv_prob) is a divider stage,
+which meets the 1,667 ps clock by 9 ps in the synthesis estimate.
 
 5 Writer read ports
 ===================
@@ -509,7 +511,9 @@ The unit tests are listed below. Both pass in the simulator (``make test``).
 
 wv_prob_chk asserts that the saved contexts change only in a commit cycle,
 that a commit has a pending context with the same rules, and that a frame
-end never writes a slot a saved context points at. dv/formal/prob proves
+end never writes a slot a saved context points at. wv_prob_end_chk asserts
+that counts are read and results written only inside a frame end, and
+that the second pass writes every word and update entry once and in order. dv/formal/prob proves
 without a bound (abc pdr) that the saved contexts change only in the cycle
 after a commit and that no pool write reaches a slot a saved or pending
 context holds. The frame-end pipeline takes part in the proof as built, with

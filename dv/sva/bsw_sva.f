@@ -1,2 +1,3 @@
 dv/sva/wv_bool_enc_chk.sv
 dv/sva/wv_bsw_chk.sv
+dv/sva/wv_bsw_chdr_chk.sv
