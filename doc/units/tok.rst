@@ -50,7 +50,7 @@ one record from entry 0 of the above, left and sub-block mode fields.
 sub-blocks 0 and 1, and ``BLOCK_8X4`` two for sub-blocks 0 and 2, each from
 its own entry. The ctx of ``SYM_UV_MODE`` is entry 0 of the sub-block modes
 for blocks of 8x8 and larger and entry 3 for smaller blocks. Inter frames are
-not tokenized yet. Their records (kinds 9 to 14) have count words reserved.
+not tokenized yet. Their records (kinds 9 to 14) have the count words of section 5.
 
 The ``ref`` bit of the coefficient context is taken from the ``ref_frame``
 field of the last ``ITEM_BLOCK`` (1 unless ``REF_INTRA``).
