@@ -43,6 +43,7 @@ module tb_bsw_frame;
     input int value
   );
   import "DPI-C" function void per_clear_counts();
+  import "DPI-C" function int per_upd_tx(input int size);
   import "DPI-C" function void per_run(
     input int adaptation,
     input int after_key,
@@ -487,14 +488,18 @@ module tb_bsw_frame;
     signal = 1'b0;
   endtask
 
-  // Counts of the frame end: none, or random counts of every coefficient and
-  // skip context, so that the compressed header carries updates
-  task automatic set_counts(input bit random);
+  // Counts of the frame end: none, or random counts, so that the compressed
+  // header carries updates. Random counts cover every coefficient and skip
+  // context, or one transform size only (only_tx 0 to 3), so that
+  // update_probs is set for some sizes alone.
+  task automatic set_counts(input bit random, input int only_tx = -1);
     per_clear_counts();
     for (int word = 0; word < 1024; word++) begin
-      int fields[5];
+      int fields  [5];
+      bit in_size;
+      in_size = (only_tx < 0) || (word / 144 == only_tx);
       for (int f = 0; f < 5; f++) fields[f] = 0;
-      if (random && word < 576 && $urandom_range(99) < 60) begin
+      if (random && in_size && word < 576 && $urandom_range(99) < 60) begin
         for (int f = 0; f < 4; f++)
         fields[f] = $urandom_range(($urandom_range(3) == 0) ? 200000 : 60);
         fields[4] = fields[3] + $urandom_range(400);
@@ -616,6 +621,19 @@ module tb_bsw_frame;
     for (int tile = 0; tile < 4; tile++) random_tile(tile, 300 + 150 * tile, 1'b0);
     load_symbols(4);
     run_frame("random intra-only 1280x720, four tiles");
+
+    // Updates in one transform size only
+    set_counts(1'b1, 1);
+    set_cfg(FRAME_KEY, 642, 358, 1, 1'b0);
+    random_tile(0, 600, 1'b0);
+    random_tile(1, 400, 1'b0);
+    load_symbols(2);
+    run_frame("random keyframe 642x358, updates of 8x8 coefficients only");
+    if (per_upd_tx(0) != 0 || per_upd_tx(1) != 1 || per_upd_tx(2) != 0 || per_upd_tx(3) != 0) begin
+      errors++;
+      $display("the one-size case did not set update_probs for 8x8 alone");
+    end
+    set_counts(1'b1);
 
     set_cfg(FRAME_INTER, 2048, 128, 3, 1'b0);
     for (int tile = 0; tile < 8; tile++) random_tile(tile, $urandom_range(400, 20), 1'b0);
