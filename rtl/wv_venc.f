@@ -74,6 +74,7 @@ rtl/tok/wv_tok.sv
 rtl/prob/wv_prob_default_rom.sv
 rtl/prob/wv_prob_ctx_rule.sv
 rtl/prob/wv_prob_div.sv
+rtl/prob/wv_prob_end_calc.sv
 rtl/prob/wv_prob_end.sv
 rtl/prob/wv_prob.sv
 rtl/bsw/wv_bool_enc.sv

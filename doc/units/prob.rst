@@ -30,7 +30,9 @@ The modules are listed below.
    * - wv_prob_default_rom
      - Default context, 128 words of 16 probabilities, one cycle of latency
    * - wv_prob_end
-     - Frame-end pipeline: counts, divider, gains, update codes, adaptation
+     - Frame-end passes: byte walk, count sums, divider
+   * - wv_prob_end_calc
+     - Frame-end gains, update codes, adapted values, output words
    * - wv_prob_div
      - Pipelined divider for the count-derived probability
    * - wv_prob_end_pkg

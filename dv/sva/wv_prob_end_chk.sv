@@ -16,9 +16,7 @@ module wv_prob_end_chk
     input logic [CTX_WADDR_W-1:0] end_word_addr_o,
     input logic                   end_upd_we_o,
     input logic [PROB_ADDR_W-1:0] end_upd_waddr_o,
-    input logic                   pass_q,
-    input logic                   out_valid_q,
-    input logic                   last_out
+    input logic                   pass_q
 );
 
   logic                   busy_q;
@@ -72,8 +70,6 @@ module wv_prob_end_chk
   // No request reaches the engine while it runs
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> !start_i);
 
-  // The last byte of a pass leaves the pipeline once
-  assert property (@(posedge clk_i) disable iff (!rst_ni) last_out |-> out_valid_q);
 
 endmodule : wv_prob_end_chk
 

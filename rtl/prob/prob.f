@@ -4,5 +4,6 @@ rtl/prob/wv_prob_end_pkg.sv
 rtl/prob/wv_prob_default_rom.sv
 rtl/prob/wv_prob_ctx_rule.sv
 rtl/prob/wv_prob_div.sv
+rtl/prob/wv_prob_end_calc.sv
 rtl/prob/wv_prob_end.sv
 rtl/prob/wv_prob.sv

@@ -28,4 +28,31 @@ package wv_prob_pkg;
     logic [1:0] idx;
   } wv_ctx_rule_t;
 
+  // ===========================================================================
+  // Frame end
+  // ===========================================================================
+  localparam int unsigned END_TOTAL_W = 28;  // sum of eleven 24-bit count fields
+  localparam int unsigned END_SAT_W = 5;
+
+  // How a byte is treated
+  typedef enum logic [1:0] {
+    KIND_NONE = 2'd0,
+    KIND_COEF = 2'd1,
+    KIND_SKIP = 2'd2,
+    KIND_TREE = 2'd3
+  } wv_end_kind_e;
+
+  // Position of one byte and its counts
+  typedef struct packed {
+    logic [wv_pkg::PROB_ADDR_W-1:0] index;
+    wv_end_kind_e                   kind;
+    logic [1:0]                     node;
+    logic [1:0]                     tx;
+    logic [7:0]                     old;
+    logic [END_TOTAL_W-1:0]         zeros;
+    logic [END_TOTAL_W-1:0]         ones;
+    logic [END_TOTAL_W-1:0]         total;
+    logic [END_SAT_W-1:0]           sat;
+  } wv_end_item_t;
+
 endpackage : wv_prob_pkg

@@ -11,10 +11,10 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DFORMAL --top wv_prob_formal fakeregfile_128x64.sv fakeregfile_64x64.sv wv_pkg.sv wv_tok_pkg.sv wv_prob_pkg.sv wv_prob_end_pkg.sv wv_ram_1r1w.sv wv_prob_default_rom.sv wv_prob_ctx_rule.sv wv_prob_div.sv wv_prob_end.sv wv_prob.sv wv_prob_formal.sv
+read_slang -DFORMAL --top wv_prob_formal fakeregfile_128x64.sv fakeregfile_64x64.sv wv_pkg.sv wv_tok_pkg.sv wv_prob_pkg.sv wv_prob_end_pkg.sv wv_ram_1r1w.sv wv_prob_default_rom.sv wv_prob_ctx_rule.sv wv_prob_div.sv wv_prob_end_calc.sv wv_prob_end.sv wv_prob.sv wv_prob_formal.sv
 prep -top wv_prob_formal
 flatten
-cutpoint w:u_dut.pool_rdata w:u_dut.enc_rdata w:u_dut.rom_data w:u_dut.u_end.div_quo w:u_dut.u_end.cand_prob_q
+cutpoint w:u_dut.pool_rdata w:u_dut.enc_rdata w:u_dut.rom_data w:u_dut.u_end.div_quo w:u_dut.u_end.u_calc.cand_prob_q
 setundef -anyseq
 opt_clean
 
@@ -29,6 +29,7 @@ opt_clean
 ../../../rtl/prob/wv_prob_default_rom.sv
 ../../../rtl/prob/wv_prob_ctx_rule.sv
 ../../../rtl/prob/wv_prob_div.sv
+../../../rtl/prob/wv_prob_end_calc.sv
 ../../../rtl/prob/wv_prob_end.sv
 ../../../rtl/prob/wv_prob.sv
 wv_prob_formal.sv
