@@ -140,7 +140,8 @@ content outside width x height is undefined and is never compared.
 -------------------
 
 A sequence test (``+test=frames``) takes a description with several
-descriptors, split at ``frame`` lines as the model splits it, renders one
+descriptors (``+cfg``), or draws one with dv/tests/top/top_random_seq.sh
+from ``+random_seed``, ``+frames`` and ``+size``, split at ``frame`` lines as the model splits it, renders one
 source frame per descriptor and runs the model on the whole description.
 Descriptor i takes its own source and output regions (the source at
 0x1000_0000 plus i times its size rounded up to 1 MB, the output at
@@ -162,7 +163,8 @@ section 2.2) are acted on as follows.
      - Testbench action
    * - abort=1
      - ABORT once the frame is the oldest in flight and the descriptor
-       behind it is queued
+       behind it is queued, or at once when that descriptor waits for this
+       frame's record
    * - abort=2
      - ABORT once the frame is the oldest in flight, in its encode phase
        with no frame in the write phase, ``+abort_delay`` cycles (3,000 by
@@ -266,6 +268,41 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
      - Sequences of the model tests model_seq_cbr and model_seq_vbr_layers:
        CBR drops, a dropped keyframe and its retry, a rate change, and
        capped VBR over three temporal layers
+   * - top_seq_drop_ctx_64
+     - A keyframe that refreshes context 0, an intra-only frame that would
+       refresh it again but is dropped (its rate falls to 20 kbit/s with
+       max_qindex 40), then two intra-only frames that must load the
+       keyframe's context
+   * - top_seq_abort_ctx_64
+     - A keyframe that refreshes context 0, an intra-only frame that
+       refreshes it and is aborted in its write phase while the next frame
+       is set up on its pending context, then that frame restarted on the
+       keyframe's context
+   * - top_seq_io_among_kf_64
+     - Keyframes and intra-only frames in turn, with reset_frame_context 3
+       and a change of partition
+   * - top_seq_abort_phases_64
+     - Frames aborted soon after their start, 3,000 cycles into their encode
+       phase and in their write phase, each with a rate change and a
+       keyframe request queued behind it (by CMD.KF_REQ twice and by kf_req
+       once), the last with a change of rc_mode
+   * - top_seq_abort_busy_128
+     - A 128x128 frame aborted in its encode phase with four or more AXI
+       transactions outstanding, under 30% backpressure and read and write
+       latencies of 600 to 1,000 cycles (the bound under which the abort
+       limit is specified), with a qindex change and a keyframe request
+       queued behind it
+   * - top_seq_random_1, top_seq_random_2, top_seq_random_3
+     - Twelve-frame sequences drawn by dv/tests/top/top_random_seq.sh from
+       seeds 1 to 3: keyframe requests, intra-only frames with random
+       refresh flags, error resilience, context refresh, frame-parallel
+       mode, frame_ctx_idx and reset_frame_context, partitions and
+       qindex, and on about every fourth frame new rate settings (constant
+       QP, CBR or capped VBR, bucket sizes, a two-layer pattern), with
+       aborts in phases 1 to 3 and CMD.KF_REQ drawn among them. Seed 1 runs
+       at 64x64 with the default memory, seed 2 at 64x64 with 20%
+       backpressure and read latency up to 60, and seed 3 at 128x128 with
+       writes applied at a B response 50 to 300 cycles late.
    * - top_regs_tlayer0, top_regs_roi0
      - top_regs on the reduced builds, where the layer words (17 to 28) or
        the ROI words (29 to 43) must read as zero
@@ -365,6 +402,17 @@ The following are not covered by the top-level tests yet.
   time of one SB in one stage.
 * base_qindex 0 is tested as a CONFIG_ERROR, as the descriptor checks of
   the interface specification (section 8.4) require.
+* Inter frames are not built, so every sequence codes keyframes and hidden
+  intra-only frames. These use context 0 only, so contexts 1 to 3 are never
+  loaded or refreshed, and frame_ctx_idx is tested only as a field that
+  these frames must ignore. The adaptation factor of key and intra-only
+  frames is 112 whatever the last-frame-was-key flag, so
+  top_seq_drop_ctx_64 runs the sequence of a keyframe, a drop and a
+  refreshing frame without showing the flag's effect.
+* A hidden frame that refreshes no slot is compared with the model only,
+  because the check stream cannot show it.
+* The record fields of an ABORTED frame other than tag, outcome and bytes
+  depend on how far the frame got, so they are not compared.
 
 5. Planned cases
 ================
@@ -380,18 +428,16 @@ becomes a top-level test when its feature lands.
    * - Feature
      - Planned case
    * - Temporal layers
-     - Pattern 0, 2, 1, 2 at constant size. The stream with every layer-2
+     - Pattern 0, 2, 1, 2 with inter frames. The stream with every layer-2
        frame removed must decode in ffmpeg to the recon of the remaining
-       frames, and a keyframe requested in a layer-2 phase must be coded as
-       layer 0 and restart the pattern.
+       frames.
    * - Budget guard
      - One input encoded under three memory timings (no stall, random
        backpressure, writes applied at B with long latency) with the guard
        active must give the same stream.
-   * - CBR and VBR
-     - A keyframe requested with the bucket near full must end DROPPED, keep
-       its request, and the next frame must be a keyframe at a higher qindex.
    * - Inter frames
      - A 32x32 block at mi (8,16) whose NEARESTMV comes from mi row offset -3;
        a keyframe, a dropped inter frame, then an inter frame with refresh,
-       checking the adaptation update factor; a hidden intra-only frame.
+       checking the adaptation update factor; frame_ctx_idx cycling over
+       the four contexts with a dropped frame between two frames that
+       refresh different contexts.
