@@ -29,6 +29,7 @@ module wv_bsw_chdr
   localparam int unsigned ENTRY_W = 9;
   localparam int unsigned FETCH_DEPTH = 4;
   localparam int unsigned LEVEL_W = $clog2(FETCH_DEPTH + 1);
+  localparam int unsigned CODE_BITS_W = 16;  // the bin index is a 4-bit count
   localparam logic [7:0] UPDATE_PROB = 8'd252;
   localparam logic [7:0] HALF_PROB = 8'd128;
 
@@ -221,7 +222,7 @@ module wv_bsw_chdr
   logic       [      ENTRY_W-1:0] entry_q;
   logic       [      ENTRY_W-1:0] entry_d;
   logic                           entry_last_q;
-  logic       [             10:0] code_bits_q;
+  logic       [  CODE_BITS_W-1:0] code_bits_q;
   logic       [              3:0] code_left_q;
   logic       [              7:0] inter_q;
   logic                           inter_frame_q;
@@ -229,7 +230,7 @@ module wv_bsw_chdr
   logic                           entry_last;
   logic                           entry_done;
   logic                           done_last;
-  logic       [             10:0] code_bits;
+  logic       [  CODE_BITS_W-1:0] code_bits;
   logic       [              3:0] code_len;
 
   assign bin_take = cmd_valid_o && cmd_ready_i;
@@ -247,23 +248,23 @@ module wv_bsw_chdr
     offset    = '0;
     if (code < 8'd16) begin
       code_len  = 4'd5;
-      code_bits = 11'({1'b0, code[3:0]});
+      code_bits = CODE_BITS_W'({1'b0, code[3:0]});
     end else if (code < 8'd32) begin
       offset    = code - 8'd16;
       code_len  = 4'd6;
-      code_bits = 11'({2'b10, offset[3:0]});
+      code_bits = CODE_BITS_W'({2'b10, offset[3:0]});
     end else if (code < 8'd64) begin
       offset    = code - 8'd32;
       code_len  = 4'd8;
-      code_bits = 11'({3'b110, offset[4:0]});
+      code_bits = CODE_BITS_W'({3'b110, offset[4:0]});
     end else if (code < 8'd129) begin
       offset    = code - 8'd64;
       code_len  = 4'd10;
-      code_bits = 11'({3'b111, offset[6:0]});
+      code_bits = CODE_BITS_W'({3'b111, offset[6:0]});
     end else begin
       offset    = code - 8'd129;
       code_len  = 4'd11;
-      code_bits = {3'b111, 7'(8'd65 + (offset >> 1)), offset[0]};
+      code_bits = CODE_BITS_W'({3'b111, 7'(8'd65 + (offset >> 1)), offset[0]});
     end
   end
 
