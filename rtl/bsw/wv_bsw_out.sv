@@ -59,7 +59,6 @@ module wv_bsw_out
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned BURST = 16;
   localparam int unsigned BURST_W = $clog2(BURST + 1);
-  localparam int unsigned BEAT_W = AXI_DATA_W + AXI_STRB_W;
   localparam int unsigned READ_CHUNK = 1024;
 
   typedef enum logic [3:0] {
@@ -276,7 +275,7 @@ module wv_bsw_out
   logic        [AXI_STRB_W-1:0] beat_strb;
   logic                         fifo_valid;
   logic                         fifo_ready;
-  logic        [    BEAT_W-1:0] fifo_data;
+  logic        [AXI_DATA_W-1:0] fifo_data;
   logic        [   LEVEL_W-1:0] level;
   logic                         busy_q;
   logic        [   BURST_W-1:0] left_q;
@@ -304,8 +303,17 @@ module wv_bsw_out
       .out_strb_o (beat_strb)
   );
 
+  // Data and strobes are queued apart and move together, so that neither
+  // flop array passes 4,096 bits, above which an array must be a macro.
+  logic [AXI_STRB_W-1:0] fifo_strb;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  strb_push_ready;
+  logic                  strb_pop_valid;
+  logic [   LEVEL_W-1:0] strb_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wv_fifo #(
-      .WIDTH(BEAT_W),
+      .WIDTH(AXI_DATA_W),
       .DEPTH(FIFO_DEPTH)
   ) u_beat_fifo (
       .clk_i       (clk_i),
@@ -313,11 +321,27 @@ module wv_bsw_out
       .clear_i     (clear_i),
       .push_valid_i(beat_valid),
       .push_ready_o(beat_ready),
-      .push_data_i ({beat_strb, beat_data}),
+      .push_data_i (beat_data),
       .pop_valid_o (fifo_valid),
       .pop_ready_i (fifo_ready),
       .pop_data_o  (fifo_data),
       .level_o     (level)
+  );
+
+  wv_fifo #(
+      .WIDTH(AXI_STRB_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_strb_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .push_valid_i(beat_valid),
+      .push_ready_o(strb_push_ready),
+      .push_data_i (beat_strb),
+      .pop_valid_o (strb_pop_valid),
+      .pop_ready_i (fifo_ready),
+      .pop_data_o  (fifo_strb),
+      .level_o     (strb_level)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -339,8 +363,8 @@ module wv_bsw_out
   assign cmd_fire = cmd_valid_q && bs_wr_cmd_ready_i;
 
   assign bs_wr_valid_o = busy_q && fifo_valid;
-  assign bs_wr_data_o.data = fifo_data[AXI_DATA_W-1:0];
-  assign bs_wr_data_o.strb = fifo_data[BEAT_W-1:AXI_DATA_W];
+  assign bs_wr_data_o.data = fifo_data;
+  assign bs_wr_data_o.strb = fifo_strb;
   assign bs_wr_data_o.last = (left_q == BURST_W'(1));
   assign fifo_ready = busy_q && bs_wr_ready_i;
   assign bs_idle_local = !busy_q && !cmd_valid_q && (level == '0);

@@ -35,26 +35,26 @@ module wv_bsw_stgwr
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned BURST = 16;
   localparam int unsigned BURST_W = $clog2(BURST + 1);
-  localparam int unsigned BEAT_W = AXI_DATA_W + AXI_STRB_W;
 
-  logic        [ CODERS-1:0]              beat_valid;
-  logic        [ CODERS-1:0]              beat_ready;
-  logic        [ CODERS-1:0][ BEAT_W-1:0] beat_data;
-  logic        [ CODERS-1:0][LEVEL_W-1:0] level;
-  logic        [ CODERS-1:0]              flushed;
-  logic        [ CODERS-1:0]              ending_q;
-  logic        [ CODERS-1:0][       31:0] offset_q;
-  logic        [ CODERS-1:0]              want;
-  logic        [ CODERS-1:0][BURST_W-1:0] burst;
-  logic                                   busy_q;
-  logic                                   owner_q;
-  logic        [BURST_W-1:0]              left_q;
-  logic                                   pick;
-  logic                                   cmd_fire;
-  logic                                   cmd_latch;
-  logic                                   cmd_valid_q;
-  wv_dma_cmd_t                            cmd_q;
-  logic                                   cmd_owner_q;
+  logic        [ CODERS-1:0]                 beat_valid;
+  logic        [ CODERS-1:0]                 beat_ready;
+  logic        [ CODERS-1:0][AXI_DATA_W-1:0] beat_data;
+  logic        [ CODERS-1:0][AXI_STRB_W-1:0] beat_strb;
+  logic        [ CODERS-1:0][   LEVEL_W-1:0] level;
+  logic        [ CODERS-1:0]                 flushed;
+  logic        [ CODERS-1:0]                 ending_q;
+  logic        [ CODERS-1:0][          31:0] offset_q;
+  logic        [ CODERS-1:0]                 want;
+  logic        [ CODERS-1:0][   BURST_W-1:0] burst;
+  logic                                      busy_q;
+  logic                                      owner_q;
+  logic        [BURST_W-1:0]                 left_q;
+  logic                                      pick;
+  logic                                      cmd_fire;
+  logic                                      cmd_latch;
+  logic                                      cmd_valid_q;
+  wv_dma_cmd_t                               cmd_q;
+  logic                                      cmd_owner_q;
 
   for (genvar coder = 0; coder < CODERS; coder++) begin : g_coder
     logic                  pack_valid;
@@ -78,8 +78,16 @@ module wv_bsw_stgwr
         .out_strb_o (pack_strb)
     );
 
+    // Data and strobes are queued apart and move together, so that neither
+    // flop array passes 4,096 bits, above which an array must be a macro.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic               strb_push_ready;
+    logic               strb_pop_valid;
+    logic [LEVEL_W-1:0] strb_level;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     wv_fifo #(
-        .WIDTH(BEAT_W),
+        .WIDTH(AXI_DATA_W),
         .DEPTH(FIFO_DEPTH)
     ) u_beat_fifo (
         .clk_i       (clk_i),
@@ -87,11 +95,27 @@ module wv_bsw_stgwr
         .clear_i     (clear_i),
         .push_valid_i(pack_valid),
         .push_ready_o(pack_ready),
-        .push_data_i ({pack_strb, pack_data}),
+        .push_data_i (pack_data),
         .pop_valid_o (beat_valid[coder]),
         .pop_ready_i (beat_ready[coder]),
         .pop_data_o  (beat_data[coder]),
         .level_o     (level[coder])
+    );
+
+    wv_fifo #(
+        .WIDTH(AXI_STRB_W),
+        .DEPTH(FIFO_DEPTH)
+    ) u_strb_fifo (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .clear_i     (clear_i),
+        .push_valid_i(pack_valid),
+        .push_ready_o(strb_push_ready),
+        .push_data_i (pack_strb),
+        .pop_valid_o (strb_pop_valid),
+        .pop_ready_i (beat_ready[coder]),
+        .pop_data_o  (beat_strb[coder]),
+        .level_o     (strb_level)
     );
 
     // Full bursts while the tile runs, then whatever is left
@@ -156,8 +180,8 @@ module wv_bsw_stgwr
   end
 
   assign wr_valid_o = busy_q && beat_valid[owner_q];
-  assign wr_data_o.data = beat_data[owner_q][AXI_DATA_W-1:0];
-  assign wr_data_o.strb = beat_data[owner_q][BEAT_W-1:AXI_DATA_W];
+  assign wr_data_o.data = beat_data[owner_q];
+  assign wr_data_o.strb = beat_strb[owner_q];
   assign wr_data_o.last = (left_q == BURST_W'(1));
 
   always_comb begin
