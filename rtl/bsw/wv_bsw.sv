@@ -288,10 +288,21 @@ module wv_bsw
   assign sym_region = cfg.sym_half_size >> cfg.tile_cols_log2;
   assign stg_half   = cfg.stg_size >> 1;
 
+  // The staging halves are fixed for the frame, so their bases are taken
+  // once at the start and the command address needs a single add.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stg_base <= '0;
+    end else if (fctl_bsw_start_i) begin
+      for (int coder = 0; coder < CODERS; coder++) begin
+        stg_base[coder] <= cfg.stg_base + AXI_ADDR_W'(32'(coder) * stg_half);
+      end
+    end
+  end
+
   for (genvar coder = 0; coder < CODERS; coder++) begin : g_free
     assign coder_free[coder] = frame_active_q && !coding_q[coder] && !half_busy_q[coder] &&
                                !((coder == 0) && chdr_active_q);
-    assign stg_base[coder] = cfg.stg_base + AXI_ADDR_W'(coder * stg_half);
     assign sym_base[coder] = cfg.sym_base + AXI_ADDR_W'(32'(next_tile_q) * sym_region);
     assign sym_beats[coder] = tok_bsw_tile_beats_i[TILE_IDX_W'(next_tile_q)];
   end
