@@ -86,8 +86,8 @@ are divided by the frame's superblocks. Figures come from `make test` (the top-l
 |---|---|---|---|---|
 | top_kf_642_p2_q180 | 642x358 testsrc2, 66 SBs | 32x32, 180 | 4,719 | 33.7 |
 | top_kf_642_p3_q100 | 642x358 mandelbrot, 66 SBs | 16x16, 100 | 6,569 | 43.1 |
-| top_kf_642_tiles_p4_q40 | 642x358 smptebars, two tile columns | 8x8, 40 | 5,407 | 63.7 |
-| top_kf_128_p5_q100 | 128x128 mandelbrot, 4 SBs | 4x4, 100 | 21,588 | 40.7 |
+| top_kf_642_tiles_p4_q40 | 642x358 smptebars, two tile columns | 8x8, 40 | 5,412 | 63.7 |
+| top_kf_128_p5_q100 | 128x128 mandelbrot, 4 SBs | 4x4, 100 | 21,668 | 40.7 |
 
 The requirement's throughput target (a mean of at most 9,000 cycles per SB and none above 12,000) is met
 by the 642x358 runs, whose longest interval between source fetches of consecutive SBs was 7,473 cycles.
