@@ -282,28 +282,39 @@ module wv_bsw
   logic      [       CODERS-1:0][          31:0] sym_beats;
   axi_addr_t [       CODERS-1:0]                 stg_base;
   axi_addr_t [MAX_TILE_COLS-1:0]                 tile_stg_addr;
-  logic      [             31:0]                 sym_region;
+  axi_addr_t                                     next_tile_base_q;
+  logic      [             31:0]                 sym_region_q;
+  axi_addr_t                                     out_base_q;
   logic      [             31:0]                 stg_half;
 
-  assign sym_region = cfg.sym_half_size >> cfg.tile_cols_log2;
-  assign stg_half   = cfg.stg_size >> 1;
+  assign stg_half = cfg.stg_size >> 1;
 
-  // The staging halves are fixed for the frame, so their bases are taken
-  // once at the start and the command address needs a single add.
+  // The staging halves, the output base and the symbol region size are
+  // fixed for the frame, so they are taken once at the start, and the symbol
+  // region of the next tile steps by one region a tile. No DMA address is
+  // then formed from the frame configuration in the cycle it is used.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stg_base <= '0;
+      stg_base         <= '0;
+      out_base_q       <= '0;
+      sym_region_q     <= '0;
+      next_tile_base_q <= '0;
     end else if (fctl_bsw_start_i) begin
       for (int coder = 0; coder < CODERS; coder++) begin
         stg_base[coder] <= cfg.stg_base + AXI_ADDR_W'(32'(coder) * stg_half);
       end
+      out_base_q       <= cfg.out_base;
+      sym_region_q     <= cfg.sym_half_size >> cfg.tile_cols_log2;
+      next_tile_base_q <= cfg.sym_base;
+    end else if (assign_valid) begin
+      next_tile_base_q <= next_tile_base_q + AXI_ADDR_W'(sym_region_q);
     end
   end
 
   for (genvar coder = 0; coder < CODERS; coder++) begin : g_free
     assign coder_free[coder] = frame_active_q && !coding_q[coder] && !half_busy_q[coder] &&
                                !((coder == 0) && chdr_active_q);
-    assign sym_base[coder] = cfg.sym_base + AXI_ADDR_W'(32'(next_tile_q) * sym_region);
+    assign sym_base[coder] = next_tile_base_q;
     assign sym_beats[coder] = tok_bsw_tile_beats_i[TILE_IDX_W'(next_tile_q)];
   end
 
@@ -460,7 +471,7 @@ module wv_bsw
       .rst_ni            (rst_ni),
       .clear_i           (clear),
       .start_i           (chdr_ready_q),
-      .out_base_i        (cfg.out_base),
+      .out_base_i        (out_base_q),
       .out_size_i        (cfg.out_size),
       .tiles_i           (tiles),
       .uhdr_valid_i      (uhdr_valid),
