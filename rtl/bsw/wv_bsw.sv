@@ -285,34 +285,49 @@ module wv_bsw
   axi_addr_t                                     next_tile_base_q;
   logic      [             31:0]                 sym_region_q;
   axi_addr_t                                     out_base_q;
-  logic      [             31:0]                 stg_half;
+  logic      [             31:0]                 stg_half_q;
+  axi_addr_t                                     stg_origin_q;
+  logic                                          bases_ready_q;
 
-  assign stg_half = cfg.stg_size >> 1;
 
   // The staging halves, the output base and the symbol region size are
-  // fixed for the frame, so they are taken once at the start, and the symbol
+  // fixed for the frame, so they are taken at the start, and the symbol
   // region of the next tile steps by one region a tile. No DMA address is
-  // then formed from the frame configuration in the cycle it is used.
+  // then formed from the frame configuration in the cycle it is used. The
+  // staging bases settle one cycle after the start, and no tile is handed
+  // out before.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      stg_origin_q     <= '0;
+      stg_half_q       <= '0;
       stg_base         <= '0;
+      bases_ready_q    <= 1'b0;
       out_base_q       <= '0;
       sym_region_q     <= '0;
       next_tile_base_q <= '0;
     end else if (fctl_bsw_start_i) begin
-      for (int coder = 0; coder < CODERS; coder++) begin
-        stg_base[coder] <= cfg.stg_base + AXI_ADDR_W'(32'(coder) * stg_half);
-      end
+      stg_origin_q     <= cfg.stg_base;
+      stg_half_q       <= cfg.stg_size >> 1;
+      bases_ready_q    <= 1'b0;
       out_base_q       <= cfg.out_base;
       sym_region_q     <= cfg.sym_half_size >> cfg.tile_cols_log2;
       next_tile_base_q <= cfg.sym_base;
-    end else if (assign_valid) begin
-      next_tile_base_q <= next_tile_base_q + AXI_ADDR_W'(sym_region_q);
+    end else begin
+      if (!bases_ready_q) begin
+        for (int coder = 0; coder < CODERS; coder++) begin
+          stg_base[coder] <= stg_origin_q + AXI_ADDR_W'(32'(coder) * stg_half_q);
+        end
+        bases_ready_q <= 1'b1;
+      end
+      if (assign_valid) begin
+        next_tile_base_q <= next_tile_base_q + AXI_ADDR_W'(sym_region_q);
+      end
     end
   end
 
   for (genvar coder = 0; coder < CODERS; coder++) begin : g_free
-    assign coder_free[coder] = frame_active_q && !coding_q[coder] && !half_busy_q[coder] &&
+    assign coder_free[coder] = frame_active_q && bases_ready_q && !coding_q[coder] &&
+                               !half_busy_q[coder] &&
                                !((coder == 0) && chdr_active_q);
     assign sym_base[coder] = next_tile_base_q;
     assign sym_beats[coder] = tok_bsw_tile_beats_i[TILE_IDX_W'(next_tile_q)];
@@ -420,7 +435,7 @@ module wv_bsw
       .hold_i        (stg_hold),
       .tile_start_i  (tile_start),
       .base_i        (stg_base),
-      .half_bytes_i  (stg_half),
+      .half_bytes_i  (stg_half_q),
       .byte_valid_i  (stg_byte_valid),
       .byte_ready_o  (stg_byte_ready),
       .byte_i        (coder_byte),
