@@ -28,9 +28,8 @@ The following table lists the failing tests and the targets that the block misse
      - ``make synth`` misses the period register to register in wv_md with wv_tq (-283 ps, forward
        column pass product to partial sum), wv_lf (-197 ps, filter lane), wv_ie (-164 ps, SATD adder
        tree), wv_tok (-32 ps) and wv_mem (-14 ps), and from unit inputs in wv_ctrl (-20 ps). wv_bsw
-       (103,940 cells) misses by 67 ps register to register in the boolean coder's range loop and by
-       173 ps from unit inputs, where the output and symbol addresses are formed from the frame
-       configuration. The whole top did not finish in 15 minutes. The paths are listed in the
+       (104,546 cells) misses by 133 ps register to register in the boolean coder's range loop, and
+       by up to 65 ps from the frame configuration inputs into the tile mover. The whole top did not finish in 15 minutes. The paths are listed in the
        synthesis document and must be fixed in the RTL.
    * - Layout of a unit with macros
      - The layout trial of wv_prob left 3,220 router violations against the macro power pins. Only wv_rc
