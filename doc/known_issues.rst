@@ -42,6 +42,10 @@ The following table lists the failing tests and the targets that the block misse
        tree), wv_tok (-32 ps) and wv_mem (-14 ps). wv_bsw had
        no result before its FIFO change, and the whole top did not finish in 15 minutes. The paths are
        listed in the synthesis document and must be fixed in the RTL.
+       tree), wv_tok (-32 ps) and wv_mem (-14 ps), and from unit inputs in wv_ctrl (-20 ps). wv_bsw
+       (104,546 cells) misses by 133 ps register to register in the boolean coder's range loop, and
+       by up to 65 ps from the frame configuration inputs into the tile mover. The whole top did not finish in 15 minutes. The paths are listed in the
+       synthesis document and must be fixed in the RTL.
    * - Layout of a unit with macros
      - The layout trial of wv_prob left 3,220 router violations against the macro power pins. Only the
        constant-QP wv_rc has been routed clean, and the bucket rate control has not been laid out.
@@ -91,6 +95,15 @@ The following features of the requirements are not built yet.
        that a PATTERN word gives are exercised only in the control unit's testbench.
    * - Intra-only frames
      - The frame controller resolves them, but the datapath codes keyframes only.
+   * - Adaptation of inter-frame probabilities
+     - The frame end adapts the skip, mode, reference, partition and motion vector probabilities of
+       inter frames, but only the unit test prob_adapt exercises it, because inter frames are not
+       coded and the tokenizer does not count their symbols yet.
+   * - CBR and VBR rate control, drops
+     - Rate control runs constant QP. The bucket ports exist.
+   * - Temporal layers and ROI segmentation
+     - The TLAYER_EN and ROI_EN parameters remove registers only. The layer and keyframe-overflow rules
+       are in the interface specification. Segment ids are always 0.
    * - Line and branch coverage, make synth and make pnr in CI
      - Coverage has not been measured. Synthesis figures are in the synthesis document where they were
        measured.
@@ -146,6 +159,21 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Rate-control grant latency
      - A bucket-mode grant took up to 124 cycles in E_RC in ``rc_random``, on the serial part of every
        frame.
+   * - Delta update choice
+     - The gain of an update counts only the binary branch costs of each coefficient node, not the
+       token tree below node 2 that shares its probability, and the new probability is always the
+       count-derived one, with no search around it. Both are exact and stated, but can miss a better
+       update.
+   * - Frame-end reference
+     - The C++ reference of prob_adapt and of the writer test's update parser was written by the
+       designer of the probability engine. The top-level tests compare with the encoder model.
+   * - Frame-end time
+     - The frame end reads one probability a cycle in two passes, 4,457 cycles per frame in
+       prob_adapt, which count against the 30,000-cycle serial remainder of a frame.
+   * - Adaptation seen by the decoder
+     - Key and intra-only frames reset or load contexts that only hidden intra-only frames use, so
+       ffmpeg's output never depends on an adapted context yet. Adaptation is checked against the
+       encoder model and the unit reference, both written from the unit document.
    * - Simulator crash
      - One run with memory tracing ended in a crash of the simulator's foreign code. It was not
        reproduced.

@@ -50,7 +50,7 @@ one record from entry 0 of the above, left and sub-block mode fields.
 sub-blocks 0 and 1, and ``BLOCK_8X4`` two for sub-blocks 0 and 2, each from
 its own entry. The ctx of ``SYM_UV_MODE`` is entry 0 of the sub-block modes
 for blocks of 8x8 and larger and entry 3 for smaller blocks. Inter frames are
-not tokenized yet. Their records (kinds 9 to 14) have count words reserved.
+not tokenized yet. Their records (kinds 9 to 14) have the count words of section 5.
 
 The ``ref`` bit of the coefficient context is taken from the ``ref_frame``
 field of the last ``ITEM_BLOCK`` (1 unless ``REF_INTRA``).
@@ -163,21 +163,45 @@ given below.
      - Partition, by partition context
      - partition
    * - 595 to 602
-     - Y mode by size group, two words a group (inter frames)
+     - Y mode by size group, two words a group (inter frames), at
+       595 + 2 * group
      - mode mod 5 in word mode / 5
    * - 603 to 622
-     - UV mode by y mode, two words a y mode
+     - UV mode by y mode, two words a y mode, at 603 + 2 * y mode
      - uv mode mod 5 in word uv mode / 5
    * - 623 to 624
      - Segment id
      - id mod 5 in word id / 5
-   * - 625 to 1023
-     - Reserved for transform size and inter symbols
+   * - 625 to 628
+     - intra_inter, by context
+     - value
+   * - 629 to 638
+     - single_ref, word 629 + 2 * context + node
+     - value
+   * - 639 to 645
+     - Inter mode, by context
+     - NEARESTMV 0, NEARMV 1, ZEROMV 2, NEWMV 3
+   * - 646
+     - MV joint
+     - joint
+   * - 647 to 672
+     - MV component c (0 vertical, 1 horizontal) at 647 + 13 * c + w: sign
+       (w 0), class (w 1 to 3), class0 (w 4), bits (w 5 to 9), class0_fp
+       (w 10 and 11, by class0 value), fp (w 12)
+     - sign, class0 and fp: value. Class: class mod 5 in w = 1 + class / 5.
+       Bit j with value v: field 2 * (j mod 2) + v in w = 5 + j / 2
+   * - 673 to 1023
+     - Reserved
      -
 
 A coefficient record increments field 4 and its level or EOB field in one
-write. UV modes are counted on every frame. The adaptation of keyframes and
-intra-only frames reads only the coefficient words.
+write. These are the decoder's counting rules: every token counts its level
+class, the EOB branch counts each more-coefficients bin that is coded (so
+never the position after a zero token), and a block that fills all n * n
+positions counts no EOB. UV modes are counted on every frame. The frame end
+of keyframes and intra-only frames reads the coefficient and skip words
+(Probability Engine Unit, section 4.3). Counts do not saturate. A 24-bit
+field holds every count of a 4096x2304 frame.
 
 The probability engine reads the store through the port below. The read
 data follow one cycle after the enable. The port may be used only while the

@@ -10,6 +10,9 @@ package wv_prob_pkg;
   localparam int unsigned POOL_SLOT_W = 3;
   localparam int unsigned SAVED_CTXS = 4;
   localparam int unsigned WORK_SETS = 2;
+  localparam int unsigned TX_SIZES = 4;
+  localparam int unsigned COEF_CTXS = 576;  // count words of the coefficient contexts
+  localparam int unsigned UPD_W = 9;  // update flag and update code
 
   // A saved context points at the default ROM or at a pool slot
   typedef struct packed {
@@ -24,5 +27,32 @@ package wv_prob_pkg;
     logic       refresh;
     logic [1:0] idx;
   } wv_ctx_rule_t;
+
+  // ===========================================================================
+  // Frame end
+  // ===========================================================================
+  localparam int unsigned END_TOTAL_W = 28;  // sum of eleven 24-bit count fields
+  localparam int unsigned END_SAT_W = 5;
+
+  // How a byte is treated
+  typedef enum logic [1:0] {
+    KIND_NONE = 2'd0,
+    KIND_COEF = 2'd1,
+    KIND_SKIP = 2'd2,
+    KIND_TREE = 2'd3
+  } wv_end_kind_e;
+
+  // Position of one byte and its counts
+  typedef struct packed {
+    logic [wv_pkg::PROB_ADDR_W-1:0] index;
+    wv_end_kind_e                   kind;
+    logic [1:0]                     node;
+    logic [1:0]                     tx;
+    logic [7:0]                     old;
+    logic [END_TOTAL_W-1:0]         zeros;
+    logic [END_TOTAL_W-1:0]         ones;
+    logic [END_TOTAL_W-1:0]         total;
+    logic [END_SAT_W-1:0]           sat;
+  } wv_end_item_t;
 
 endpackage : wv_prob_pkg

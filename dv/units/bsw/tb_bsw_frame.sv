@@ -30,6 +30,25 @@ module tb_bsw_frame;
   );
   import "DPI-C" function void bsw_ref_byte(input int value);
   import "DPI-C" function int bsw_ref_check();
+  import "DPI-C" function int bsw_ref_updates();
+  import "DPI-C" function int bsw_ref_code_classes();
+  import "DPI-C" function int prob_ref_default(input int index);
+  import "DPI-C" function void per_set_pre(
+    input int index,
+    input int value
+  );
+  import "DPI-C" function void per_set_count(
+    input int word,
+    input int index,
+    input int value
+  );
+  import "DPI-C" function void per_clear_counts();
+  import "DPI-C" function int per_upd_tx(input int size);
+  import "DPI-C" function void per_run(
+    input int adaptation,
+    input int after_key,
+    input int inter
+  );
   import "DPI-C" function int bsw_ref_write_ivf(input string path);
   import "DPI-C" function int bsw_ref_ffmpeg_flat(
     input string ivf,
@@ -67,6 +86,13 @@ module tb_bsw_frame;
   logic [1:0] prob_rd_en;
   logic [1:0][PROB_ADDR_W-1:0] prob_rd_addr;
   logic [1:0][7:0] prob_rd_data;
+  logic prob_upd_en;
+  logic [PROB_ADDR_W-1:0] prob_upd_addr;
+  logic [8:0] prob_upd_data;
+  logic [3:0] prob_upd_tx;
+  logic cnt_en;
+  logic [9:0] cnt_addr;
+  logic [119:0] cnt_data;
 
   logic sym_cmd_valid, sym_cmd_ready, sym_rd_valid, sym_rd_ready;
   wv_dma_cmd_t   sym_cmd;
@@ -78,8 +104,15 @@ module tb_bsw_frame;
   wv_dma_cmd_t   stgw_cmd;
   wv_dma_wdata_t stgw_data;
   logic bs_cmd_valid, bs_cmd_ready, bs_valid, bs_ready, bs_idle;
-  wv_dma_cmd_t   bs_cmd;
+  wv_dma_cmd_t bs_cmd;
   wv_dma_wdata_t bs_data;
+
+  // Count store stand-in, one cycle of read latency
+  logic [119:0] count_mem[1024];
+
+  always @(posedge clk) begin
+    if (cnt_en) cnt_data <= count_mem[cnt_addr];
+  end
 
   wv_prob u_prob (
       .clk_i                 (clk),
@@ -93,9 +126,16 @@ module tb_bsw_frame;
       .fctl_prob_commit_i    (1'b0),
       .fctl_prob_commit_cfg_i(cfg),
       .fctl_prob_discard_i   (1'b0),
+      .prob_tok_cnt_en_o     (cnt_en),
+      .prob_tok_cnt_addr_o   (cnt_addr),
+      .tok_prob_cnt_data_i   (cnt_data),
       .bsw_prob_rd_en_i      (prob_rd_en),
       .bsw_prob_rd_addr_i    (prob_rd_addr),
-      .prob_bsw_rd_data_o    (prob_rd_data)
+      .prob_bsw_rd_data_o    (prob_rd_data),
+      .bsw_prob_upd_en_i     (prob_upd_en),
+      .bsw_prob_upd_addr_i   (prob_upd_addr),
+      .prob_bsw_upd_data_o   (prob_upd_data),
+      .prob_bsw_upd_tx_o     (prob_upd_tx)
   );
 
   wv_bsw u_bsw (
@@ -111,6 +151,10 @@ module tb_bsw_frame;
       .bsw_prob_rd_en_o          (prob_rd_en),
       .bsw_prob_rd_addr_o        (prob_rd_addr),
       .prob_bsw_rd_data_i        (prob_rd_data),
+      .bsw_prob_upd_en_o         (prob_upd_en),
+      .bsw_prob_upd_addr_o       (prob_upd_addr),
+      .prob_bsw_upd_data_i       (prob_upd_data),
+      .prob_bsw_upd_tx_i         (prob_upd_tx),
       .bsw_mem_sym_rd_cmd_valid_o(sym_cmd_valid),
       .mem_bsw_sym_rd_cmd_ready_i(sym_cmd_ready),
       .bsw_mem_sym_rd_cmd_o      (sym_cmd),
@@ -444,14 +488,44 @@ module tb_bsw_frame;
     signal = 1'b0;
   endtask
 
-  // Loads the default context into the write-phase working set, then writes
-  // the frame and parses it back
+  // Counts of the frame end: none, or random counts, so that the compressed
+  // header carries updates. Random counts cover every coefficient and skip
+  // context, or one transform size only (only_tx 0 to 3), so that
+  // update_probs is set for some sizes alone.
+  task automatic set_counts(input bit random, input int only_tx = -1);
+    per_clear_counts();
+    for (int word = 0; word < 1024; word++) begin
+      int fields  [5];
+      bit in_size;
+      in_size = (only_tx < 0) || (word / 144 == only_tx);
+      for (int f = 0; f < 5; f++) fields[f] = 0;
+      if (random && in_size && word < 576 && $urandom_range(99) < 60) begin
+        for (int f = 0; f < 4; f++)
+        fields[f] = $urandom_range(($urandom_range(3) == 0) ? 200000 : 60);
+        fields[4] = fields[3] + $urandom_range(400);
+      end else if (random && word >= 576 && word < 579) begin
+        fields[0] = $urandom_range(5000);
+        fields[1] = $urandom_range(5000);
+      end
+      for (int f = 0; f < 5; f++) begin
+        count_mem[word][f*24+:24] = 24'(fields[f]);
+        per_set_count(word, f, fields[f]);
+      end
+    end
+  endtask
+
+  // Loads the default context into the write-phase working set, runs the
+  // frame end on the counts, then writes the frame and parses it back
   task automatic run_frame(input string name);
     int status;
     pulse(prob_setup);
     while (!prob_setup_done) @(negedge clk);
     pulse(prob_end);
     while (!prob_end_done) @(negedge clk);
+    for (int index = 0; index < 2048; index++) begin
+      per_set_pre(index, (prob_ref_default(index) < 0) ? 0 : prob_ref_default(index));
+    end
+    per_run(0, 0, 0);
     coder_end[0].delete();
     coder_end[1].delete();
     pulse(bsw_start);
@@ -482,8 +556,10 @@ module tb_bsw_frame;
     int status;
     string outdir;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = "build/bsw";
-    cycles        = 0;
-    errors        = 0;
+    cycles = 0;
+    errors = 0;
+    foreach (count_mem[word]) count_mem[word] = '0;
+    per_clear_counts();
     ready_percent = 70;
     rst_n         = 1'b0;
     stop          = 1'b0;
@@ -532,7 +608,9 @@ module tb_bsw_frame;
       $display("ffmpeg check of the two-tile keyframe failed");
     end
 
-    // Random records in several header configurations
+    // Random records in several header configurations, with counts that
+    // give compressed-header updates
+    set_counts(1'b1);
     set_cfg(FRAME_KEY, 642, 358, 1, 1'b1);
     random_tile(0, 900, 1'b1);
     random_tile(1, 700, 1'b1);
@@ -544,12 +622,33 @@ module tb_bsw_frame;
     load_symbols(4);
     run_frame("random intra-only 1280x720, four tiles");
 
+    // Updates in one transform size only
+    set_counts(1'b1, 1);
+    set_cfg(FRAME_KEY, 642, 358, 1, 1'b0);
+    random_tile(0, 600, 1'b0);
+    random_tile(1, 400, 1'b0);
+    load_symbols(2);
+    run_frame("random keyframe 642x358, updates of 8x8 coefficients only");
+    if (per_upd_tx(0) != 0 || per_upd_tx(1) != 1 || per_upd_tx(2) != 0 || per_upd_tx(3) != 0) begin
+      errors++;
+      $display("the one-size case did not set update_probs for 8x8 alone");
+    end
+    set_counts(1'b1);
+
     set_cfg(FRAME_INTER, 2048, 128, 3, 1'b0);
     for (int tile = 0; tile < 8; tile++) random_tile(tile, $urandom_range(400, 20), 1'b0);
     ready_percent = 35;
     load_symbols(8);
     run_frame("random inter header 2048x128, eight tiles, slow memory");
     ready_percent = 70;
+    if (bsw_ref_code_classes() != 5'h1f) begin
+      errors++;
+      $display("update codes of every length were not coded (lengths seen %b)",
+               bsw_ref_code_classes());
+    end else begin
+      $display("%0d compressed-header updates parsed back", bsw_ref_updates());
+    end
+    set_counts(1'b0);
 
     // An output buffer too small for the frame raises overflow, and a stop
     // returns the writer to idle for the next frame
