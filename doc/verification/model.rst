@@ -48,6 +48,9 @@ table.
    * - wv_model_prob.cc
      - Context rules, the four saved contexts, backward adaptation and the
        pending context (Probability Engine Unit, sections 3 and 4)
+   * - wv_model_adapt.cc
+     - Adaptation of the inter-frame groups, for the frame-end entry point
+       only (Probability Engine Unit, section 4.5)
    * - wv_model_delta.cc
      - Compressed-header update choice, update codes and the compressed
        header (Probability Engine Unit, section 4.4)
@@ -193,7 +196,9 @@ DPI import arrives.
        contexts of 2,039 bytes: the coded probabilities P_cur, the pending
        context, the update store ({update, code} per byte) and
        update_probs of the four transform sizes, from the loaded context
-       P_pre and the 1,024 count words of five fields each. Returns 0.
+       P_pre and the 1,024 count words of five fields each. frame_type 1
+       (inter) also adapts the inter-frame groups of section 4.5 from their
+       count words, which the model's own frames never do. Returns 0.
 
 The rate-control functions below drive one RateControl instance (the C++
 class of wv_model_rc.h, which can also be used directly) in the order of a
@@ -229,7 +234,10 @@ SystemVerilog in the simulator and in Verilator. The frame-end call is checked o
 context and counts: the update store must flag exactly the bytes in which
 P_cur differs from P_pre, only coefficient and skip bytes may change, and
 the pending context must equal P_cur with frame_parallel_decoding_mode set
-and keep P_pre where a coefficient node has no counts otherwise. The
+and keep P_pre where a coefficient node has no counts otherwise. An inter
+frame end is checked against adapted values worked out by hand for an
+intra_inter context, an MV bit and two nodes of a y mode tree, and every
+other inter-group byte must keep P_pre, because it has no counts. The
 rate-control calls are checked against values worked out by hand from the
 Rate Control Unit document: LOG and EXP of a few values, base_qindex for
 the first frame of a new bucket and for the frame after it, whose view

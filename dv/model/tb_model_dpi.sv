@@ -97,6 +97,45 @@ module tb_model_dpi;
     end
   endtask
 
+  // Inter frame end: hand-worked adaptation of a binary, an MV bit and the
+  // first two nodes of a y mode tree (s 20, u 128), and no change where a
+  // group has no counts
+  function automatic int merge20(int pre, int n0, int n1);
+    int den, p, f;
+    den = n0 + n1;
+    p = (n0 * 256 + den / 2) / den;
+    p = (p < 1) ? 1 : (p > 255) ? 255 : p;
+    f = 128 * ((den < 20) ? den : 20) / 20;
+    return (pre * (256 - f) + p * f + 128) >> 8;
+  endfunction
+
+  task automatic check_inter_frame_end();
+    int expected[int];
+    foreach (counts[i]) counts[i] = 0;
+    counts[625*5+0] = 30;
+    counts[625*5+1] = 10;
+    counts[653*5+2] = 5;
+    counts[653*5+3] = 15;
+    counts[597*5+0] = 10;
+    counts[598*5+4] = 30;
+    expected[1772] = merge20(pre[1772], 30, 10);
+    expected[2000] = merge20(pre[2000], 5, 15);
+    expected[1805] = merge20(pre[1805], 10, 30);
+    expected[1806] = merge20(pre[1806], 30, 0);
+    void'(wv_model_prob_frame_end(pre, counts, 1, 0, 0, 1, cur, pending, update_store, update_probs));
+    for (int i = 1743; i < CtxBytes; i++) begin
+      if (expected.exists(i)) begin
+        if (pending[i] != expected[i]) begin
+          $display("inter adaptation at byte %0d: %0d, expected %0d", i, pending[i], expected[i]);
+          errors++;
+        end
+      end else if (pending[i] != pre[i]) begin
+        $display("inter adaptation changed byte %0d without counts", i);
+        errors++;
+      end
+    end
+  endtask
+
   // Rate control through DPI, against values worked out from the Rate Control
   // Unit document: LOG and EXP examples, base_qindex on a new bucket and on
   // the frame after it, whose view holds no reference yet, and a drop of a
@@ -182,6 +221,7 @@ module tb_model_dpi;
     end
     check_frame_end(1);
     check_frame_end(0);
+    check_inter_frame_end();
     if (errors != 0 || updated == 0 || adapted == 0) begin
       $display("TEST FAILED: frame end through DPI, %0d errors, %0d updates, %0d adapted bytes",
                errors, updated, adapted);

@@ -286,6 +286,11 @@ void adapt_context(const ProbContext &pre, const ProbContext &coded,
                    const std::vector<uint32_t> &counts, uint32_t update_factor, ProbContext &out);
 uint32_t update_factor(int frame_type, int last_was_key);
 
+// Adaptation of the inter-frame groups (skip, intra_inter, single_ref,
+// inter mode, y and uv mode, partition, MV joint and components) from the
+// flat loaded context pre into the flat context out
+void adapt_inter_groups(const uint8_t *pre, const std::vector<uint32_t> &counts, uint8_t *out);
+
 // Context saved by a refreshing frame
 void pending_context(const FrameState &frame, const std::vector<uint32_t> &counts,
                      ProbContext &out);

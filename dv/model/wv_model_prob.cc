@@ -133,9 +133,20 @@ void pending_context(const FrameState &frame, const std::vector<uint32_t> &count
                      ProbContext &out) {
     if (frame.rules.frame_parallel) {
         out = frame.updates.after;
-    } else {
-        adapt_context(frame.updates.before, frame.updates.after, counts,
-                      update_factor(frame.rules.frame_type, frame.last_was_key), out);
+        return;
+    }
+    adapt_context(frame.updates.before, frame.updates.after, counts,
+                  update_factor(frame.rules.frame_type, frame.last_was_key), out);
+
+    // Inter frames also adapt the skip, mode, reference, partition and
+    // motion vector groups from the loaded context
+    if (frame.rules.frame_type == 1) {
+        std::vector<uint8_t> pre(kProbCtxSize);
+        std::vector<uint8_t> adapted(kProbCtxSize);
+        frame.updates.before.to_flat(pre.data());
+        out.to_flat(adapted.data());
+        adapt_inter_groups(pre.data(), counts, adapted.data());
+        out.from_flat(adapted.data());
     }
 }
 
