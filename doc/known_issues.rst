@@ -37,6 +37,10 @@ The following table lists the failing tests and the targets that the block misse
      - Eight rows of the mutant table survive, each listed with its reason in
        ``dv/mutants/open_survivors.txt``. Most change reset or default values that are reloaded before
        use, and no equivalence proof has been run for them.
+   * - ``top_seq_tiles_642``
+     - With the probability engine's frame end merged, two 642x358 frames in two tile columns in flight
+       at once never end: every AXI transaction is answered, no record is pushed and the watchdog
+       fires. Single frames of that size and sequences of 64x64 and 128x128 frames pass.
    * - Bitrate within 5% of target over 90 frames
      - ``make rc-figures`` on the model meets the target on testsrc2 at 640x360 and 1280x720 in CBR at
        three rates and in capped VBR, and misses it on a textured pan in seven of eight runs (+6.5% to

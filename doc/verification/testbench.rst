@@ -292,6 +292,11 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
        latencies of 600 to 1,000 cycles (the bound under which the abort
        limit is specified), with a qindex change and a keyframe request
        queued behind it
+   * - top_seq_tiles_642
+     - Three 642x358 frames in two tile columns under CBR with context
+       refresh, 10% backpressure: a keyframe and two intra-only frames with
+       other partitions, so that the counts of both tiles and of the partial
+       edge SBs meet in one frame end with a second frame in flight
    * - top_seq_random_1, top_seq_random_2, top_seq_random_3
      - Twelve-frame sequences drawn by dv/tests/top/top_random_seq.sh from
        seeds 1 to 3: keyframe requests, intra-only frames with random

@@ -250,6 +250,7 @@ module tb_top #(
   string           first_error = "";
 
   logic     [31:0] irq_enable_shadow = '0;
+  logic     [31:0] last_status = '0;
 
   // Frame description
   logic     [31:0] desc           [DESC_WORDS];
@@ -362,8 +363,8 @@ module tb_top #(
   always @(posedge clk) begin
     if (cycle > watchdog_limit)
       fail($sformatf(
-           "watchdog at cycle %0d (AXI: %0d reads, %0d ended, %0d writes, %0d ended, last address at %0d)",
-           cycle, axi_ar, axi_r_last, axi_aw, axi_b, axi_last_handshake));
+           "watchdog at cycle %0d (AXI: %0d reads, %0d ended, %0d writes, %0d ended, last address at %0d, last STATUS %h)",
+           cycle, axi_ar, axi_r_last, axi_aw, axi_b, axi_last_handshake, last_status));
   end
 
   // ===========================================================================
@@ -513,6 +514,7 @@ module tb_top #(
 
   task automatic read_status(output logic [31:0] status);
     reg_read(REG_STATUS, status);
+    last_status = status;
   endtask
 
   // ===========================================================================
