@@ -652,7 +652,10 @@ as 0.
    * - 30 to 43
      - ROI0 to ROI6
      - Two words a rectangle (section 5.6)
-   * - 44 to 47
+   * - 44
+     - SEARCH_CTRL
+     - Partition search controls (section 5.7)
+   * - 45 to 47
      - Reserved
      -
 
@@ -803,6 +806,34 @@ exclusive end, as given below.
    * - B 19:10
      - y1
      - Row after the last
+
+5.7 SEARCH_CTRL
+---------------
+
+SEARCH_CTRL controls the partition search of frames with fixed_part 0. Its
+fields are given below. A word of 0 runs the exhaustive search, which is
+slow and meant for measurement. The rules are those of the Partition and
+Mode Decision Unit document, sections 8 and 9.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Bits
+     - Field
+     - Meaning and legal values
+   * - 0
+     - prune_en
+     - Drop rectangles and splits on the qindex-scaled thresholds
+   * - 1
+     - guard_en
+     - Close the search of an SB once its work units run out
+   * - 15:2
+     - reserved
+     - 0
+   * - 31:16
+     - guard_limit
+     - Work units allowed to each SB when guard_en is 1
 
 6 Status record
 ===============

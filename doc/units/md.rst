@@ -7,16 +7,22 @@ Partition and mode decision (wv_md)
 
 Mode decision is stage M of the superblock pipeline. For every SB in raster
 order it takes a source bank and a candidate bank, waits for a free output
-bank, walks the partition tree in decode order, chooses the intra modes of
-every block closed loop through the predictor (wv_intra_pred) and the
-transform unit (wv_tq), and fills the output bank with items, quantized
-levels, loop filter information and the unfiltered reconstruction. It owns
-the line buffers that carry reconstructed pixels and contexts from one SB
-row to the next, so the P stage reads no line buffer.
+bank, chooses the partition tree and the intra modes of every block, runs
+the chosen blocks through the predictor (wv_intra_pred) and the transform
+unit (wv_tq), and fills the output bank with items, quantized levels, loop
+filter information and the unfiltered reconstruction. It owns the line
+buffers that carry reconstructed pixels and contexts from one SB row to the
+next, so the P stage reads no line buffer.
 
-This revision codes keyframes with a fixed partition (FRAME_CTRL.fixed_part,
-64x64 down to 4x4). Partition search, inter candidates, the reference MV
-list and the budget guard are not built yet.
+The unit has two modes, selected by FRAME_CTRL.fixed_part. With fixed_part
+0 the partition is searched (sections 3 to 9). With fixed_part 1 to 5 every
+block takes the descriptor's size within the frame-edge rules, and only the
+modes are decided (section 10). The search weighs every option by
+distortion plus lambda times rate (section 4) in two tiers. The first tier
+ranks the candidate modes of a block by the intra estimation cost plus
+the table rate, and only the best one of each block goes through the
+transform unit. Pruning and a budget guard, both controlled by
+SEARCH_CTRL, bound the work.
 
 The unit is built from the modules in the following table.
 
@@ -30,6 +36,7 @@ wv_md_ctx         above and left entropy contexts
 wv_md_txb         transform blocks through prediction and transform
 wv_md_edge        reconstructed edges of one plane (three instances)
 wv_md_obank       output banks, their ring and the recon writer
+wv_md_rd          rate lookups and the rate-distortion cost of a candidate
 ================  ==============================================================
 
 The transform block engine takes commands into an in-order queue of eight.
@@ -37,40 +44,17 @@ When a command is taken, its neighbours are gathered from the working edges
 and sent to the predictor, and its request is sent to the transform unit.
 The engine then reads the source words of each queued block in turn, pairs
 predicted and source beats into the transform unit, and, at the head of the
-queue, takes the recon beats, levels and result. Recon beats update the
-working edges when the command asks for it. A block is complete when its
-result, its last recon beat and its last level beat have all been taken,
-because the transform unit may present the result first.
+queue, takes the recon beats, levels and result. A block is complete when
+its result, its last recon beat and its last level beat have all been
+taken, because the transform unit may present the result first.
 
-A 64x64 block runs its passes one after the other: the three luma
-candidates, the luma winner, then the three chroma candidates and the chroma
-winner, each pass over its four luma (or one U and one V) transform blocks,
-and one transform block in flight at a time. Smaller blocks have one
-transform block per plane and candidate, so they run in rounds of
-independent commands. An evaluation round issues the three luma candidates,
-and with the first sub-block also the U blocks and then the V blocks of the
-three chroma candidates, back to back. For transform blocks of at most two
-beats, the second and third candidate of a plane replay the source beats of
-the first from a small cache instead of reading the source bank again.
-
-For blocks of 8x8 and BLOCK_4X4, whose transform blocks have at most two
-beats, the engine keeps the recon beats, level beats, SSE and eob of every
-command of an evaluation round in one of nine slots (RAMs behind the 1R1W
-wrapper). The final round then replays the winners' slots through the same
-path that transform results take, so the working edges, the recon and level
-stores and the items see exactly what a second pass would have given, with
-no prediction or transform in between. A final round issues the luma winner, and with the
-last sub-block also the U and V winners. Only final rounds and the passes of
-a 64x64 block write the working edges, so the working edges equal the
-committed ones throughout an evaluation round. Both orders give exactly the
-decisions of section 4.
-
-The edge store keeps, per plane, the SB's above row and left column as they
-arrived from the line buffer and from the SB to the left, the bottom-most
-reconstructed pixel of every column and the right-most of every row, and the
-bottom-right pixel of every 4x4 unit. A working copy follows the candidate
-being tried. It is restored from the committed copy at the start of every
-pass and committed after the final pass.
+In the fixed-partition mode a 64x64 block runs its passes one after the
+other (the three luma candidates, the luma winner, then the three chroma
+candidates and the chroma winner), one transform block in flight at a time.
+Smaller blocks run in rounds of independent commands, and the results of
+an evaluation round for transform blocks of at most two beats are kept in
+slots and replayed as the final round, so the working edges, the stores and
+the items see exactly what a second pass would have given.
 
 2. Interface
 ============
@@ -99,6 +83,9 @@ md_ie_cand_done_o          out  logic                      release of the bank, 
 md_ie_cand_addr_o          out  [9:0]                      {bank, entry} read address
 md_ie_cand_en_o            out  logic                      read enable
 ie_md_cand_data_i          in   [83:0]                     candidate entry (wv_ie_cand_t)
+md_prob_cost_en_o          out  logic                      cost table read enable
+md_prob_cost_addr_o        out  [15:0]                     cost table entry
+prob_md_cost_i             in   [15:0]                     cost in 1/256 bit, two cycles after the enable
 md_tok_bank_valid_o        out  logic                      an output bank is ready for the tokenizer
 md_tok_bank_o              out  logic                      that bank
 tok_md_bank_done_i         in   logic                      release by the tokenizer
@@ -121,92 +108,76 @@ md_lf_rec_data_o           out  [127:0]                    recon word, source ba
 
 The tokenizer and the loop filter take every output bank in ring order, each
 on its own, and a bank is free again once both have released it. A consumer
-may release only a bank it holds and may read only that bank.
+may release only a bank it holds and may read only that bank. The cost
+entries are those of the Probability Engine Unit document, section 7, and
+the cost port may be read at any time between pipe start and the frame's
+done pulse.
 
-3. Partition walk
-=================
+Every transform request carries nz_ctx (section 12) and is_inter, which is
+0 for every block this revision codes.
 
-The tree is walked in decode order. A node of level l (0 for 64x64 up to 3
-for 8x8) at mi position (r, c) has ``hbs = 4 >> l`` (0 for 8x8) and
+3. Partition tree and frame edges
+=================================
+
+3.1 Nodes
+---------
+
+The tree is searched and coded in decode order. A node of level l (0 for
+64x64 up to 3 for 8x8) at mi position (r, c) has ``hbs = 4 >> l`` (0 for
+8x8) and
 
 * has_rows = ``r + hbs < mi_rows``,
 * has_cols = ``c + hbs < mi_cols``.
 
-A node whose origin lies outside the frame is not visited. A visited node
-takes PARTITION_NONE when its size is at most the fixed size and it has both
-rows and columns, and PARTITION_SPLIT otherwise. SPLIT is therefore chosen
-in every forced case (missing rows, missing columns or both), HORZ and VERT
-never occur, and a node below the fixed size, which only a forced split
-creates, is coded whole when it can be. With fixed_part 4x4 every 8x8 node
-is split and codes one BLOCK_4X4 block with four sub-block modes. An 8x8
-node always has rows and columns.
+A node whose origin lies outside the frame is not visited. The options of a
+visited node are given in the following table. An 8x8 node always has rows
+and columns.
 
-The partition code of a node follows from has_rows and has_cols as the
-wv_part_code_e comments give it. Its context is formed as the ffmpeg decoder
-forms it: ``ctx = bsl * 4 + above + 2 * left`` with bsl the item field
-(0 for 64x64), ``above = (apc[c] >> (3 - bsl)) & 1`` and
-``left = (lpc[r & 7] >> (3 - bsl)) & 1``. Note that this numbers the
-contexts from 64x64, in the order of ffmpeg's probability tables, where the
-VP9 specification numbers them from 8x8. After each block, the above and
-left partition contexts over the block's mi extent (the whole extent, also
-past the frame edge) take the values in the following table.
+=========================  ============================  =========================
+has_rows, has_cols         Options                       Partition code
+=========================  ============================  =========================
+1, 1                       NONE, HORZ, VERT, SPLIT       PART_CODE_FULL
+0, 1                       HORZ, SPLIT                   PART_CODE_HORZ
+1, 0                       VERT, SPLIT                   PART_CODE_VERT
+0, 0                       SPLIT                         PART_CODE_NONE
+=========================  ============================  =========================
 
-==========  ======
-Block       Value
-==========  ======
-64x64       0x0
-32x32       0x8
-16x16       0xC
-8x8         0xE
-BLOCK_4X4   0xF
-==========  ======
+3.2 Blocks of an option
+-----------------------
 
-4. Mode decision rule
-=====================
+Above 8x8, NONE codes one block of the node's size. HORZ codes the top
+half (2N x N) and, when has_rows is 1, the bottom half at ``r + hbs``. VERT
+codes the left half (N x 2N) and, when has_cols is 1, the right half at
+``c + hbs``. SPLIT visits the four child nodes of level l + 1 in the order
+top-left, top-right, bottom-left, bottom-right.
 
-4.1 Luma
---------
+At 8x8 every option codes exactly one block: NONE BLOCK_8X8, HORZ
+BLOCK_8X4, VERT BLOCK_4X8 and SPLIT BLOCK_4X4. Sub-8x8 blocks code the
+modes of their 4x4 positions as follows, where position k is 0 top-left, 1
+top-right, 2 bottom-left and 3 bottom-right.
 
-Every block uses the largest transform for its size (32x32 for 64x64
-blocks). The three IE candidates of the block are tried in IE order. For
-candidate k, every luma transform block of the block that starts inside the
-frame (x below 8 * mi_cols and y below 8 * mi_rows) is predicted in raster
-order through wv_intra_pred with mode k and passed through wv_tq. Each
-transform block predicts from the reconstruction of the earlier transform
-blocks of the same candidate, and from the committed reconstruction outside
-the block. The distortion D(k) is the sum of the ``sse`` results of wv_tq
-over those transform blocks. The winner is the candidate with the least
-D(k), and a tie goes to the earlier candidate. Candidates are evaluated even
-when two of them carry the same mode.
+=============  ======================  ============================
+Block          Coded modes, in order   Mode of every position
+=============  ======================  ============================
+BLOCK_8X4      m0, m2                  m1 = m0, m3 = m2
+BLOCK_4X8      m0, m1                  m2 = m0, m3 = m1
+BLOCK_4X4      m0, m1, m2, m3          own
+=============  ======================  ============================
 
-A BLOCK_4X4 block is decided one 4x4 sub-block at a time in the order 0 to
-3, each with the three candidates of its own 4x4 position and a single
-transform block. The winner of sub-block s is committed before sub-block
-s + 1 is tried.
-
-4.2 Chroma
-----------
-
-The uv mode is chosen after the luma mode, with the three chroma candidates
-of the block in IE order. For candidate k, the U transform block and then
-the V transform block at the block's chroma origin are predicted and
-reconstructed, and D(k) is the sum of their ``sse``. The least D(k) wins,
-ties to the earlier candidate. A BLOCK_4X4 block uses the chroma candidates
-of its 8x8 position. The uv transform size is TX_4X4 for blocks of 8x8 and
-below, and otherwise half the luma block size, at most TX_32X32, so every
-block has one transform block per chroma plane.
-
-4.3 Committed result
+3.3 Transform blocks
 --------------------
 
-The reconstruction, levels and eobs of a block are exactly those of its
-winning candidates. skip is 1 when every coded transform block of the block
-in every plane has eob 0. A skipped block carries no transform block items.
-Its levels, which are all zero, are still written to the level store.
-
-The transform type of a luma block of 4x4 to 16x16 follows its mode (its
-sub-block mode for BLOCK_4X4) by the table below, as the decoder assigns it.
-Luma 32x32 and every chroma block use TX_DCT_DCT.
+Every block uses its largest transform. The luma transform is the largest
+square of at most 32x32 that fits in the block, and the chroma transform
+is the largest square that fits in the chroma block (BLOCK_8X8 and below
+have a 4x4 chroma block). The luma transform blocks of a block are
+visited in raster order, then the U blocks in raster order, then the V
+blocks. A transform block whose first column is at or past the plane's
+frame width ``8 * mi_cols >> ss`` or whose first row is at or past
+``8 * mi_rows >> ss`` is not coded, predicted or charged. The transform
+type of a luma block of 4x4 to 16x16 follows its mode (the mode of its 4x4
+position in a sub-8x8 block) by the table below. Luma 32x32 and every
+chroma block use TX_DCT_DCT.
 
 ==================================  ===============
 Mode                                wv_tx_type_e
@@ -220,12 +191,279 @@ D135_PRED, TM_PRED                  TX_ADST_ADST
 The qindex of every request is seg_qindex[0] when segmentation is enabled
 and base_qindex otherwise. Segment ids are 0.
 
-5. Neighbours of a transform block
-==================================
+3.4 Partition context
+---------------------
+
+The partition context of a node is formed as the ffmpeg decoder forms it:
+``ctx = bsl * 4 + above + 2 * left`` with bsl the node level (0 for
+64x64), ``above = (apc[c] >> (3 - bsl)) & 1`` and
+``left = (lpc[r & 7] >> (3 - bsl)) & 1``. Note that this numbers the
+contexts from 64x64, in the order of ffmpeg's probability tables. When a
+node is coded with NONE, HORZ or VERT, or is an 8x8 node, the above
+partition context over the node's mi columns and the left one over its mi
+rows (the whole extent, also past the frame edge) take the values of the
+following table, by the size of the node's first block.
+
+============  =====  =====
+First block   Above  Left
+============  =====  =====
+BLOCK_64X64   0x0    0x0
+BLOCK_64X32   0x0    0x8
+BLOCK_32X64   0x8    0x0
+BLOCK_32X32   0x8    0x8
+BLOCK_32X16   0x8    0xC
+BLOCK_16X32   0xC    0x8
+BLOCK_16X16   0xC    0xC
+BLOCK_16X8    0xC    0xE
+BLOCK_8X16    0xE    0xC
+BLOCK_8X8     0xE    0xE
+BLOCK_8X4     0xE    0xF
+BLOCK_4X8     0xF    0xE
+BLOCK_4X4     0xF    0xF
+============  =====  =====
+
+4. Rate and distortion
+======================
+
+4.1 Lambda
+----------
+
+All arithmetic is on unsigned integers of the widths given, with no
+saturation unless stated. Let dcq be the luma DC quantizer step of the
+frame's qindex (the dc_qlookup table of the Transform and Reconstruction
+Unit document, 11 bits). The two multipliers are fixed at pipe start:
+
+* ``rdmult = (dcq * dcq * 59) >> 4`` (23 bits), the second-tier multiplier,
+* ``satd_lambda = ((dcq * 11) >> 10) + 2`` (5 bits), the first-tier multiplier.
+
+4.2 Rate terms
+--------------
+
+Rates are in 1/256 bit and are read from the cost port at the entries in
+the following table. The mode contexts are those of section 12.
+
+====================  ====================================  ===============================================
+Term                  Entry                                 Applies to
+====================  ====================================  ===============================================
+Y mode m              18432 + (above * 10 + left) * 16 + m  every coded mode of the block (section 3.2)
+UV mode m             20032 + y * 16 + m                    the block, with y the mode of position 3
+Partition p           20192 + ctx * 4 + p                   a node with PART_CODE_FULL
+Skip s                20256 + skip_ctx * 2 + s              the block
+Coefficients          rate field of the wv_tq result        every coded transform block, when skip is 0
+====================  ====================================  ===============================================
+
+A node with any other partition code has a partition rate of 0 for each of
+its options, because the cost map carries the full partition tree only.
+
+4.3 Costs
+---------
+
+The distortion D of a block is the sum of the ``sse`` results of its coded
+transform blocks in all three planes (32 bits). Its rate R is the sum of its
+Y mode, UV mode and skip terms and, when skip is 0, the rate fields of
+every coded transform block of the block (24 bits). The cost of the block
+is
+
+``J = ((R * rdmult + 128) >> 8) + (D << 7)``
+
+with the product 47 bits wide and J 48 bits wide. The partition term of a
+node option is ``Jp = (Rp * rdmult + 128) >> 8`` with Rp its partition
+rate (16 bits). Sums of J are 48 bits wide and cannot overflow.
+
+5. First tier
+=============
+
+5.1 Candidates
+--------------
+
+The candidates of a block come from the IE candidate table (section 14),
+as given in the following table. An entry lists three modes with their
+costs. Where a block takes two entries A and B, its list is the three modes
+of A in order followed by the three modes of B in order. A mode that
+appears earlier in the list is removed from every later place (merging), so
+a block has one to six candidates, in list order.
+
+=====================  ==============================  ==============================
+Block                  Luma entries                    Chroma entries
+=====================  ==============================  ==============================
+NONE above 8x8         the node's own                  the node's own
+HORZ top, bottom       children 0 and 1, 2 and 3       children 0 and 1, 2 and 3
+VERT left, right       children 0 and 2, 1 and 3       children 0 and 2, 1 and 3
+BLOCK_8X8              the 8x8 node's own              the 8x8 node's own
+BLOCK_8X4 m0, m2       4x4 at 0 and 1, 2 and 3         the 8x8 node's own
+BLOCK_4X8 m0, m1       4x4 at 0 and 2, 1 and 3         the 8x8 node's own
+BLOCK_4X4 mk           4x4 at k                        the 8x8 node's own
+=====================  ==============================  ==============================
+
+Children are the node's four quadrants in the order of section 3.2, and
+their entries are those of blocks of the next level (the 4x4 entries for an
+8x8 node). The chroma entry of a block is the one the IE table gives for
+its luma size.
+
+5.2 Cost and ranking
+--------------------
+
+For a candidate mode m of a list built from entries E (one or two), the
+estimate is ``S(m) = sum over E of s_E(m)``, where ``s_E(m)`` is the cost
+that E gives for m, or the cost of E's third candidate when m is not among
+E's modes (24 bits each, 25 bits summed). The first-tier cost is
+
+``C1(m) = (S(m) << 8) + satd_lambda * Rm``
+
+(34 bits), where Rm is the Y mode term of m for a luma candidate and the UV
+mode term of m for a chroma candidate. The candidate of least C1 wins, and
+a tie goes to the earlier candidate in list order.
+
+Luma is ranked first. A sub-8x8 block ranks its coded modes one after the
+other in the order of section 3.2, each with the mode contexts that the
+earlier winners give (section 12). The chroma list is then ranked with y
+the luma winner of position 3.
+
+6. Second tier
+==============
+
+The luma winner and then the chroma winner of every block go through the
+transform unit, in the order of section 3.3. Each transform block is
+predicted from the reconstruction as it stands when it is reached (section
+11), so it sees the earlier transform blocks of its own block. Its request
+carries the nz_ctx of section 12.
+
+skip is 1 when every coded transform block of the block has eob 0. R, D and
+J of the block then follow section 4.3. A skipped block keeps its
+reconstruction (the prediction plus the zero residual) and its zero levels.
+
+7. Partition decision
+=====================
+
+7.1 Search
+----------
+
+Each visited node evaluates its options that are neither pruned (section 8)
+nor excluded by the guard (section 9). The cost of an option is its Jp
+plus the J of each of its blocks, or, for SPLIT above 8x8, Jp plus the cost
+of each visited child node. The cost of a node is the least cost among its
+evaluated options. A tie goes to the earlier option in the order NONE,
+HORZ, VERT, SPLIT.
+
+Every evaluation sees exactly the state that the decoder would have after
+decoding, in decode order, every block that was decided before the node,
+followed by the blocks that the same option placed before it inside the
+node. The state contains the reconstruction of all three planes and the
+above and left partition, skip, mode and nonzero contexts. Options of one
+node are therefore independent of each other, and the order in which the
+RTL runs them does not change any result. The winning option's blocks,
+levels, reconstruction and contexts become the state for the next node.
+
+7.2 Exhaustive mode
+-------------------
+
+SEARCH_CTRL with prune_en 0 and guard_en 0 is the exhaustive mode, in which
+every legal option of every node is evaluated with the same candidates and
+tiers. It is the reference for the search-quality target. The model must
+also run it for any descriptor whatever its SEARCH_CTRL, as a separate
+measurement.
+
+8. Pruning
+==========
+
+Pruning applies when SEARCH_CTRL.prune_en is 1, at nodes with both rows
+and columns (PART_CODE_FULL) that the guard has not closed. It uses the IE
+entries only, so every pruning decision is known when the node is entered.
+With ``c0`` the cost of the first candidate of the node's own luma entry,
+``cs`` the sum of ``c0`` over its four children's luma entries (26 bits),
+``npix = 4096 >> (2 * l)`` and ``T = npix * dcq`` (24 bits):
+
+* flat is ``(c0 << 4) < T``,
+* gain is ``c0 - cs`` as a signed 27-bit value,
+* HORZ and VERT are dropped when flat is 1 or ``gain * 32 < T``,
+* SPLIT is dropped when flat is 1 or ``gain * 64 < T``.
+
+NONE is never pruned. At an 8x8 node HORZ, VERT and SPLIT are the sub-8x8
+blocks of section 3.2, and the children are the four 4x4 entries.
+
+9. Budget guard
+===============
+
+9.1 Units
+---------
+
+The guard counts work units, not cycles, so its result is the same whatever
+the memory timing. A block that goes through the second tier charges 2
+units for its first tier plus, for every coded transform block in every
+plane, the latency of the transform unit for its size given below.
+
+========  =====
+Size      Units
+========  =====
+4x4       20
+8x8       30
+16x16     85
+32x32     205
+========  =====
+
+The units U of an option with no node below it (NONE, HORZ and VERT above
+8x8, every option at 8x8) are the sum over its blocks. They depend only on
+the node's position, so they are known when the node is entered.
+
+9.2 Allowance
+-------------
+
+When SEARCH_CTRL.guard_en is 1 every SB starts with an allowance of
+``A = guard_limit`` units for its 64x64 node. At the entry of a node with
+allowance A, let ``U_leaf`` be the sum of U over the options that survive
+pruning, except SPLIT above 8x8 (at 8x8 SPLIT is included). The node is open
+when ``A >= U_leaf`` and closed otherwise. Allowances and spent counts are
+17 bits wide and never negative.
+
+An open node evaluates its options. Above 8x8 its SPLIT option gets
+``As = A - U_leaf``. Its visited children are entered in order, and the
+child entered when m visited children remain (m = 4 down to 1, this one
+included) gets ``(max(As - spent, 0) * W[m]) >> 4`` with W[4] = 4, W[3] =
+5, W[2] = 8 and W[1] = 16, where spent is the units charged so far by the
+earlier children of this SPLIT. The units charged by a child are those of
+every block evaluated inside it, in every option of every node below it,
+closed nodes included.
+
+A closed node evaluates only its cheapest legal partition: NONE when it has
+rows and columns, HORZ when it lacks rows, VERT when it lacks columns, and
+SPLIT when it lacks both, whose child nodes are all closed too. A closed
+node is not pruned. Each of its blocks takes the first-tier winners of
+luma and chroma and goes through the second tier as usual, and its units
+are charged like any others. With guard_en 0 every node is open.
+
+10. Fixed-partition mode
+========================
+
+With fixed_part 1 to 5 a visited node takes PARTITION_NONE when its size is
+at most the fixed size and it has both rows and columns, and
+PARTITION_SPLIT otherwise. SPLIT is therefore chosen in every forced case,
+HORZ and VERT never occur, and a node below the fixed size, which only a
+forced split creates, is coded whole when it can be. With fixed_part 5
+every 8x8 node is split into a BLOCK_4X4. SEARCH_CTRL is ignored.
+
+Modes are chosen by the second tier over every candidate instead of the
+first tier. The three modes of the block's own entry are tried in entry
+order (a BLOCK_4X4 tries each sub-block's own entry, one sub-block at a
+time in the order 0 to 3, each committed before the next). For candidate k
+every luma transform block is predicted, transformed and reconstructed, and
+
+``Jy(k) = ((Ry(k) * rdmult + 128) >> 8) + (Dy(k) << 7)``
+
+where Ry(k) is the Y mode term of the mode plus the rate fields of its luma
+transform blocks and Dy(k) the sum of their ``sse``. The least Jy wins, a
+tie going to the earlier candidate, so two equal modes give the result that
+one would. The three chroma modes of the block's chroma entry are then
+tried on the U and then the V transform block (the chroma entry of the
+8x8 for a BLOCK_4X4), with Juv(k) formed likewise
+from the UV mode term (y the luma winner of position 3) and the rate and
+sse of both blocks. Skip, reconstruction and items then follow section 6.
+
+11. Neighbours of a transform block
+===================================
 
 The predictor receives raw reconstructed pixels and the counts of those that
-exist, and applies the decoder's substitutions itself (see the intra
-estimation unit document, section 2). For a transform block of size N at
+exist, and applies the decoder's substitutions itself (see the Intra
+Estimation Unit document, section 2). For a transform block of size N at
 plane position (x, y), with the plane's frame edges ``W = 8 * mi_cols >> ss``
 and ``H = 8 * mi_rows >> ss``, the request carries the values in the
 following table.
@@ -240,19 +478,21 @@ left_avail          0 without a column to the left, else min(N, H - y)
 above_left          pixel (x - 1, y - 1)
 ==================  =================================================================
 
-E is 4 for a 4x4 luma transform block that is not in the right column of
-its block (sub-blocks 0 and 2 of a BLOCK_4X4), and 0 otherwise. A row above
-exists unless y is 0 in the first SB row. A column to the left exists
-unless x is 0 at the first SB column of a tile. Every pixel is the
-unfiltered reconstruction as it stands when the transform block is
-predicted, so above-right pixels come from transform blocks that precede
-it. The above-left pixel of a transform block at the top-left corner of an
-SB comes from the SB row above. It is the last pixel of the above row that
-the SB to the left read at its start, so it is latched before that SB
-overwrites the pixel row of the line buffer.
+E is 4 for a 4x4 transform block, of either plane, that is not in the right
+column of its block in that plane, and 0 otherwise. This gives above-right
+pixels to the left column of a BLOCK_4X4 and to the left 4x4 of a
+BLOCK_8X4 in luma, and to the left 4x4 of every 16x8 chroma pair in
+chroma. A row above exists unless y is 0 in the first SB row. A column to
+the left exists unless x is 0 at the first SB column of a tile. Every
+pixel is the unfiltered reconstruction of the evaluation's state (section
+7.1), so above-right pixels come from transform blocks that precede it. The
+above-left pixel of a transform block at the top-left corner of an SB comes
+from the SB row above. It is the last pixel of the above row that the SB to
+the left read at its start, so it is latched before that SB overwrites the
+pixel row of the line buffer.
 
-6. Contexts
-===========
+12. Contexts
+============
 
 Every context is formed from state that is reset at frame start (above
 arrays) and at the start of each SB row of a tile (left arrays), as the
@@ -262,79 +502,101 @@ contexts and DC_PRED for modes.
 * skip_ctx is the above skip flag plus the left skip flag of the block's
   top-left mi. After the block both arrays take its skip flag over its mi
   extent.
-* The keyframe mode contexts of a block of 8x8 or more are the mode of the
-  4x4 column above its left column and of the 4x4 row to the left of its top
-  row, both in field [0] of above_mode and left_mode. A BLOCK_4X4 carries
-  one pair for each sub-block, taken inside the block where the neighbour
-  is a sub-block of its own. After the block the above modes of its 4x4
-  columns take the modes of its bottom row, and the left modes of its 4x4
-  rows take the modes of its right column.
+* The mode contexts (above, left) of a coded mode are the above mode of its
+  4x4 column and the left mode of its 4x4 row, where a neighbour inside the
+  same sub-8x8 block is that block's mode at the neighbouring position.
+  After the block the above modes of its 4x4 columns take the modes of its
+  bottom row, and the left modes of its 4x4 rows take the modes of its right
+  column.
 * nz_ctx of a transform block is ``a + l``, where a is the OR of the above
   nonzero flags over the transform block's 4x4 columns that lie inside the
-  frame, and l likewise for its rows. After a coded transform block the
-  flags over its columns and rows inside the frame take ``eob > 0``. Flags
-  outside the frame stay 0. A skipped block leaves every flag of its extent
-  at 0, which is what its zero eobs give.
+  frame, and l likewise for its rows. While a block is evaluated, its
+  earlier transform blocks set the flags over their columns and rows inside
+  the frame to ``eob > 0`` (each candidate of the fixed-partition mode
+  starts again from the flags at the block's start). After the block the flags over its extent take
+  these values, or 0 when the block is skipped. Flags outside the frame
+  stay 0.
 
-7. Output bank
-==============
+The nz_ctx of the final coding of a transform block is the one that its
+item carries. It equals the nz_ctx of its evaluation, because the winning
+option's state is the one that evaluation saw.
 
-7.1 Items
----------
+13. Output bank
+===============
 
-Items are written in decode order from word 0 and end with ITEM_SB_END. For
-every visited node the walker writes an ITEM_PARTITION, also when its code is
-PART_CODE_NONE. A coded block follows as one ITEM_BLOCK, then, unless the
-block is skipped, one ITEM_TXB per coded transform block: luma in raster
-order, then U, then V. Every reserved bit is 0. The fields that need a word
-beyond the package comments are listed in the following table.
+13.1 Items
+----------
+
+Items are written in decode order of the chosen tree from word 0 and end
+with ITEM_SB_END. Every visited node writes an ITEM_PARTITION, also when its
+code is PART_CODE_NONE. Each coded block follows as one ITEM_BLOCK, then,
+unless the block is skipped, one ITEM_TXB per coded transform block in the
+order of section 3.3. The items of each partition are given in the
+following table.
+
+============  ================================================================
+Partition     Items after its ITEM_PARTITION
+============  ================================================================
+NONE          the block
+HORZ          top block, then the bottom block when has_rows is 1
+VERT          left block, then the right block when has_cols is 1
+SPLIT         the items of each visited child node, above 8x8
+any, at 8x8   the one block of section 3.2
+============  ================================================================
+
+Every reserved bit is 0. The fields that need a word beyond the package
+comments are listed in the following table.
 
 =================  ============================================================
 Field              Value
 =================  ============================================================
 part.bsl           node level, 0 for 64x64 to 3 for 8x8
-block.sub_mode     winning luma modes of sub-blocks 0 to 3, all four equal
+part.partition     chosen option (PARTITION_SPLIT for PART_CODE_NONE)
+block.mi_row, col  block origin inside the SB
+block.bsize        block size, BLOCK_4X4 to BLOCK_64X64
+block.sub_mode     modes of positions 0 to 3 (section 3.2), all four equal
                    for a block of 8x8 or more
+block.above_mode   mode context above of positions 0 to 3, [0] for a block
+                   of 8x8 or more
+block.left_mode    mode context left likewise
 block.tx_size      luma transform size
-block.uv_mode      winning chroma mode
+block.uv_mode      chroma mode
 block.ref_frame    REF_INTRA, with mv 0 and seg_id 0
 txb.row4, col4     4x4 position inside the SB plane (0 to 15 luma, 0 to 7
                    chroma)
 txb.eob            eob reported by wv_tq
 =================  ============================================================
 
-7.2 Levels
-----------
+13.2 Levels
+-----------
 
 The level store holds 6,144 levels in 192 words of 32 (Y from level 0, U
 from 4096, V from 5120). The levels of a transform block sit contiguously in
 raster order of the block, from ``plane base + 16 * m``, where m is the
 Morton index of the block's top-left 4x4 unit inside the SB plane (column
 bit 0 in bit 0, row bit 0 in bit 1, and so on). A 4x4 block fills half a
-word, and a larger block whole words.
+word, and a larger block whole words. A skipped block writes its zero
+levels.
 
-7.3 Loop filter information and recon
--------------------------------------
+13.3 Loop filter information and recon
+--------------------------------------
 
 Each of the 64 8x8 units of the SB holds a wv_lf_mi_t in raster order, with
-level = cfg.lf_level, skip_inter = 0, the luma transform size and the size of
-the block that covers it. Units outside the frame hold no defined value.
+level = cfg.lf_level, skip_inter = 0, the luma transform size and the size
+of the block that covers it (for sub-8x8 blocks, BLOCK_8X4, BLOCK_4X8 or
+BLOCK_4X4). Units outside the frame hold no defined value. The recon store
+has the layout of a source bank. Every pixel of a coded transform block is
+written, and pixels outside every coded transform block are undefined.
 
-The recon store has the layout of a source bank. Every pixel of a coded
-transform block is written, and pixels outside every coded transform block
-are undefined.
+14. Candidate bank
+==================
 
-8. Candidate bank
-=================
+Entries are read at the addresses of the Intra Estimation Unit document,
+section 5. Only the modes are used by the fixed-partition mode. The search
+uses modes and costs (cand[k].cost, 24 bits).
 
-Entries are read at the addresses of the intra estimation unit document,
-section 5. For a block of 8x8 or more, the luma entry of the block and then
-the chroma entry of the block are read. For a BLOCK_4X4, the four luma 4x4
-entries in sub-block order and then the chroma entry of its 8x8 are read.
-Only the three modes of an entry are used.
-
-9. Line buffers
-===============
+15. Line buffers
+================
 
 The unit owns two line buffers, each read at the start of an SB in rows
 below the first and written at its end. The pixel row holds, per SB column,
@@ -347,7 +609,14 @@ pixel column and the above-left corner are kept in flops.
 The mode information rows that inter prediction needs (mi rows 8r-3 to 8r-1
 with references, MVs, transform sizes and segments) are not built yet.
 
-10. Stop
+16. SEARCH_CTRL
+===============
+
+Descriptor word 44 (Interface Specification, section 5.7) holds prune_en
+(section 8), guard_en and guard_limit (section 9). They reach the unit in
+the encode shadow at pipe start. The fixed-partition mode ignores them.
+
+17. Stop
 ========
 
 A pulse on fctl_md_stop_i returns the sequencer to idle, drops the
@@ -358,11 +627,48 @@ pulse. The next frame starts from pipe start with no state of the stopped
 one, since every context that the first SB row and the first SB of a tile
 read is reset.
 
-11. Performance
-===============
+18. Cycle accounting
+====================
 
-The cycles that the stage spends on each SB (from taking its banks to
-releasing them, with the output banks always free) are given in the
+18.1 Search engine
+------------------
+
+The search is scheduled around the transform unit, which sustains 32
+samples a cycle from 8x8 up and 16 for 4x4, with the latencies of section
+9.1. The first tier costs no transform work, because it uses the IE
+costs and a few rate reads, so every block sends exactly one luma pass and
+one chroma pass to the transform unit. The options of a node are
+independent chains (section 7.1), and luma and chroma of a block are
+independent, so the scheduler keeps the transform unit fed from up to
+four chains while each chain waits for its own reconstruction. Each level
+of the recursion keeps the current best option's reconstruction, levels
+and items in a scratch of its own, and the winner is copied up when its
+node is decided, so no block is encoded twice. The following table gives
+the transform work of an exhaustive SB without frame edges.
+
+===========================  ======================  ==========  ==========
+Work                         Samples, luma + chroma  Per cycle   Cycles
+===========================  ======================  ==========  ==========
+NONE, HORZ, VERT, 64 to 16   9 x 6,144               32          1,728
+8x8 NONE                     4,096 + 2,048           32, 16      256
+8x4, 4x8 and 4x4             3 x 6,144               16          1,152
+===========================  ======================  ==========  ==========
+
+The throughput bound is therefore about 3,100 cycles. The latency bound
+is set by the 64 8x8 nodes, which must be decided one after the other
+because each predicts from its neighbour's winner. The longest chain of an
+8x8 node is a BLOCK_4X4 or BLOCK_8X4, four dependent 4x4 luma blocks of 20
+cycles, so an 8x8 node takes about 100 cycles and the SB about 6,400, with
+the larger levels overlapped. Pruning removes most 8x8 subtrees of flat
+content, and the guard closes the SPLIT chains that remain once an SB's
+units run out, which bounds the worst SB.
+
+18.2 Measured
+-------------
+
+The partition search is not built in this revision. The cycles that the
+stage spends on each SB in the fixed-partition mode (from taking its banks
+to releasing them, with the output banks always free) are given in the
 following table, as printed by the tests named. The specification's budget
 for stage M is a mean of 8,000 cycles per SB with no SB above 12,000.
 
@@ -377,28 +683,19 @@ Fixed size  Transform stand-in, mean per SB        wv_tq, mean per SB
 4x4         6,969                                  10,980
 ==========  =====================================  =====================================
 
-With wv_tq, the fixed partition of 4x4 misses the mean budget, while it
-stays under the 12,000 cycle bound. Its cycles follow the latency of an
-evaluation round through the predictor and the transform unit (20 cycles
-from request to result for a 4x4 transform block on the transform unit's
-short path), and a BLOCK_4X4 needs four rounds in sequence, because each
-sub-block predicts from the winner of the one before.
+The fixed partition of 4x4 misses the mean budget, because each of the four
+sub-blocks of a BLOCK_4X4 waits for the reconstruction of the one before.
 
-The gather of the neighbours runs in the cycle a command is taken, from
-the working edges through a 64-way byte selection into the predictor's
-input register. The unit has not been synthesized or timed at 600 MHz.
-
-12. Verification
+19. Verification
 ================
 
 The unit testbench (tb_md) drives a source bank model, a candidate bank
-model and a consumer that reads every item, the levels of every transform
-block item, the 64 filter entries and every recon word of each output bank,
-and compares them with a C++ reference written from this document
-(md_ref.cc). The reference walks the tree recursively on a frame buffer, so
-its neighbours come from the frame and not from an edge store. The tests in
-the following table are run by make test and pass in the simulator. The
-transform stand-in (wv_tq_standin.sv) quantizes each residual sample with a
+model, a cost table model and a consumer that reads every item, the levels
+of every transform block item, the 64 filter entries and every recon word
+of each output bank, and compares them with a C++ reference (md_ref.cc).
+The reference walks the tree recursively on a frame buffer, so its
+neighbours come from the frame and not from an edge store. The transform
+stand-in (wv_tq_standin.sv) quantizes each residual sample with a
 power-of-two step and is modelled exactly by the reference. The wv_tq
 variants check against the transform unit's own reference (tq_ref.cc).
 
@@ -415,11 +712,6 @@ md_tiles                      four tile columns at 1024x72, corner modes forced
 md_p4_16x16                   the smallest frame
 md_p16_24x200                 a frame one SB column wide
 ============================  =========================================================
-
-The same testbench builds and passes in Verilator for every stand-in test
-above and for the wv_tq tests at 72x40. The wv_tq tests at 128x128 were run
-in the simulator only. The testbench reaches the unit's internal
-state only to count its busy cycles.
 
 Assertions in wv_md_ctrl_chk, wv_md_txb_chk and wv_md_obank_chk cover the
 request handshakes, bank ownership, the source credit and the walker's
