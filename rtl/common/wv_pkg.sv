@@ -176,6 +176,7 @@ package wv_pkg;
   localparam int unsigned DW_LAYER_KBPS0 = 26;  // 26..28
   localparam int unsigned DW_ROI_CTRL = 29;
   localparam int unsigned DW_ROI0 = 30;  // 30..43, two words a rectangle
+  localparam int unsigned DW_SEARCH_CTRL = 44;
   localparam int unsigned PATTERN_MAX = 8;
   localparam int unsigned LAYER_MAX = 3;
   localparam int unsigned ROI_MAX = 7;
@@ -275,6 +276,14 @@ package wv_pkg;
     logic        enable;
     logic [2:0]  count;
   } wv_desc_roi_ctrl_t;
+
+  // SEARCH_CTRL word
+  typedef struct packed {
+    logic [15:0] guard_limit;
+    logic [13:0] reserved;
+    logic        guard_en;
+    logic        prune_en;
+  } wv_desc_search_ctrl_t;
 
   // ROI rectangle, two words, in 8x8 units with exclusive end
   typedef struct packed {
@@ -440,6 +449,7 @@ package wv_pkg;
     logic [SB_ROW_W:0]                 sb_rows;
     logic [TILE_LOG2_W-1:0]            tile_cols_log2;
     wv_fixed_part_e                    fixed_part;
+    wv_desc_search_ctrl_t              search_ctrl;
     // references
     logic [2:0]                        ref_enable;
     logic [2:0][2:0]                   ref_slot;           // [0] LAST, [1] GOLDEN, [2] ALTREF

@@ -216,6 +216,7 @@ package wv_ctrl_pkg;
     cfg.sb_rows           = geom.sb_rows;
     cfg.tile_cols_log2    = frame_ctrl.tile_cols_log2;
     cfg.fixed_part        = frame_ctrl.fixed_part;
+    cfg.search_ctrl       = desc[DW_SEARCH_CTRL];
 
     // references
     cfg.ref_enable        = res.ref_enable;

@@ -91,6 +91,7 @@
 #define WV_DW_ROI_CTRL           29u
 #define WV_DW_ROI_A(n)           (30u + 2u * (n))
 #define WV_DW_ROI_B(n)           (31u + 2u * (n))
+#define WV_DW_SEARCH_CTRL        44u
 
 /* FRAME_CTRL */
 #define WV_FC_TAG(v)             ((uint32_t)(v) & 0xFFFFu)
@@ -151,6 +152,11 @@
 #define WV_PT_GOLDEN_SLOT(v)     (((uint32_t)(v) & 0x7u) << 8)
 #define WV_PT_ALTREF_SLOT(v)     (((uint32_t)(v) & 0x7u) << 11)
 #define WV_PT_REFRESH(v)         (((uint32_t)(v) & 0xFFu) << 14)
+
+/* SEARCH_CTRL */
+#define WV_SC_PRUNE_EN           (1u << 0)
+#define WV_SC_GUARD_EN           (1u << 1)
+#define WV_SC_GUARD_LIMIT(v)     (((uint32_t)(v) & 0xFFFFu) << 16)
 
 /* ROI_CTRL and rectangles, 8x8 units, exclusive end */
 #define WV_ROI_COUNT(v)          ((uint32_t)(v) & 0x7u)
