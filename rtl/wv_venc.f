@@ -49,6 +49,7 @@ rtl/md/wv_md_txb.sv
 rtl/md/wv_md_obank.sv
 rtl/md/wv_md_ctx.sv
 rtl/md/wv_md_cmd.sv
+rtl/md/wv_md_rd.sv
 rtl/md/wv_md_ctrl.sv
 rtl/md/wv_md.sv
 rtl/tq/wv_tq_ram_fifo.sv

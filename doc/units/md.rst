@@ -248,12 +248,13 @@ Term                  Entry                                 Applies to
 Y mode m              18432 + (above * 10 + left) * 16 + m  every coded mode of the block (section 3.2)
 UV mode m             20032 + y * 16 + m                    the block, with y the mode of position 3
 Partition p           20192 + ctx * 4 + p                   a node with PART_CODE_FULL
+Edge partition        20288 + ctx * 4 + e                   a node with PART_CODE_HORZ (e 0 HORZ, 1 SPLIT)
+                                                            or PART_CODE_VERT (e 2 VERT, 3 SPLIT)
 Skip s                20256 + skip_ctx * 2 + s              the block
 Coefficients          rate field of the wv_tq result        every coded transform block, when skip is 0
 ====================  ====================================  ===============================================
 
-A node with any other partition code has a partition rate of 0 for each of
-its options, because the cost map carries the full partition tree only.
+A node with PART_CODE_NONE has a partition rate of 0.
 
 4.3 Costs
 ---------
@@ -694,10 +695,16 @@ model, a cost table model and a consumer that reads every item, the levels
 of every transform block item, the 64 filter entries and every recon word
 of each output bank, and compares them with a C++ reference (md_ref.cc).
 The reference walks the tree recursively on a frame buffer, so its
-neighbours come from the frame and not from an edge store. The transform
-stand-in (wv_tq_standin.sv) quantizes each residual sample with a
-power-of-two step and is modelled exactly by the reference. The wv_tq
-variants check against the transform unit's own reference (tq_ref.cc).
+neighbours come from the frame and not from an edge store. The cost table
+returns a fixed hash of the address, which the reference reads too. The
+transform stand-in (wv_tq_standin.sv) quantizes each residual sample with a
+power-of-two step and returns a rate made up from its levels and nz_ctx,
+and is modelled exactly by the reference. The wv_tq variants check against
+the transform unit's own reference (tq_ref.cc), whose rate is 0. The
+testbench also checks the nz_ctx of every request of a 64x64 block against
+the reference, and that every final request carries the nz_ctx of its item.
+The reference was written by the unit's designer, and only the fixed
+partition mode is modelled by it.
 
 ============================  =========================================================
 Test                          Checks
@@ -711,6 +718,7 @@ md_stop                       stop with a bank held and an SB in flight, then a 
 md_tiles                      four tile columns at 1024x72, corner modes forced
 md_p4_16x16                   the smallest frame
 md_p16_24x200                 a frame one SB column wide
+md_p<size>_128x128_q200       smooth content at qindex 200, sizes 64, 16 and 4
 ============================  =========================================================
 
 Assertions in wv_md_ctrl_chk, wv_md_txb_chk and wv_md_obank_chk cover the

@@ -1,4 +1,5 @@
 rtl/common/wv_pkg.sv
+rtl/common/wv_quant_pkg.sv
 rtl/common/wv_ram_sp.sv
 rtl/common/wv_ram_1r1w.sv
 rtl/common/wv_fifo.sv
@@ -9,5 +10,6 @@ rtl/md/wv_md_txb.sv
 rtl/md/wv_md_obank.sv
 rtl/md/wv_md_ctx.sv
 rtl/md/wv_md_cmd.sv
+rtl/md/wv_md_rd.sv
 rtl/md/wv_md_ctrl.sv
 rtl/md/wv_md.sv

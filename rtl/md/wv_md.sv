@@ -1,5 +1,5 @@
 // =============================================================================
-// wv_md.sv : mode decision stage, keyframe fixed partition
+// wv_md.sv : mode decision stage
 // =============================================================================
 
 module wv_md
@@ -27,6 +27,10 @@ module wv_md
     output logic          [CAND_BANK_W+CAND_ADDR_W-1:0] md_ie_cand_addr_o,
     output logic                                        md_ie_cand_en_o,
     input  logic          [                 CAND_W-1:0] ie_md_cand_data_i,
+    // cost table
+    output logic                                        md_prob_cost_en_o,
+    output logic          [            COST_ADDR_W-1:0] md_prob_cost_addr_o,
+    input  logic          [                 COST_W-1:0] prob_md_cost_i,
     // tokenizer
     output logic                                        md_tok_bank_valid_o,
     output logic                                        md_tok_bank_o,
@@ -58,6 +62,7 @@ module wv_md
   logic                                     res_valid;
   logic           [        SSE_W-1:0]       res_sse;
   logic           [        EOB_W-1:0]       res_eob;
+  logic           [    TQ_RATE_W-1:0]       res_rate;
   logic                                     sb_start;
   logic           [             63:0][ 7:0] sb_above_y;
   logic           [             31:0][ 7:0] sb_above_u;
@@ -191,6 +196,10 @@ module wv_md
       .res_valid_i   (res_valid),
       .res_sse_i     (res_sse),
       .res_eob_i     (res_eob),
+      .res_rate_i    (res_rate),
+      .cost_en_o     (md_prob_cost_en_o),
+      .cost_addr_o   (md_prob_cost_addr_o),
+      .cost_i        (prob_md_cost_i),
       .sb_start_o    (sb_start),
       .sb_above_y_o  (sb_above_y),
       .sb_above_u_o  (sb_above_u),
@@ -219,6 +228,7 @@ module wv_md
       .res_valid_o         (res_valid),
       .res_sse_o           (res_sse),
       .res_eob_o           (res_eob),
+      .res_rate_o          (res_rate),
       .sb_start_i          (sb_start),
       .sb_above_y_i        (sb_above_y),
       .sb_above_u_i        (sb_above_u),

@@ -58,6 +58,11 @@ module wv_md_ctrl
     input  logic                                              res_valid_i,
     input  logic           [                  SSE_W-1:0]      res_sse_i,
     input  logic           [                  EOB_W-1:0]      res_eob_i,
+    input  logic           [              TQ_RATE_W-1:0]      res_rate_i,
+    // cost table
+    output logic                                              cost_en_o,
+    output logic           [            COST_ADDR_W-1:0]      cost_addr_o,
+    input  logic           [                 COST_W-1:0]      cost_i,
     output logic                                              sb_start_o,
     output logic           [                       63:0][7:0] sb_above_y_o,
     output logic           [                       31:0][7:0] sb_above_u_o,
@@ -237,8 +242,8 @@ module wv_md_ctrl
   logic [1:0] sub_q;  // 4x4 sub-block of a BLOCK_4X4
   logic [1:0] txb_idx_q;
   logic [SSE_W+1:0] sse_acc_q;
-  logic [SSE_W+1:0] sse_best_q;
-  logic [1:0] best_q;
+  logic [RATE_W-1:0] rate_acc_q;
+  logic [3:0] pass_nz_q;
   logic any_nz_q;
   logic [ITEM_ADDR_W-1:0] item_ptr_q;
   logic [ITEM_ADDR_W-1:0] block_item_q;
@@ -273,6 +278,8 @@ module wv_md_ctrl
   /* verilator lint_off UNUSEDSIGNAL */  // entry 3 pads the index range
   logic [3:0][SSE_W+1:0] dist_y_q;
   logic [3:0][SSE_W+1:0] dist_uv_q;
+  logic [3:0][RATE_W-1:0] rate_y_q;
+  logic [3:0][RATE_W-1:0] rate_uv_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic round_flow;
 
@@ -308,19 +315,22 @@ module wv_md_ctrl
       .txb_inside_o (txb_inside)
   );
 
-  // Least distortion, ties to the earlier candidate
-  function automatic logic [1:0] least(input logic [2:0][SSE_W+1:0] cost);
-    logic [      1:0] best;
-    logic [SSE_W+1:0] low;
-    best = (cost[1] < cost[0]) ? 2'd1 : 2'd0;
-    low  = (cost[1] < cost[0]) ? cost[1] : cost[0];
-    if (cost[2] < low) begin
-      best = 2'd2;
-    end
-    return best;
-  endfunction
+  // The first transform block of a 64x64 pass sees the committed nonzero
+  // flags, and the others see those of the earlier blocks of the same pass.
+  logic cmd_nz_above;
+  logic cmd_nz_left;
+  logic cmd_internal;
+  logic nz_above_bit;
+  logic nz_left_bit;
 
-  assign txb_o = txb;
+  assign cmd_internal = !round_flow && !chroma_q;
+  assign nz_above_bit = (cmd_internal && txb_idx_q[1]) ? pass_nz_q[{1'b0, txb_idx_q[0]}] : cmd_nz_above;
+  assign nz_left_bit  = (cmd_internal && txb_idx_q[0]) ? pass_nz_q[{txb_idx_q[1], 1'b0}] : cmd_nz_left;
+
+  always_comb begin
+    txb_o        = txb;
+    txb_o.nz_ctx = 2'(nz_above_bit) + 2'(nz_left_bit);
+  end
   assign txb_valid_o = ((state_q == ST_ISSUE) && !pass_first_q && txb_inside)
                        || ((state_q == ST_ROUND) && (issue_idx_q < round_count));
 
@@ -338,46 +348,58 @@ module wv_md_ctrl
   logic [3:0]      txb_y4;
   logic [4:0]      inside_w4;
   logic [4:0]      inside_h4;
+  logic [4:0]      cmd_inside_w4;
+  logic [4:0]      cmd_inside_h4;
 
   assign txb_x4 = 4'(res_txb.x >> 2);
   assign txb_y4 = 4'(res_txb.y >> 2);
   assign inside_w4 = (res_txb.plane == PLANE_Y) ? 5'(luma_w >> 2) : 5'(chroma_w >> 2);
   assign inside_h4 = (res_txb.plane == PLANE_Y) ? 5'(luma_h >> 2) : 5'(chroma_h >> 2);
+  assign cmd_inside_w4 = (txb.plane == PLANE_Y) ? 5'(luma_w >> 2) : 5'(chroma_w >> 2);
+  assign cmd_inside_h4 = (txb.plane == PLANE_Y) ? 5'(luma_h >> 2) : 5'(chroma_h >> 2);
   assign nz_write  = res_valid_i && (((state_q == ST_WAIT_RES) && (pass_q == 2'd3))
                                      || ((state_q == ST_ROUND) && round_final_q));
 
   wv_md_ctx u_ctx (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .capture_i     ((state_q == ST_LOAD) && (ld_cnt_q == 4'd1)),
-      .row_i         (lb_ctx_rdata_i),
-      .load_i        (state_q == ST_SB_START),
-      .have_top_sb_i (have_top_sb_o),
-      .have_left_sb_i(have_left_sb),
-      .row_o         (lb_ctx_wdata_o),
-      .node_r_i      (node_r),
-      .node_c_i      (node_c),
-      .level_i       (level_q[1:0]),
-      .above_bit_o   (above_bit),
-      .left_bit_o    (left_bit),
-      .block_end_i   (state_q == ST_BLOCK_END),
-      .block_span_i  (block_span),
-      .part_value_i  (part_ctx_value(block_is4x4_q ? 3'd4 : block_level_q)),
-      .skip_i        (!any_nz_q),
-      .is4x4_i       (block_is4x4_q),
-      .ywin_i        (ywin_q),
-      .skip_ctx_o    (skip_ctx),
-      .above_modes_o (above_modes),
-      .left_modes_o  (left_modes),
-      .nz_write_i    (nz_write),
-      .nz_value_i    (res_eob_i != '0),
-      .plane_i       (res_txb.plane),
-      .x4_i          (txb_x4),
-      .y4_i          (txb_y4),
-      .n4_i          (4'd1 << res_txb.tx_size),
-      .inside_w4_i   (inside_w4),
-      .inside_h4_i   (inside_h4),
-      .nz_ctx_o      (nz_ctx)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .capture_i      ((state_q == ST_LOAD) && (ld_cnt_q == 4'd1)),
+      .row_i          (lb_ctx_rdata_i),
+      .load_i         (state_q == ST_SB_START),
+      .have_top_sb_i  (have_top_sb_o),
+      .have_left_sb_i (have_left_sb),
+      .row_o          (lb_ctx_wdata_o),
+      .node_r_i       (node_r),
+      .node_c_i       (node_c),
+      .level_i        (level_q[1:0]),
+      .above_bit_o    (above_bit),
+      .left_bit_o     (left_bit),
+      .block_end_i    (state_q == ST_BLOCK_END),
+      .block_span_i   (block_span),
+      .part_value_i   (part_ctx_value(block_is4x4_q ? 3'd4 : block_level_q)),
+      .skip_i         (!any_nz_q),
+      .is4x4_i        (block_is4x4_q),
+      .ywin_i         (ywin_q),
+      .skip_ctx_o     (skip_ctx),
+      .above_modes_o  (above_modes),
+      .left_modes_o   (left_modes),
+      .nz_write_i     (nz_write),
+      .nz_value_i     (res_eob_i != '0),
+      .plane_i        (res_txb.plane),
+      .x4_i           (txb_x4),
+      .y4_i           (txb_y4),
+      .n4_i           (4'd1 << res_txb.tx_size),
+      .inside_w4_i    (inside_w4),
+      .inside_h4_i    (inside_h4),
+      .nz_ctx_o       (nz_ctx),
+      .cmd_plane_i    (txb.plane),
+      .cmd_x4_i       (4'(txb.x >> 2)),
+      .cmd_y4_i       (4'(txb.y >> 2)),
+      .cmd_n4_i       (4'd1 << txb.tx_size),
+      .cmd_inside_w4_i(cmd_inside_w4),
+      .cmd_inside_h4_i(cmd_inside_h4),
+      .cmd_nz_above_o (cmd_nz_above),
+      .cmd_nz_left_o  (cmd_nz_left)
   );
 
   // ===========================================================================
@@ -559,11 +581,10 @@ module wv_md_ctrl
   // ===========================================================================
   // Sequencer
   // ===========================================================================
-  logic             pass_better;
-  logic             last_txb;
-  logic             pass_done;
-  logic [SSE_W+1:0] sse_total;
-  logic [      3:0] pass_winner;
+  logic              last_txb;
+  logic              pass_done;
+  logic [ SSE_W+1:0] sse_total;
+  logic [RATE_W-1:0] rate_total;
 
   // A pass ends on its last result, or on its last transform block when
   // that one lies outside the frame.
@@ -571,9 +592,53 @@ module wv_md_ctrl
   assign pass_done   = last_txb && (((state_q == ST_WAIT_RES) && res_valid_i)
                                     || ((state_q == ST_ISSUE) && !pass_first_q && !txb_inside));
   assign sse_total   = sse_acc_q + (((state_q == ST_WAIT_RES) && res_valid_i) ? (SSE_W + 2)'(res_sse_i) : '0);
-  assign pass_better = (pass_q == 2'd0) || (sse_total < sse_best_q);
-  assign pass_winner = chroma_q ? (pass_better ? uvcand_q[2] : uvcand_q[best_q])
-                                : (pass_better ? ycand_q[sub_q][2] : ycand_q[sub_q][best_q]);
+  assign rate_total  = rate_acc_q + (((state_q == ST_WAIT_RES) && res_valid_i) ? RATE_W'(res_rate_i) : '0);
+
+  // ===========================================================================
+  // Rate-distortion choice
+  // ===========================================================================
+  // Mode costs are fetched while a round or the first pass runs. The UV
+  // costs are fetched for every Y candidate, because the UV mode is coded
+  // after the Y mode of position 3.
+  logic                   fetch_pending_q;
+  logic                   decide_issued_q;
+  logic                   decide_chroma_q;
+  logic                   fetch;
+  logic                   fetch_busy;
+  logic                   decide;
+  logic                   decide_done;
+  logic [            1:0] decide_best;
+  logic [            6:0] ymode_ctx;
+  logic [COST_ADDR_W-1:0] ymode_base;
+
+  assign fetch = ((state_q == ST_ROUND) && fetch_pending_q && !round_final_q)
+                 || ((state_q == ST_ISSUE) && pass_first_q && (pass_q == 2'd0) && !chroma_q && !round_flow);
+  assign ymode_ctx = 7'(above_modes[sub_q]) * 7'd10 + 7'(left_modes[sub_q]);
+  assign ymode_base = COST_ADDR_W'(COST_Y_MODE) + COST_ADDR_W'({ymode_ctx, 4'b0000});
+  assign decide = (state_q == ST_DECIDE) && !decide_issued_q && !fetch_busy;
+
+  wv_md_rd u_rd (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (stop_i),
+      .qindex_i       (qindex_q),
+      .fetch_i        (fetch),
+      .fetch_ybase_i  (ymode_base),
+      .fetch_ymodes_i (ycand_q[sub_q][2:0]),
+      .fetch_uv_i     (sub_q == last_sub),
+      .fetch_uvmodes_i(uvcand_q[2:0]),
+      .fetch_busy_o   (fetch_busy),
+      .cost_en_o      (cost_en_o),
+      .cost_addr_o    (cost_addr_o),
+      .cost_i         (cost_i),
+      .decide_i       (decide),
+      .decide_chroma_i(decide_chroma_q),
+      .decide_row_i   (ybest_q[sub_q]),
+      .dist_i         (decide_chroma_q ? dist_uv_q[2:0] : dist_y_q[2:0]),
+      .rate_i         (decide_chroma_q ? rate_uv_q[2:0] : rate_y_q[2:0]),
+      .done_o         (decide_done),
+      .best_o         (decide_best)
+  );
 
   assign sb_start_o = (state_q == ST_SB_START);
   assign restore_o = (state_q == ST_ISSUE) && pass_first_q;
@@ -594,39 +659,44 @@ module wv_md_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= ST_IDLE;
-      sb_col_q      <= '0;
-      sb_row_q      <= '0;
-      src_bank_q    <= '0;
-      cand_bank_q   <= '0;
-      z_q           <= '0;
-      level_q       <= '0;
-      block_is4x4_q <= 1'b0;
-      block_level_q <= '0;
-      pass_q        <= '0;
-      chroma_q      <= 1'b0;
-      sub_q         <= '0;
-      txb_idx_q     <= '0;
-      sse_acc_q     <= '0;
-      sse_best_q    <= '0;
-      best_q        <= '0;
-      any_nz_q      <= 1'b0;
-      pass_first_q  <= 1'b0;
-      round_final_q <= 1'b0;
-      issue_idx_q   <= '0;
-      collect_idx_q <= '0;
-      dist_y_q      <= '0;
-      dist_uv_q     <= '0;
-      item_ptr_q    <= '0;
-      block_item_q  <= '0;
-      cand_cnt_q    <= '0;
-      ld_cnt_q      <= '0;
-      ycand_q       <= '0;
-      uvcand_q      <= '0;
-      ywin_q        <= '0;
-      ybest_q       <= '0;
-      uvbest_q      <= '0;
-      uvwin_q       <= '0;
+      state_q         <= ST_IDLE;
+      sb_col_q        <= '0;
+      sb_row_q        <= '0;
+      src_bank_q      <= '0;
+      cand_bank_q     <= '0;
+      z_q             <= '0;
+      level_q         <= '0;
+      block_is4x4_q   <= 1'b0;
+      block_level_q   <= '0;
+      pass_q          <= '0;
+      chroma_q        <= 1'b0;
+      sub_q           <= '0;
+      txb_idx_q       <= '0;
+      sse_acc_q       <= '0;
+      rate_acc_q      <= '0;
+      pass_nz_q       <= '0;
+      rate_y_q        <= '0;
+      rate_uv_q       <= '0;
+      fetch_pending_q <= 1'b0;
+      decide_issued_q <= 1'b0;
+      decide_chroma_q <= 1'b0;
+      any_nz_q        <= 1'b0;
+      pass_first_q    <= 1'b0;
+      round_final_q   <= 1'b0;
+      issue_idx_q     <= '0;
+      collect_idx_q   <= '0;
+      dist_y_q        <= '0;
+      dist_uv_q       <= '0;
+      item_ptr_q      <= '0;
+      block_item_q    <= '0;
+      cand_cnt_q      <= '0;
+      ld_cnt_q        <= '0;
+      ycand_q         <= '0;
+      uvcand_q        <= '0;
+      ywin_q          <= '0;
+      ybest_q         <= '0;
+      uvbest_q        <= '0;
+      uvwin_q         <= '0;
     end else if (stop_i) begin
       state_q <= ST_IDLE;
     end else begin
@@ -690,23 +760,31 @@ module wv_md_ctrl
             end
           end
           if (block_is4x4_q ? (cand_cnt_q == 3'd5) : (cand_cnt_q == 3'd2)) begin
-            block_item_q  <= item_ptr_q;
-            item_ptr_q    <= item_ptr_q + 1'b1;
-            pass_q        <= '0;
-            chroma_q      <= 1'b0;
-            sub_q         <= '0;
-            any_nz_q      <= 1'b0;
-            txb_idx_q     <= '0;
-            sse_acc_q     <= '0;
-            pass_first_q  <= 1'b1;
-            round_final_q <= 1'b0;
-            issue_idx_q   <= '0;
-            collect_idx_q <= '0;
-            state_q       <= round_flow ? ST_ROUND : ST_ISSUE;
+            block_item_q    <= item_ptr_q;
+            item_ptr_q      <= item_ptr_q + 1'b1;
+            pass_q          <= '0;
+            chroma_q        <= 1'b0;
+            sub_q           <= '0;
+            any_nz_q        <= 1'b0;
+            txb_idx_q       <= '0;
+            sse_acc_q       <= '0;
+            rate_acc_q      <= '0;
+            pass_nz_q       <= '0;
+            pass_first_q    <= 1'b1;
+            round_final_q   <= 1'b0;
+            issue_idx_q     <= '0;
+            collect_idx_q   <= '0;
+            fetch_pending_q <= round_flow;
+            decide_chroma_q <= 1'b0;
+            decide_issued_q <= 1'b0;
+            state_q         <= round_flow ? ST_ROUND : ST_ISSUE;
           end
         end
 
         ST_ROUND: begin
+          if (fetch) begin
+            fetch_pending_q <= 1'b0;
+          end
           if (txb_valid_o && txb_ready_i) begin
             issue_idx_q <= issue_idx_q + 1'b1;
           end
@@ -719,10 +797,13 @@ module wv_md_ctrl
               end
             end else if (collect_idx_q < 4'd3) begin
               dist_y_q[2'(collect_idx_q)] <= (SSE_W + 2)'(res_sse_i);
+              rate_y_q[2'(collect_idx_q)] <= RATE_W'(res_rate_i);
             end else if (collect_idx_q < 4'd6) begin
               dist_uv_q[2'(collect_idx_q-4'd3)] <= (SSE_W + 2)'(res_sse_i);
+              rate_uv_q[2'(collect_idx_q-4'd3)] <= RATE_W'(res_rate_i);
             end else begin
               dist_uv_q[2'(collect_idx_q-4'd6)] <= dist_uv_q[2'(collect_idx_q-4'd6)] + (SSE_W + 2)'(res_sse_i);
+              rate_uv_q[2'(collect_idx_q-4'd6)] <= rate_uv_q[2'(collect_idx_q-4'd6)] + RATE_W'(res_rate_i);
             end
             if (collect_idx_q + 1'b1 == round_count) begin
               state_q <= round_final_q ? ST_COMMIT : ST_DECIDE;
@@ -730,19 +811,38 @@ module wv_md_ctrl
           end
         end
 
+        // Y first, then UV after the last sub-block of a round, or the plane
+        // of the passes just finished
         ST_DECIDE: begin
-          ybest_q[sub_q]    <= least(dist_y_q[2:0]);
-          ywin_q[sub_q]     <= ycand_q[sub_q][least(dist_y_q[2:0])];
-          ycand_q[sub_q][3] <= ycand_q[sub_q][least(dist_y_q[2:0])];
-          if (sub_q == 2'd0) begin
-            uvbest_q    <= least(dist_uv_q[2:0]);
-            uvwin_q     <= uvcand_q[least(dist_uv_q[2:0])];
-            uvcand_q[3] <= uvcand_q[least(dist_uv_q[2:0])];
+          if (decide) begin
+            decide_issued_q <= 1'b1;
           end
-          round_final_q <= 1'b1;
-          issue_idx_q   <= '0;
-          collect_idx_q <= '0;
-          state_q       <= ST_ROUND;
+          if (decide_done) begin
+            decide_issued_q <= 1'b0;
+            if (decide_chroma_q) begin
+              uvbest_q    <= decide_best;
+              uvwin_q     <= uvcand_q[decide_best];
+              uvcand_q[3] <= uvcand_q[decide_best];
+            end else begin
+              ybest_q[sub_q]    <= decide_best;
+              ywin_q[sub_q]     <= ycand_q[sub_q][decide_best];
+              ycand_q[sub_q][3] <= ycand_q[sub_q][decide_best];
+            end
+            if (!decide_chroma_q && round_flow && (sub_q == last_sub)) begin
+              decide_chroma_q <= 1'b1;
+            end else begin
+              decide_chroma_q <= 1'b0;
+              if (round_flow) begin
+                round_final_q <= 1'b1;
+                issue_idx_q   <= '0;
+                collect_idx_q <= '0;
+                state_q       <= ST_ROUND;
+              end else begin
+                pass_q  <= 2'd3;
+                state_q <= ST_ISSUE;
+              end
+            end
+          end
         end
 
         ST_COMMIT: begin
@@ -752,8 +852,9 @@ module wv_md_ctrl
           if (sub_q == last_sub) begin
             state_q <= ST_BLOCK_END;
           end else begin
-            sub_q   <= sub_q + 1'b1;
-            state_q <= ST_ROUND;
+            sub_q           <= sub_q + 1'b1;
+            fetch_pending_q <= 1'b1;
+            state_q         <= ST_ROUND;
           end
         end
 
@@ -772,6 +873,8 @@ module wv_md_ctrl
         ST_WAIT_RES: begin
           if (res_valid_i) begin
             sse_acc_q <= sse_total;
+            rate_acc_q <= rate_total;
+            pass_nz_q[txb_idx_q] <= (res_eob_i != '0);
             if (pass_q == 2'd3) begin
               item_ptr_q <= item_ptr_q + 1'b1;
               if (res_eob_i != '0) begin
@@ -790,6 +893,8 @@ module wv_md_ctrl
           pass_q       <= '0;
           txb_idx_q    <= '0;
           sse_acc_q    <= '0;
+          rate_acc_q   <= '0;
+          pass_nz_q    <= '0;
           pass_first_q <= 1'b1;
           state_q      <= ST_ISSUE;
           if (chroma_q) begin
@@ -846,28 +951,29 @@ module wv_md_ctrl
         default: state_q <= ST_IDLE;
       endcase
 
-      // Pass end, decided in the cycle of the last result
+      // Pass end, in the cycle of the last result
       if (pass_done) begin
         txb_idx_q    <= '0;
         sse_acc_q    <= '0;
+        rate_acc_q   <= '0;
+        pass_nz_q    <= '0;
         pass_first_q <= 1'b1;
         if (pass_q == 2'd3) begin
           state_q <= ST_PASS_END;
         end else begin
-          state_q <= ST_ISSUE;
-          pass_q  <= pass_q + 1'b1;
-          if (pass_better) begin
-            sse_best_q <= sse_total;
-            best_q     <= pass_q;
+          if (chroma_q) begin
+            dist_uv_q[pass_q] <= sse_total;
+            rate_uv_q[pass_q] <= rate_total;
+          end else begin
+            dist_y_q[pass_q] <= sse_total;
+            rate_y_q[pass_q] <= rate_total;
           end
           if (pass_q == 2'd2) begin
-            if (chroma_q) begin
-              uvwin_q     <= pass_winner;
-              uvcand_q[3] <= pass_winner;
-            end else begin
-              ywin_q[sub_q]     <= pass_winner;
-              ycand_q[sub_q][3] <= pass_winner;
-            end
+            decide_chroma_q <= chroma_q;
+            state_q         <= ST_DECIDE;
+          end else begin
+            pass_q  <= pass_q + 1'b1;
+            state_q <= ST_ISSUE;
           end
         end
       end

@@ -42,7 +42,16 @@ module wv_md_ctx
     input  logic           [3:0]      n4_i,
     input  logic           [4:0]      inside_w4_i,
     input  logic           [4:0]      inside_h4_i,
-    output logic           [1:0]      nz_ctx_o
+    output logic           [1:0]      nz_ctx_o,
+    // nonzero flags seen by a transform block being issued
+    input  wv_plane_e                 cmd_plane_i,
+    input  logic           [3:0]      cmd_x4_i,
+    input  logic           [3:0]      cmd_y4_i,
+    input  logic           [3:0]      cmd_n4_i,
+    input  logic           [4:0]      cmd_inside_w4_i,
+    input  logic           [4:0]      cmd_inside_h4_i,
+    output logic                      cmd_nz_above_o,
+    output logic                      cmd_nz_left_o
 );
 
   // ===========================================================================
@@ -126,6 +135,37 @@ module wv_md_ctx
   end
 
   assign nz_ctx_o = 2'(|(nz_above_row & nz_mask_x)) + 2'(|(nz_left_row & nz_mask_y));
+
+  logic [15:0] cmd_above_row;
+  logic [15:0] cmd_left_row;
+  logic [15:0] cmd_mask_x;
+  logic [15:0] cmd_mask_y;
+
+  always_comb begin
+    unique case (cmd_plane_i)
+      PLANE_Y: begin
+        cmd_above_row = above_nz_y_q;
+        cmd_left_row  = left_nz_y_q;
+      end
+      PLANE_U: begin
+        cmd_above_row = {8'd0, above_nz_u_q};
+        cmd_left_row  = {8'd0, left_nz_u_q};
+      end
+      default: begin
+        cmd_above_row = {8'd0, above_nz_v_q};
+        cmd_left_row  = {8'd0, left_nz_v_q};
+      end
+    endcase
+    for (int pos = 0; pos < 16; pos++) begin
+      cmd_mask_x[pos] = (5'(pos) >= 5'(cmd_x4_i)) && (5'(pos) < 5'(cmd_x4_i) + 5'(cmd_n4_i))
+                        && (5'(pos) < cmd_inside_w4_i);
+      cmd_mask_y[pos] = (5'(pos) >= 5'(cmd_y4_i)) && (5'(pos) < 5'(cmd_y4_i) + 5'(cmd_n4_i))
+                        && (5'(pos) < cmd_inside_h4_i);
+    end
+  end
+
+  assign cmd_nz_above_o = |(cmd_above_row & cmd_mask_x);
+  assign cmd_nz_left_o  = |(cmd_left_row & cmd_mask_y);
 
   // ===========================================================================
   // Updates

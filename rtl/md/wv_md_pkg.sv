@@ -52,6 +52,19 @@ package wv_md_pkg;
   localparam int unsigned SSE_W = 32;
   localparam int unsigned EOB_W = 11;
 
+  // ===========================================================================
+  // Rate and distortion
+  // ===========================================================================
+  localparam int unsigned COST_ADDR_W = 16;
+  localparam int unsigned COST_W = 16;  // 1/256 bit
+  localparam int unsigned COST_Y_MODE = 18432;  // + (above * 10 + left) * 16 + mode
+  localparam int unsigned COST_UV_MODE = 20032;  // + y mode * 16 + uv mode
+  localparam int unsigned TQ_RATE_W = 20;
+  localparam int unsigned RATE_W = 24;
+  localparam int unsigned DIST_W = SSE_W + 2;
+  localparam int unsigned RDMULT_W = 23;
+  localparam int unsigned COST_J_W = 48;
+
   // One transform block as the engine sees it
   typedef struct packed {
     wv_plane_e           plane;
@@ -67,6 +80,7 @@ package wv_md_pkg;
     logic                replay;       // results come from slot, not the transform
     logic [3:0]          slot;
     logic                final_pass;
+    logic [1:0]          nz_ctx;
     logic [QINDEX_W-1:0] qindex;
   } wv_md_txb_t;
 

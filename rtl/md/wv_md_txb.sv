@@ -18,6 +18,7 @@ module wv_md_txb
     output logic                                             res_valid_o,
     output logic          [                 SSE_W-1:0]       res_sse_o,
     output logic          [                 EOB_W-1:0]       res_eob_o,
+    output logic          [             TQ_RATE_W-1:0]       res_rate_o,
     // SB neighbourhood
     input  logic                                             sb_start_i,
     input  logic          [                      63:0][ 7:0] sb_above_y_i,
@@ -66,7 +67,7 @@ module wv_md_txb
     input  logic          [                      31:0][15:0] tq_coef_i,
     input  logic                                             tq_rsp_valid_i,
     output logic                                             tq_rsp_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // tag and rate are not used by the fixed partition
+    /* verilator lint_off UNUSEDSIGNAL */  // the tag is not used
     input  wv_tq_rsp_t                                       tq_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // final pass outputs
@@ -115,6 +116,7 @@ module wv_md_txb
   logic                        coef_done_q;
   logic       [     SSE_W-1:0] sse_q;
   logic       [     EOB_W-1:0] eob_q;
+  logic       [ TQ_RATE_W-1:0] rate_q;
   logic                        rsp_seen;
   logic                        rec_done;
   logic                        coef_done;
@@ -152,16 +154,17 @@ module wv_md_txb
   end
   // Head results come from the transform unit, or from the kept slot of a
   // replayed command
-  logic                   head_rec_valid;
-  logic [     31:0][ 7:0] head_rec;
-  logic                   head_coef_valid;
-  logic [     31:0][15:0] head_coef;
-  logic                   head_rsp_valid;
-  logic [SSE_W-1:0]       head_sse;
-  logic [EOB_W-1:0]       head_eob;
-  logic                   rec_ready;
-  logic                   coef_ready;
-  logic                   rsp_ready;
+  logic                       head_rec_valid;
+  logic [         31:0][ 7:0] head_rec;
+  logic                       head_coef_valid;
+  logic [         31:0][15:0] head_coef;
+  logic                       head_rsp_valid;
+  logic [    SSE_W-1:0]       head_sse;
+  logic [    EOB_W-1:0]       head_eob;
+  logic [TQ_RATE_W-1:0]       head_rate;
+  logic                       rec_ready;
+  logic                       coef_ready;
+  logic                       rsp_ready;
 
   assign rec_ready  = busy && !rec_done_q && (!head.final_pass || rec_wr_ready_i);
   assign coef_ready = busy && !coef_done_q;
@@ -232,8 +235,9 @@ module wv_md_txb
       queue_q[wr_ptr_q] <= cmd_i;
     end
     if (rsp_take) begin
-      sse_q <= head_sse;
-      eob_q <= head_eob;
+      sse_q  <= head_sse;
+      eob_q  <= head_eob;
+      rate_q <= head_rate;
     end
   end
 
@@ -383,6 +387,8 @@ module wv_md_txb
   assign tq_req_o.chroma = (cmd_i.plane != PLANE_Y);
   assign tq_req_o.qindex = cmd_i.qindex;
   assign tq_req_o.final_pass = cmd_i.final_pass;
+  assign tq_req_o.nz_ctx = cmd_i.nz_ctx;
+  assign tq_req_o.is_inter = 1'b0;
   assign tq_req_o.tag = {cmd_i.final_pass, 5'(cmd_i.mode), cmd_i.plane};
 
   // ===========================================================================
@@ -577,6 +583,7 @@ module wv_md_txb
   assign res_valid_o = complete;
   assign res_sse_o   = rsp_seen_q ? sse_q : head_sse;
   assign res_eob_o   = rsp_seen_q ? eob_q : head_eob;
+  assign res_rate_o  = rsp_seen_q ? rate_q : head_rate;
 
   // ===========================================================================
   // Kept results
@@ -621,6 +628,7 @@ module wv_md_txb
       head_rsp_valid  = busy;
       head_sse        = kept_sse;
       head_eob        = kept_eob;
+      head_rate       = '0;
     end else begin
       head_rec_valid  = tq_rec_valid_i;
       head_rec        = tq_rec_i;
@@ -629,6 +637,7 @@ module wv_md_txb
       head_rsp_valid  = tq_rsp_valid_i;
       head_sse        = tq_rsp_i.sse;
       head_eob        = tq_rsp_i.eob;
+      head_rate       = tq_rsp_i.rate;
     end
   end
 

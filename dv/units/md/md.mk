@@ -67,3 +67,7 @@ md_p16_24x200_TOP   := tb_md
 md_p16_24x200_CSRC  := dv/units/md/md_ref.cc
 md_p16_24x200_ARGS  := +fixed=2 +width=24 +height=200 +seed=21
 md_p16_24x200_SEED  := 21
+
+# A coarse quantizer, so that candidates differ in which transform blocks
+# have no levels, which changes the nonzero contexts and the rates
+$(foreach size,64 16 4,$(eval $(call md_case,$(size),128x128_q200,+width=128 +height=128 +qindex=200 +smooth=1 +seed=8,8)))

@@ -5,9 +5,10 @@
 // Computes, from the rules of the mode decision unit document, the items,
 // levels, filter information and reconstruction of every SB of a small
 // keyframe. The transform is either the behavioural stand-in of the
-// testbench, a per-sample quantizer with step 2 ** (1 + qindex / 64), or the
-// transform unit's own reference (tq_ref.cc), when that file is linked and
-// the case asks for it.
+// testbench, a per-sample quantizer with step 2 ** (1 + qindex / 64) and a
+// made-up rate, or the transform unit's own reference (tq_ref.cc), whose
+// rate is zero, when that file is linked and the case asks for it. Mode
+// costs come from md_ref_cost, which the testbench's cost table also reads.
 
 #include <cstdint>
 #include <cstdlib>
@@ -24,9 +25,38 @@ int tq_ref_eob() __attribute__((weak));
 long long tq_ref_sse() __attribute__((weak));
 }
 
+extern "C" int md_ref_cost(int addr);
+
 namespace {
 
 bool use_tq_ref = false;
+
+// Luma DC quantizer step by qindex
+const int kDcQ[256] = {
+    4,    8,    8,    9,    10,   11,   12,   12,   13,   14,   15,   16,   17,   18,   19,   19,   20,   21,   22,
+    23,   24,   25,   26,   26,   27,   28,   29,   30,   31,   32,   32,   33,   34,   35,   36,   37,   38,   38,
+    39,   40,   41,   42,   43,   43,   44,   45,   46,   47,   48,   48,   49,   50,   51,   52,   53,   53,   54,
+    55,   56,   57,   57,   58,   59,   60,   61,   62,   62,   63,   64,   65,   66,   66,   67,   68,   69,   70,
+    70,   71,   72,   73,   74,   74,   75,   76,   77,   78,   78,   79,   80,   81,   81,   82,   83,   84,   85,
+    85,   87,   88,   90,   92,   93,   95,   96,   98,   99,   101,  102,  104,  105,  107,  108,  110,  111,  113,
+    114,  116,  117,  118,  120,  121,  123,  125,  127,  129,  131,  134,  136,  138,  140,  142,  144,  146,  148,
+    150,  152,  154,  156,  158,  161,  164,  166,  169,  172,  174,  177,  180,  182,  185,  187,  190,  192,  195,
+    199,  202,  205,  208,  211,  214,  217,  220,  223,  226,  230,  233,  237,  240,  243,  247,  250,  253,  257,
+    261,  265,  269,  272,  276,  280,  284,  288,  292,  296,  300,  304,  309,  313,  317,  322,  326,  330,  335,
+    340,  344,  349,  354,  359,  364,  369,  374,  379,  384,  389,  395,  400,  406,  411,  417,  423,  429,  435,
+    441,  447,  454,  461,  467,  475,  482,  489,  497,  505,  513,  522,  530,  539,  549,  559,  569,  579,  590,
+    602,  614,  626,  640,  654,  668,  684,  700,  717,  736,  755,  775,  796,  819,  843,  869,  896,  925,  955,
+    988,  1022, 1058, 1098, 1139, 1184, 1232, 1282, 1336,
+};
+
+int64_t rdmult_of(int qindex) {
+  int64_t dcq = kDcQ[qindex];
+  return (dcq * dcq * 59) >> 4;
+}
+
+uint64_t rd_cost(int64_t rate, int64_t dist, int64_t rdmult) {
+  return (uint64_t)((rate * rdmult + 128) >> 8) + ((uint64_t)dist << 7);
+}
 
 // ============================================================================
 // Frame state
@@ -59,6 +89,8 @@ struct Frame {
 Frame frame;
 uint32_t rng_state;
 int tile_log2 = 0;
+std::vector<int> pass_nz_log;  // plane * 4 + nz_ctx of every 64x64 block request, in order
+bool smooth = false;  // gradients with rare noise, so that many blocks quantize to zero
 int tile_left_px = 0;  // luma x of the current tile's first column
 
 uint32_t rng() {
@@ -210,11 +242,12 @@ int tx_type_of(int mode) {
 struct TxbResult {
   long sse;
   int eob;
+  int rate;
   int levels[1024];
 };
 
 // Plane coordinates are frame coordinates of the plane
-TxbResult run_txb(int plane, int size, int x, int y, int mode, bool above_right, int tx_type) {
+TxbResult run_txb(int plane, int size, int x, int y, int mode, bool above_right, int tx_type, int nz_ctx) {
   Frame &f = frame;
   int ss = plane ? 1 : 0;
   int edge_w = (8 * f.mi_cols) >> ss;
@@ -238,10 +271,11 @@ TxbResult run_txb(int plane, int size, int x, int y, int mode, bool above_right,
   if (have_top && have_left) corner = f.rec[plane][(y - 1) * stride + x - 1];
   int pred[1024];
   predict(mode, size, above, above_count, left, left_count, corner, pred);
-  if (getenv("MD_REF_DEBUG")) fprintf(stderr, "REF txb p%d x%d y%d n%d mode %d\n", plane, x, y, size, mode);
+  if (getenv("MD_REF_DEBUG")) fprintf(stderr, "REF txb p%d x%d y%d n%d mode %d nz %d\n", plane, x, y, size, mode, nz_ctx);
   TxbResult result;
   result.sse = 0;
   result.eob = 0;
+  result.rate = 0;
   if (use_tq_ref) {
     for (int i = 0; i < size * size; i++)
       tq_ref_set(i, f.src[plane][(y + i / size) * stride + x + i % size], pred[i]);
@@ -260,6 +294,8 @@ TxbResult run_txb(int plane, int size, int x, int y, int mode, bool above_right,
     int source = f.src[plane][(y + r) * stride + x + c];
     int diff = source - pred[i];
     int level = diff >= 0 ? (diff >> shift) : -((-diff) >> shift);
+    int magnitude = level < 0 ? -level : level;
+    if (level != 0) result.rate += 128 + 16 * (magnitude < 31 ? magnitude : 31);
     int value = pred[i] + level * (1 << shift);
     value = value < 0 ? 0 : value > 255 ? 255 : value;
     f.rec[plane][(y + r) * stride + x + c] = (uint8_t)value;
@@ -267,7 +303,43 @@ TxbResult run_txb(int plane, int size, int x, int y, int mode, bool above_right,
     if (level != 0) result.eob = i + 1;
     result.sse += (long)(source - value) * (source - value);
   }
+  result.rate += 64 + 1500 * nz_ctx;
   return result;
+}
+
+// Nonzero flags as one candidate sees them: the committed flags, then those
+// of its own earlier transform blocks
+struct NzView {
+  std::vector<int> above[3];
+  int left[3][16];
+};
+
+NzView nz_view() {
+  NzView view;
+  for (int plane = 0; plane < 3; plane++) {
+    view.above[plane] = frame.above_nz[plane];
+    memcpy(view.left[plane], frame.left_nz[plane], sizeof(view.left[plane]));
+  }
+  return view;
+}
+
+int nz_ctx_of(NzView &view, int plane, int size, int px, int py, int sb_row, int eob_after) {
+  Frame &f = frame;
+  int ss = plane ? 1 : 0;
+  int x4 = px / 4, y4 = py / 4, n4 = size / 4;
+  int max_x4 = (2 * f.mi_cols) >> ss, max_y4 = (2 * f.mi_rows) >> ss;
+  int sb_y4 = sb_row * (16 >> ss);
+  int above = 0, left = 0;
+  for (int i = 0; i < n4; i++) {
+    if (x4 + i < max_x4) above |= view.above[plane][x4 + i];
+    if (y4 + i < max_y4) left |= view.left[plane][(y4 - sb_y4) + i];
+  }
+  if (eob_after >= 0)
+    for (int i = 0; i < n4; i++) {
+      if (x4 + i < max_x4) view.above[plane][x4 + i] = eob_after > 0;
+      if (y4 + i < max_y4) view.left[plane][(y4 - sb_y4) + i] = eob_after > 0;
+    }
+  return above + left;
 }
 
 // ============================================================================
@@ -364,6 +436,7 @@ void code_block(SbCtx &sb, int level, bool split4, int mi_r, int mi_c) {
     return (row_px / cell) * side + (col_px / cell);
   };
   int sb_px_r = mi_r * 8, sb_px_c = mi_c * 8;
+  int c4_of = 2 * (sb.sb_col * 8 + mi_c), r4_of = 2 * mi_r;
 
   // luma
   int subs = split4 ? 4 : 1;
@@ -377,28 +450,40 @@ void code_block(SbCtx &sb, int level, bool split4, int mi_r, int mi_c) {
       word = cand_word(sb, luma_base[cand_level] + cand_index(cand_level, sb_px_r, sb_px_c));
     int cands[3] = {word & 15, (word >> 4) & 15, (word >> 8) & 15};
     int region_w = split4 ? 4 : size, region_h = region_w;
+    int above_mode = f.above_mode[c4_of + (split4 ? (sub & 1) : 0)];
+    int left_mode = f.left_mode[(r4_of + (split4 ? (sub >> 1) : 0)) & 15];
+    if (split4 && (sub >> 1)) above_mode = ywin[sub - 2];
+    if (split4 && (sub & 1)) left_mode = ywin[sub - 1];
+    int ctx_base = 18432 + (above_mode * 10 + left_mode) * 16;
     Region saved = save(0, ox, oy, region_w, region_h);
-    long best = 0;
+    uint64_t best = 0;
     int best_k = 0;
     for (int k = 0; k <= 3; k++) {
       restore(saved);
       int mode = k < 3 ? cands[k] : cands[best_k];
       long sse = 0;
+      int64_t rate = md_ref_cost(ctx_base + mode);
+      NzView view = nz_view();
       int per_side = region_w / luma_tx;
       for (int ty = 0; ty < per_side; ty++)
         for (int tx = 0; tx < per_side; tx++) {
           int x = ox + tx * luma_tx, y = oy + ty * luma_tx;
           if (x >= edge_w || y >= edge_h) continue;
           bool above_right = split4 && !(sub & 1);
-          TxbResult res = run_txb(0, luma_tx, x, y, mode, above_right, luma_tx == 32 ? 0 : tx_type_of(mode));
+          int nz = nz_ctx_of(view, 0, luma_tx, x, y, sb.sb_row, -1);
+          if (size == 64) pass_nz_log.push_back(nz);
+          TxbResult res = run_txb(0, luma_tx, x, y, mode, above_right, luma_tx == 32 ? 0 : tx_type_of(mode), nz);
+          nz_ctx_of(view, 0, luma_tx, x, y, sb.sb_row, res.eob);
           sse += res.sse;
+          rate += res.rate;
           if (k == 3) {
             if (res.eob) any_nz = true;
             emit_txb(sb, 0, luma_tx, x, y, luma_tx == 32 ? 0 : tx_type_of(mode), res, txb_items);
           }
         }
-      if (k < 3 && (k == 0 || sse < best)) {
-        best = sse;
+      uint64_t cost = rd_cost(rate, sse, rdmult_of(f.qindex));
+      if (k < 3 && (k == 0 || cost < best)) {
+        best = cost;
         best_k = k;
       }
     }
@@ -412,23 +497,29 @@ void code_block(SbCtx &sb, int level, bool split4, int mi_r, int mi_c) {
   int uvc[3] = {word & 15, (word >> 4) & 15, (word >> 8) & 15};
   int cx = bx / 2, cy = by / 2;
   Region saved_u = save(1, cx, cy, uv_tx, uv_tx), saved_v = save(2, cx, cy, uv_tx, uv_tx);
-  long best = 0;
+  uint64_t best = 0;
   int best_k = 0;
   for (int k = 0; k <= 3; k++) {
     restore(saved_u);
     restore(saved_v);
     int mode = k < 3 ? uvc[k] : uvc[best_k];
     long sse = 0;
+    int64_t rate = md_ref_cost(20032 + ywin[split4 ? 3 : 0] * 16 + mode);
+    NzView view = nz_view();
     for (int plane = 1; plane <= 2; plane++) {
-      TxbResult res = run_txb(plane, uv_tx, cx, cy, mode, false, 0);
+      int nz = nz_ctx_of(view, plane, uv_tx, cx, cy, sb.sb_row, -1);
+      if (size == 64) pass_nz_log.push_back(plane * 4 + nz);
+      TxbResult res = run_txb(plane, uv_tx, cx, cy, mode, false, 0, nz);
       sse += res.sse;
+      rate += res.rate;
       if (k == 3) {
         if (res.eob) any_nz = true;
         emit_txb(sb, plane, uv_tx, cx, cy, 0, res, txb_items);
       }
     }
-    if (k < 3 && (k == 0 || sse < best)) {
-      best = sse;
+    uint64_t cost = rd_cost(rate, sse, rdmult_of(f.qindex));
+    if (k < 3 && (k == 0 || cost < best)) {
+      best = cost;
       best_k = k;
     }
   }
@@ -525,6 +616,18 @@ void walk(SbCtx &sb, int level, int mi_r, int mi_c) {
 // DPI entry points
 // ============================================================================
 extern "C" void md_ref_tiles(int log2) { tile_log2 = log2; }
+extern "C" void md_ref_smooth(int on) { smooth = on != 0; }
+extern "C" int md_ref_pass_nz_count() { return (int)pass_nz_log.size(); }
+extern "C" int md_ref_pass_nz(int index) { return pass_nz_log[index]; }
+
+// Made-up cost table, the same for the testbench's table model
+extern "C" int md_ref_cost(int addr) {
+  uint32_t value = (uint32_t)addr * 2654435761u;
+  value ^= value >> 15;
+  value *= 2246822519u;
+  value ^= value >> 13;
+  return (int)(16 + value % 3000);
+}
 
 extern "C" int md_ref_setup(int width, int height, int fixed_level, int qindex, int lf_level, int seed, int corner,
                             int real_tq) {
@@ -556,8 +659,9 @@ extern "C" int md_ref_setup(int width, int height, int fixed_level, int qindex, 
     for (int y = 0; y < f.rows[plane]; y++)
       for (int x = 0; x < f.stride[plane]; x++) {
         int sx = x < pw ? x : pw - 1, sy = y < ph ? y : ph - 1;
-        int value = base + gx * sx + gy * sy + (int)((sx * 7 + sy * 13 + plane * 5) % 23) - 11;
-        if (((sx / 8) + (sy / 8)) % 5 == 0) value += (int)(rng() % 60) - 30;
+        int value = base + gx * sx + gy * sy;
+        if (!smooth) value += (int)((sx * 7 + sy * 13 + plane * 5) % 23) - 11;
+        if (((sx / 8) + (sy / 8)) % (smooth ? 17 : 5) == 0) value += (int)(rng() % 60) - 30;
         f.src[plane][y * f.stride[plane] + x] = (uint8_t)(value < 0 ? 0 : value > 255 ? 255 : value);
       }
     // replicate the last column and row exactly
@@ -585,6 +689,7 @@ extern "C" int md_ref_setup(int width, int height, int fixed_level, int qindex, 
       }
   }
   f.out.assign(sbs, SbOut());
+  pass_nz_log.clear();
   f.above_part.assign(f.sb_cols * 8, 0);
   f.above_skip.assign(f.sb_cols * 8, 0);
   f.above_mode.assign(f.sb_cols * 16, DC);

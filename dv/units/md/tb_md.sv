@@ -17,6 +17,9 @@ module tb_md;
     input int real_tq
   );
   import "DPI-C" function void md_ref_tiles(input int log2);
+  import "DPI-C" function void md_ref_smooth(input int on);
+  import "DPI-C" function int md_ref_pass_nz_count();
+  import "DPI-C" function int md_ref_pass_nz(input int index);
   import "DPI-C" function int md_ref_src(
     input int sb,
     input int word,
@@ -40,6 +43,7 @@ module tb_md;
     input int sb,
     input int index
   );
+  import "DPI-C" function int md_ref_cost(input int addr);
   import "DPI-C" function int md_ref_recon(
     input int sb,
     input int plane,
@@ -65,6 +69,7 @@ module tb_md;
   int   real_tq = 0;
   int   stop_at = 0;
   int   tiles = 0;
+  int   smooth = 0;
   bit   consume = 1'b0;
   int   sb_count;
   int   errors = 0;
@@ -92,6 +97,9 @@ module tb_md;
   logic          [CAND_BANK_W+CAND_ADDR_W-1:0] cand_addr;
   logic                                        cand_en;
   logic          [                 CAND_W-1:0] cand_data;
+  logic                                        cost_en;
+  logic          [            COST_ADDR_W-1:0] cost_addr;
+  logic          [                 COST_W-1:0] cost_data;
   logic                                        tok_valid;
   logic                                        tok_bank;
   logic                                        tok_done;
@@ -130,6 +138,9 @@ module tb_md;
       .md_ie_cand_addr_o   (cand_addr),
       .md_ie_cand_en_o     (cand_en),
       .ie_md_cand_data_i   (cand_data),
+      .md_prob_cost_en_o   (cost_en),
+      .md_prob_cost_addr_o (cost_addr),
+      .prob_md_cost_i      (cost_data),
       .md_tok_bank_valid_o (tok_valid),
       .md_tok_bank_o       (tok_bank),
       .tok_md_bank_done_i  (tok_done),
@@ -237,6 +248,22 @@ module tb_md;
         };
       end
     end
+  end
+
+  // Cost table: two cycles from read to data, Y and UV mode entries only
+  logic [COST_W-1:0] cost_stage;
+
+  always @(posedge clk) begin
+    if (rst_n && cost_en) begin
+      if (cost_addr < 16'd18432 || cost_addr >= 16'd20192) begin
+        $error("cost read outside the mode entries: %0d", cost_addr);
+        errors++;
+      end
+      cost_stage <= COST_W'(md_ref_cost(int'(cost_addr)));
+    end else begin
+      cost_stage <= 'x;
+    end
+    cost_data <= cost_stage;
   end
 
   // ===========================================================================
@@ -407,6 +434,40 @@ module tb_md;
     end
   end
 
+  // The nz_ctx sent with a final transform block must be the one its item
+  // carries, which the reference checks.
+  always @(posedge clk) begin
+    if (rst_n && dut.u_ctrl.item_wr_o && dut.u_ctrl.item_data_o[1:0] == ITEM_TXB) begin
+      if (!dut.u_txb.res_valid_o || dut.u_txb.head.nz_ctx != dut.u_ctrl.item_data_o[17:16]) begin
+        fail($sformatf(
+             "request nz_ctx %0d differs from the item's %0d",
+             dut.u_txb.head.nz_ctx,
+             dut.u_ctrl.item_data_o[17:16]
+             ));
+      end
+    end
+  end
+
+  // Requests of 64x64 blocks, whose transform blocks see the nonzero flags
+  // of the earlier ones of the same candidate, are checked one by one.
+  int pass_requests = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && consume && dut.u_txb.tq_req_valid_o && dut.u_txb.tq_req_ready_i && !dut.u_ctrl.round_flow) begin
+      int want;
+      want = (pass_requests < md_ref_pass_nz_count()) ? md_ref_pass_nz(pass_requests) : -1;
+      if (want != int'(dut.u_txb.tq_req_o.nz_ctx) + 4 * int'(dut.u_txb.cmd_i.plane)) begin
+        fail($sformatf(
+             "64x64 request %0d: plane and nz_ctx %0d expected %0d",
+             pass_requests,
+             int'(dut.u_txb.tq_req_o.nz_ctx) + 4 * int'(dut.u_txb.cmd_i.plane),
+             want
+             ));
+      end
+      pass_requests++;
+    end
+  end
+
   // ===========================================================================
   // Cycles per SB, counted while the stage is working on an SB
   // ===========================================================================
@@ -445,7 +506,9 @@ module tb_md;
     void'($value$plusargs("real_tq=%d", real_tq));
     void'($value$plusargs("stop_at=%d", stop_at));
     void'($value$plusargs("tiles=%d", tiles));
+    void'($value$plusargs("smooth=%d", smooth));
     md_ref_tiles(tiles);
+    md_ref_smooth(smooth);
     void'($urandom(seed));
     sb_count = md_ref_setup(width, height, fixed_level, qindex, lf_level, seed, corner, real_tq);
     if (sb_count <= 0) begin
@@ -517,6 +580,10 @@ module tb_md;
     end
     wait (checked_sbs == sb_count || errors > 0);
     repeat (10) @(negedge clk);
+    if (pass_requests != md_ref_pass_nz_count()) begin
+      fail($sformatf(
+           "%0d requests of 64x64 blocks, expected %0d", pass_requests, md_ref_pass_nz_count()));
+    end
     $display("md: %0dx%0d fixed level %0d, %0d SBs, mean %0d cycles per SB, max %0d", width,
              height, fixed_level, sb_count, busy_cycles / sb_count, max_sb_cycles);
     if (errors != 0) begin

@@ -1,7 +1,6 @@
 -f rtl/macros.f
 -f rtl/md/md.f
 -f rtl/ie/intra_pred.f
-rtl/common/wv_quant_pkg.sv
 rtl/tq/wv_tq_tables_pkg.sv
 rtl/tq/wv_tq_pkg.sv
 rtl/tq/wv_tq_inv_pkg.sv

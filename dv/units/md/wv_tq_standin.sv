@@ -4,7 +4,8 @@
 
 // Stand-in with the port list of the transform unit. It quantizes the
 // residual per sample with a power-of-two step, 2 ** (1 + qindex / 64), and
-// uses no transform. The mode decision reference models exactly this.
+// uses no transform. Its rate is made up from the levels and nz_ctx. The
+// mode decision reference models exactly this.
 module wv_tq
   import wv_pkg::*;
 (
@@ -34,6 +35,7 @@ module wv_tq
     int unsigned beats;
     int unsigned done;
     int          eob;
+    int          rate;
     longint      sse;
   } block_t;
 
@@ -107,6 +109,7 @@ module wv_tq
         blk.beats = block_beats(md_tq_req_i.tx_size);
         blk.done  = 0;
         blk.eob   = 0;
+        blk.rate  = 64 + 1500 * int'(md_tq_req_i.nz_ctx);
         blk.sse   = 0;
         open_q.push_back(blk);
       end
@@ -131,6 +134,7 @@ module wv_tq
           coef[lane] = 16'(level);
           if (level != 0) begin
             open_q[0].eob = int'(open_q[0].done) * 32 + lane + 1;
+            open_q[0].rate += 128 + 16 * ((level < 0 ? -level : level) < 31 ? (level < 0 ? -level : level) : 31);
           end
           open_q[0].sse += longint'((int'(md_tq_src_i[lane]) - value) * (int'(md_tq_src_i[lane]) - value));
         end
@@ -142,7 +146,7 @@ module wv_tq
           rsp.rsp.tag  = open_q[0].req.tag;
           rsp.rsp.eob  = 11'(open_q[0].eob);
           rsp.rsp.sse  = 32'(open_q[0].sse);
-          rsp.rsp.rate = '0;
+          rsp.rsp.rate = 20'(open_q[0].rate);
           rsp.rec_seq  = rec_pushed + 1;
           rsp_q.push_back(rsp);
           void'(open_q.pop_front());
