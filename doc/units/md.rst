@@ -30,13 +30,15 @@ The unit is built from the modules in the following table.
 Module            Role
 ================  ==============================================================
 wv_md             top level, line buffer RAMs, predictor and transform instances
-wv_md_ctrl        SB sequencer, partition walker, block decisions, items
+wv_md_seq         SB sequence, input banks, line buffer loads and stores
+wv_md_ctrl        partition walker and block decisions
+wv_md_item        item words
 wv_md_cmd         transform block commands of the current block
 wv_md_ctx         above and left entropy contexts
+wv_md_rd          mode cost reads and the rate-distortion choice of a candidate
 wv_md_txb         transform blocks through prediction and transform
 wv_md_edge        reconstructed edges of one plane (three instances)
 wv_md_obank       output banks, their ring and the recon writer
-wv_md_rd          rate lookups and the rate-distortion cost of a candidate
 ================  ==============================================================
 
 The transform block engine takes commands into an in-order queue of eight.
@@ -677,15 +679,19 @@ for stage M is a mean of 8,000 cycles per SB with no SB above 12,000.
 Fixed size  Transform stand-in, mean per SB        wv_tq, mean per SB
             (make test, md_p<size>_128x128)        (make test, md_tq_p<size>_128x128)
 ==========  =====================================  =====================================
-64x64       2,219                                  6,613
-32x32       2,145                                  3,236
-16x16       2,060                                  4,260
-8x8         3,823                                  5,540
-4x4         6,969                                  10,980
+64x64       2,233                                  6,626
+32x32       2,190                                  3,281
+16x16       2,242                                  4,437
+8x8         4,520                                  6,245
+4x4         8,711                                  12,645
 ==========  =====================================  =====================================
 
-The fixed partition of 4x4 misses the mean budget, because each of the four
-sub-blocks of a BLOCK_4X4 waits for the reconstruction of the one before.
+The fixed partition of 4x4 misses both the mean budget and the 12,000 cycle
+bound, because each of the four sub-blocks of a BLOCK_4X4 waits for the
+reconstruction of the one before, and each adds the rate-distortion choice
+of section 10 (about six cycles from the last result to the winner, twice
+when the UV mode is chosen as well). The wv_tq figures are those of the
+transform unit without its rate path, which returns a rate of 0.
 
 19. Verification
 ================

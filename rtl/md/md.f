@@ -11,5 +11,7 @@ rtl/md/wv_md_obank.sv
 rtl/md/wv_md_ctx.sv
 rtl/md/wv_md_cmd.sv
 rtl/md/wv_md_rd.sv
+rtl/md/wv_md_item.sv
+rtl/md/wv_md_seq.sv
 rtl/md/wv_md_ctrl.sv
 rtl/md/wv_md.sv

@@ -63,6 +63,18 @@ module wv_md
   logic           [        SSE_W-1:0]       res_sse;
   logic           [        EOB_W-1:0]       res_eob;
   logic           [    TQ_RATE_W-1:0]       res_rate;
+  logic           [  CAND_BANK_W-1:0]       cand_bank;
+  logic                                     ctx_capture;
+  logic                                     walk_done;
+  logic           [     SB_COL_W-1:0]       sb_col;
+  logic           [     SB_ROW_W-1:0]       sb_row;
+  logic           [     MI_COL_W-1:0]       mi_cols;
+  logic           [     MI_ROW_W-1:0]       mi_rows;
+  logic           [              2:0]       fixed_level;
+  logic           [     QINDEX_W-1:0]       qindex;
+  logic           [   LF_LEVEL_W-1:0]       lf_level;
+  logic           [              6:0]       luma_w;
+  logic           [              6:0]       luma_h;
   logic                                     sb_start;
   logic           [             63:0][ 7:0] sb_above_y;
   logic           [             31:0][ 7:0] sb_above_u;
@@ -152,7 +164,7 @@ module wv_md
   // ===========================================================================
   // Sequencer, walker and decisions
   // ===========================================================================
-  wv_md_ctrl u_ctrl (
+  wv_md_seq u_seq (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .stop_i        (fctl_md_stop_i),
@@ -166,20 +178,10 @@ module wv_md
       .cand_valid_i  (ie_md_cand_valid_i),
       .cand_bank_i   (ie_md_cand_bank_i),
       .cand_done_o   (md_ie_cand_done_o),
-      .cand_en_o     (md_ie_cand_en_o),
-      .cand_addr_o   (md_ie_cand_addr_o),
-      .cand_data_i   (ie_md_cand_data_i),
+      .cand_bank_o   (cand_bank),
       .prod_ready_i  (prod_ready),
       .prod_done_o   (prod_done),
       .rec_idle_i    (rec_idle),
-      .item_wr_o     (item_wr),
-      .item_addr_o   (item_addr),
-      .item_data_o   (item_data),
-      .lfi_wr_o      (lfi_wr),
-      .lfi_row_o     (lfi_row),
-      .lfi_col_o     (lfi_col),
-      .lfi_span_o    (lfi_span),
-      .lfi_data_o    (lfi_data),
       .lb_pix_en_o   (lb_pix_en),
       .lb_pix_we_o   (lb_pix_we),
       .lb_pix_addr_o (lb_pix_addr),
@@ -188,6 +190,60 @@ module wv_md
       .lb_ctx_en_o   (lb_ctx_en),
       .lb_ctx_we_o   (lb_ctx_we),
       .lb_ctx_addr_o (lb_ctx_addr),
+      .ctx_capture_o (ctx_capture),
+      .sb_start_o    (sb_start),
+      .walk_done_i   (walk_done),
+      .sb_col_o      (sb_col),
+      .sb_row_o      (sb_row),
+      .mi_cols_o     (mi_cols),
+      .mi_rows_o     (mi_rows),
+      .fixed_level_o (fixed_level),
+      .qindex_o      (qindex),
+      .lf_level_o    (lf_level),
+      .luma_w_o      (luma_w),
+      .luma_h_o      (luma_h),
+      .sb_above_y_o  (sb_above_y),
+      .sb_above_u_o  (sb_above_u),
+      .sb_above_v_o  (sb_above_v),
+      .have_top_sb_o (have_top_sb),
+      .have_left_sb_o(have_left_sb),
+      .edge_w_o      (edge_w),
+      .edge_h_o      (edge_h),
+      .bottom_y_i    (bottom_y),
+      .bottom_u_i    (bottom_u),
+      .bottom_v_i    (bottom_v)
+  );
+
+  wv_md_ctrl u_ctrl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .stop_i        (fctl_md_stop_i),
+      .sb_start_i    (sb_start),
+      .walk_done_o   (walk_done),
+      .sb_col_i      (sb_col),
+      .sb_row_i      (sb_row),
+      .mi_cols_i     (mi_cols),
+      .mi_rows_i     (mi_rows),
+      .fixed_level_i (fixed_level),
+      .qindex_i      (qindex),
+      .lf_level_i    (lf_level),
+      .luma_w_i      (luma_w),
+      .luma_h_i      (luma_h),
+      .have_top_sb_i (have_top_sb),
+      .have_left_sb_i(have_left_sb),
+      .cand_bank_i   (cand_bank),
+      .cand_en_o     (md_ie_cand_en_o),
+      .cand_addr_o   (md_ie_cand_addr_o),
+      .cand_data_i   (ie_md_cand_data_i),
+      .item_wr_o     (item_wr),
+      .item_addr_o   (item_addr),
+      .item_data_o   (item_data),
+      .lfi_wr_o      (lfi_wr),
+      .lfi_row_o     (lfi_row),
+      .lfi_col_o     (lfi_col),
+      .lfi_span_o    (lfi_span),
+      .lfi_data_o    (lfi_data),
+      .ctx_capture_i (ctx_capture),
       .lb_ctx_wdata_o(lb_ctx_wdata),
       .lb_ctx_rdata_i(lb_ctx_rdata),
       .txb_valid_o   (txb_valid),
@@ -197,22 +253,11 @@ module wv_md
       .res_sse_i     (res_sse),
       .res_eob_i     (res_eob),
       .res_rate_i    (res_rate),
-      .cost_en_o     (md_prob_cost_en_o),
-      .cost_addr_o   (md_prob_cost_addr_o),
-      .cost_i        (prob_md_cost_i),
-      .sb_start_o    (sb_start),
-      .sb_above_y_o  (sb_above_y),
-      .sb_above_u_o  (sb_above_u),
-      .sb_above_v_o  (sb_above_v),
-      .have_top_sb_o (have_top_sb),
-      .have_left_sb_o(have_left_sb),
-      .edge_w_o      (edge_w),
-      .edge_h_o      (edge_h),
       .restore_o     (restore),
       .commit_o      (commit),
-      .bottom_y_i    (bottom_y),
-      .bottom_u_i    (bottom_u),
-      .bottom_v_i    (bottom_v)
+      .cost_en_o     (md_prob_cost_en_o),
+      .cost_addr_o   (md_prob_cost_addr_o),
+      .cost_i        (prob_md_cost_i)
   );
 
   // ===========================================================================

@@ -1,81 +1,62 @@
 // =============================================================================
-// wv_md_ctrl.sv : SB sequence, partition walk and block decisions
+// wv_md_ctrl.sv : partition walk and block decisions
 // =============================================================================
 
 module wv_md_ctrl
   import wv_pkg::*;
   import wv_md_pkg::*;
 (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  logic                                              stop_i,
-    // frame
-    input  logic                                              pipe_start_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // only geometry, quantizer and filter level fields
-    input  wv_frame_cfg_t                                     cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                              done_o,
-    // input banks
-    input  logic                                              src_valid_i,
-    input  logic           [             SRC_BANK_W-1:0]      src_bank_i,
-    output logic                                              src_done_o,
-    output logic           [             SRC_BANK_W-1:0]      src_bank_o,
-    input  logic                                              cand_valid_i,
-    input  logic           [            CAND_BANK_W-1:0]      cand_bank_i,
-    output logic                                              cand_done_o,
-    output logic                                              cand_en_o,
-    output logic           [CAND_BANK_W+CAND_ADDR_W-1:0]      cand_addr_o,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         stop_i,
+    // SB from the sequencer
+    input  logic                                         sb_start_i,
+    output logic                                         walk_done_o,
+    input  logic           [               SB_COL_W-1:0] sb_col_i,
+    input  logic           [               SB_ROW_W-1:0] sb_row_i,
+    input  logic           [               MI_COL_W-1:0] mi_cols_i,
+    input  logic           [               MI_ROW_W-1:0] mi_rows_i,
+    input  logic           [                        2:0] fixed_level_i,
+    input  logic           [               QINDEX_W-1:0] qindex_i,
+    input  logic           [             LF_LEVEL_W-1:0] lf_level_i,
+    input  logic           [                        6:0] luma_w_i,
+    input  logic           [                        6:0] luma_h_i,
+    input  logic                                         have_top_sb_i,
+    input  logic                                         have_left_sb_i,
+    // candidate bank
+    input  logic           [            CAND_BANK_W-1:0] cand_bank_i,
+    output logic                                         cand_en_o,
+    output logic           [CAND_BANK_W+CAND_ADDR_W-1:0] cand_addr_o,
     /* verilator lint_off UNUSEDSIGNAL */  // the estimation costs are not used
-    input  logic           [                 CAND_W-1:0]      cand_data_i,
+    input  logic           [                 CAND_W-1:0] cand_data_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // output bank
-    input  logic                                              prod_ready_i,
-    output logic                                              prod_done_o,
-    input  logic                                              rec_idle_i,
-    output logic                                              item_wr_o,
-    output logic           [            ITEM_ADDR_W-1:0]      item_addr_o,
-    output logic           [                 ITEM_W-1:0]      item_data_o,
-    output logic                                              lfi_wr_o,
-    output logic           [                        2:0]      lfi_row_o,
-    output logic           [                        2:0]      lfi_col_o,
-    output logic           [                        3:0]      lfi_span_o,
-    output wv_lf_mi_t                                         lfi_data_o,
-    // line buffers
-    output logic                                              lb_pix_en_o,
-    output logic                                              lb_pix_we_o,
-    output logic           [          LB_PIX_ADDR_W-1:0]      lb_pix_addr_o,
-    output logic           [                      127:0]      lb_pix_wdata_o,
-    input  logic           [                      127:0]      lb_pix_rdata_i,
-    output logic                                              lb_ctx_en_o,
-    output logic                                              lb_ctx_we_o,
-    output logic           [               SB_COL_W-1:0]      lb_ctx_addr_o,
-    output wv_md_ctx_row_t                                    lb_ctx_wdata_o,
-    input  wv_md_ctx_row_t                                    lb_ctx_rdata_i,
+    output logic                                         item_wr_o,
+    output logic           [            ITEM_ADDR_W-1:0] item_addr_o,
+    output logic           [                 ITEM_W-1:0] item_data_o,
+    output logic                                         lfi_wr_o,
+    output logic           [                        2:0] lfi_row_o,
+    output logic           [                        2:0] lfi_col_o,
+    output logic           [                        3:0] lfi_span_o,
+    output wv_lf_mi_t                                    lfi_data_o,
+    // context line buffer
+    input  logic                                         ctx_capture_i,
+    output wv_md_ctx_row_t                               lb_ctx_wdata_o,
+    input  wv_md_ctx_row_t                               lb_ctx_rdata_i,
     // transform block engine
-    output logic                                              txb_valid_o,
-    input  logic                                              txb_ready_i,
-    output wv_md_txb_t                                        txb_o,
-    input  logic                                              res_valid_i,
-    input  logic           [                  SSE_W-1:0]      res_sse_i,
-    input  logic           [                  EOB_W-1:0]      res_eob_i,
-    input  logic           [              TQ_RATE_W-1:0]      res_rate_i,
+    output logic                                         txb_valid_o,
+    input  logic                                         txb_ready_i,
+    output wv_md_txb_t                                   txb_o,
+    input  logic                                         res_valid_i,
+    input  logic           [                  SSE_W-1:0] res_sse_i,
+    input  logic           [                  EOB_W-1:0] res_eob_i,
+    input  logic           [              TQ_RATE_W-1:0] res_rate_i,
+    output logic                                         restore_o,
+    output logic                                         commit_o,
     // cost table
-    output logic                                              cost_en_o,
-    output logic           [            COST_ADDR_W-1:0]      cost_addr_o,
-    input  logic           [                 COST_W-1:0]      cost_i,
-    output logic                                              sb_start_o,
-    output logic           [                       63:0][7:0] sb_above_y_o,
-    output logic           [                       31:0][7:0] sb_above_u_o,
-    output logic           [                       31:0][7:0] sb_above_v_o,
-    output logic                                              have_top_sb_o,
-    output logic                                              have_left_sb_o,
-    output logic           [                        2:0][6:0] edge_w_o,
-    output logic           [                        2:0][6:0] edge_h_o,
-    output logic                                              restore_o,
-    output logic                                              commit_o,
-    input  logic           [                       63:0][7:0] bottom_y_i,
-    input  logic           [                       31:0][7:0] bottom_u_i,
-    input  logic           [                       31:0][7:0] bottom_v_i
+    output logic                                         cost_en_o,
+    output logic           [            COST_ADDR_W-1:0] cost_addr_o,
+    input  logic           [                 COST_W-1:0] cost_i
 );
 
   // ===========================================================================
@@ -83,9 +64,6 @@ module wv_md_ctrl
   // ===========================================================================
   typedef enum logic [3:0] {
     ST_IDLE,
-    ST_WAIT_SB,
-    ST_LOAD,
-    ST_SB_START,
     ST_NODE,
     ST_CAND,
     ST_ISSUE,
@@ -96,122 +74,44 @@ module wv_md_ctrl
     ST_COMMIT,
     ST_BLOCK_END,
     ST_ADVANCE,
-    ST_SB_END,
-    ST_SB_DONE
+    ST_END
   } wv_md_state_e;
 
-  wv_md_state_e                                 state_q;
-
-  // ===========================================================================
-  // Frame configuration
-  // ===========================================================================
-  logic         [     MI_COL_W-1:0]             mi_cols_q;
-  logic         [     MI_ROW_W-1:0]             mi_rows_q;
-  logic         [       SB_COL_W:0]             sb_cols_q;
-  logic         [       SB_ROW_W:0]             sb_rows_q;
-  logic         [              2:0]             fixed_level_q;
-  logic         [     QINDEX_W-1:0]             qindex_q;
-  logic         [   LF_LEVEL_W-1:0]             lf_level_q;
-  logic         [MAX_TILE_COLS-1:0]             tile_start_hit;
-  logic         [MAX_TILE_COLS-1:0][SB_COL_W:0] tile_start_q;
-  logic         [  TILE_LOG2_W-1:0]             tile_log2_q;
-
-  always_ff @(posedge clk_i) begin
-    if (pipe_start_i && state_q == ST_IDLE) begin
-      mi_cols_q   <= cfg_i.mi_cols;
-      mi_rows_q   <= cfg_i.mi_rows;
-      sb_cols_q   <= cfg_i.sb_cols;
-      sb_rows_q   <= cfg_i.sb_rows;
-      tile_log2_q <= cfg_i.tile_cols_log2;
-      qindex_q    <= cfg_i.seg_enable ? cfg_i.seg_qindex[0] : cfg_i.base_qindex;
-      lf_level_q  <= cfg_i.lf_level;
-      unique case (cfg_i.fixed_part)
-        FIXED_PART_64: fixed_level_q <= 3'd0;
-        FIXED_PART_32: fixed_level_q <= 3'd1;
-        FIXED_PART_16: fixed_level_q <= 3'd2;
-        FIXED_PART_8:  fixed_level_q <= 3'd3;
-        default:       fixed_level_q <= 3'd4;
-      endcase
-      for (int tile = 0; tile < MAX_TILE_COLS; tile++) begin
-        tile_start_q[tile] <= (SB_COL_W + 1)'((10'(tile) * 10'(cfg_i.sb_cols)) >> cfg_i.tile_cols_log2);
-      end
-    end
-  end
-
-  // ===========================================================================
-  // SB position
-  // ===========================================================================
-  logic [   SB_COL_W-1:0] sb_col_q;
-  logic [   SB_ROW_W-1:0] sb_row_q;
-  logic [ SRC_BANK_W-1:0] src_bank_q;
-  logic [CAND_BANK_W-1:0] cand_bank_q;
-  logic                   sb_last;
-  logic                   row_last;
-  logic                   have_left_sb;
-  logic [        DIM_W:0] luma_right;
-  logic [        DIM_W:0] luma_bottom;
-  logic [            6:0] luma_w;
-  logic [            6:0] luma_h;
-  logic [            6:0] chroma_w;
-  logic [            6:0] chroma_h;
-
-  assign row_last = ((SB_COL_W + 1)'(sb_col_q) + 1'b1 == sb_cols_q);
-  assign sb_last  = row_last && ((SB_ROW_W + 1)'(sb_row_q) + 1'b1 == sb_rows_q);
-
-  always_comb begin
-    for (int tile = 0; tile < MAX_TILE_COLS; tile++) begin
-      tile_start_hit[tile] = (tile < (1 << tile_log2_q)) && (tile_start_q[tile] == (SB_COL_W + 1)'(sb_col_q));
-    end
-  end
-  assign have_left_sb   = !(|tile_start_hit);
-
-  // Pixels from the SB's left and top edges to the frame's 8-aligned edges
-  assign luma_right     = (DIM_W + 1)'({mi_cols_q, 3'b000}) - (DIM_W + 1)'({sb_col_q, 6'b0});
-  assign luma_bottom    = (DIM_W + 1)'({mi_rows_q, 3'b000}) - (DIM_W + 1)'({sb_row_q, 6'b0});
-  assign luma_w         = (luma_right > (DIM_W + 1)'(64)) ? 7'd64 : 7'(luma_right);
-  assign luma_h         = (luma_bottom > (DIM_W + 1)'(64)) ? 7'd64 : 7'(luma_bottom);
-  assign chroma_w       = luma_w >> 1;
-  assign chroma_h       = luma_h >> 1;
-
-  assign have_top_sb_o  = (sb_row_q != '0);
-  assign have_left_sb_o = have_left_sb;
-  assign edge_w_o       = {chroma_w, chroma_w, luma_w};
-  assign edge_h_o       = {chroma_h, chroma_h, luma_h};
-  assign src_bank_o     = src_bank_q;
+  wv_md_state_e              state_q;
 
   // ===========================================================================
   // Walker state
   // ===========================================================================
-  logic [       5:0] z_q;  // 8x8 Morton index inside the SB
-  logic [       2:0] level_q;  // 0 for 64x64 .. 3 for 8x8
-  logic [       2:0] node_r;
-  logic [       2:0] node_c;
-  logic [       3:0] node_span;  // mi width of the node
-  logic [       6:0] node_area;  // 8x8 count of the node
-  logic [       2:0] node_hbs;
-  logic              node_inside;
-  logic              has_rows;
-  logic              has_cols;
-  logic              node_none;
-  logic              node_split4;
-  logic [MI_ROW_W:0] node_mi_row;
-  logic [MI_COL_W:0] node_mi_col;
-  logic [       6:0] next_z;
-  logic [       2:0] next_level;
-  logic              block_is4x4_q;
-  logic [       2:0] block_level_q;
+  logic         [       5:0] z_q;  // 8x8 Morton index inside the SB
+  logic         [       2:0] level_q;  // 0 for 64x64 .. 3 for 8x8
+  logic         [       2:0] node_r;
+  logic         [       2:0] node_c;
+  logic         [       3:0] node_span;  // mi width of the node
+  logic         [       6:0] node_area;  // 8x8 count of the node
+  logic         [       2:0] node_hbs;
+  logic                      node_inside;
+  logic                      has_rows;
+  logic                      has_cols;
+  logic                      node_none;
+  logic                      node_split4;
+  logic         [MI_ROW_W:0] node_mi_row;
+  logic         [MI_COL_W:0] node_mi_col;
+  logic         [       6:0] next_z;
+  logic         [       2:0] next_level;
+  logic                      block_is4x4_q;
+  logic         [       2:0] block_level_q;
 
   assign node_r = {z_q[5], z_q[3], z_q[1]};
   assign node_c = {z_q[4], z_q[2], z_q[0]};
   assign node_span = 4'd8 >> level_q;
   assign node_area = 7'd64 >> {level_q, 1'b0};
   assign node_hbs = 3'(node_span >> 1);
-  assign node_mi_row = (MI_ROW_W + 1)'({sb_row_q, 3'b000}) + (MI_ROW_W + 1)'(node_r);
-  assign node_mi_col = (MI_COL_W + 1)'({sb_col_q, 3'b000}) + (MI_COL_W + 1)'(node_c);
-  assign node_inside = (node_mi_row < (MI_ROW_W + 1)'(mi_rows_q)) && (node_mi_col < (MI_COL_W + 1)'(mi_cols_q));
-  assign has_rows = (node_mi_row + (MI_ROW_W + 1)'(node_hbs)) < (MI_ROW_W + 1)'(mi_rows_q);
-  assign has_cols = (node_mi_col + (MI_COL_W + 1)'(node_hbs)) < (MI_COL_W + 1)'(mi_cols_q);
-  assign node_none = (level_q >= fixed_level_q) && has_rows && has_cols;
+  assign node_mi_row = (MI_ROW_W + 1)'({sb_row_i, 3'b000}) + (MI_ROW_W + 1)'(node_r);
+  assign node_mi_col = (MI_COL_W + 1)'({sb_col_i, 3'b000}) + (MI_COL_W + 1)'(node_c);
+  assign node_inside = (node_mi_row < (MI_ROW_W + 1)'(mi_rows_i)) && (node_mi_col < (MI_COL_W + 1)'(mi_cols_i));
+  assign has_rows = (node_mi_row + (MI_ROW_W + 1)'(node_hbs)) < (MI_ROW_W + 1)'(mi_rows_i);
+  assign has_cols = (node_mi_col + (MI_COL_W + 1)'(node_hbs)) < (MI_COL_W + 1)'(mi_cols_i);
+  assign node_none = (level_q >= fixed_level_i) && has_rows && has_cols;
   assign node_split4 = (level_q == 3'd3) && !node_none;
 
   // After a node of level_q, the next node starts at next_z on the coarsest
@@ -248,7 +148,6 @@ module wv_md_ctrl
   logic [ITEM_ADDR_W-1:0] item_ptr_q;
   logic [ITEM_ADDR_W-1:0] block_item_q;
   logic [2:0] cand_cnt_q;
-  logic [3:0] ld_cnt_q;
 
   wv_tx_size_e luma_tx;
   wv_bsize_e bsize;
@@ -298,11 +197,11 @@ module wv_md_ctrl
       .collect_idx_i(collect_idx_q),
       .ycand_i      (ycand_q),
       .uvcand_i     (uvcand_q),
-      .qindex_i     (qindex_q),
+      .qindex_i     (qindex_i),
       .ybest_i      (ybest_q),
       .uvbest_i     (uvbest_q),
-      .luma_w_i     (luma_w),
-      .luma_h_i     (luma_h),
+      .luma_w_i     (luma_w_i),
+      .luma_h_i     (luma_h_i),
       .luma_tx_o    (luma_tx),
       .bsize_o      (bsize),
       .block_span_o (block_span),
@@ -346,120 +245,89 @@ module wv_md_ctrl
   logic            nz_write;
   logic [3:0]      txb_x4;
   logic [3:0]      txb_y4;
-  logic [4:0]      inside_w4;
-  logic [4:0]      inside_h4;
-  logic [4:0]      cmd_inside_w4;
-  logic [4:0]      cmd_inside_h4;
 
   assign txb_x4 = 4'(res_txb.x >> 2);
   assign txb_y4 = 4'(res_txb.y >> 2);
-  assign inside_w4 = (res_txb.plane == PLANE_Y) ? 5'(luma_w >> 2) : 5'(chroma_w >> 2);
-  assign inside_h4 = (res_txb.plane == PLANE_Y) ? 5'(luma_h >> 2) : 5'(chroma_h >> 2);
-  assign cmd_inside_w4 = (txb.plane == PLANE_Y) ? 5'(luma_w >> 2) : 5'(chroma_w >> 2);
-  assign cmd_inside_h4 = (txb.plane == PLANE_Y) ? 5'(luma_h >> 2) : 5'(chroma_h >> 2);
   assign nz_write  = res_valid_i && (((state_q == ST_WAIT_RES) && (pass_q == 2'd3))
                                      || ((state_q == ST_ROUND) && round_final_q));
 
   wv_md_ctx u_ctx (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .capture_i      ((state_q == ST_LOAD) && (ld_cnt_q == 4'd1)),
-      .row_i          (lb_ctx_rdata_i),
-      .load_i         (state_q == ST_SB_START),
-      .have_top_sb_i  (have_top_sb_o),
-      .have_left_sb_i (have_left_sb),
-      .row_o          (lb_ctx_wdata_o),
-      .node_r_i       (node_r),
-      .node_c_i       (node_c),
-      .level_i        (level_q[1:0]),
-      .above_bit_o    (above_bit),
-      .left_bit_o     (left_bit),
-      .block_end_i    (state_q == ST_BLOCK_END),
-      .block_span_i   (block_span),
-      .part_value_i   (part_ctx_value(block_is4x4_q ? 3'd4 : block_level_q)),
-      .skip_i         (!any_nz_q),
-      .is4x4_i        (block_is4x4_q),
-      .ywin_i         (ywin_q),
-      .skip_ctx_o     (skip_ctx),
-      .above_modes_o  (above_modes),
-      .left_modes_o   (left_modes),
-      .nz_write_i     (nz_write),
-      .nz_value_i     (res_eob_i != '0),
-      .plane_i        (res_txb.plane),
-      .x4_i           (txb_x4),
-      .y4_i           (txb_y4),
-      .n4_i           (4'd1 << res_txb.tx_size),
-      .inside_w4_i    (inside_w4),
-      .inside_h4_i    (inside_h4),
-      .nz_ctx_o       (nz_ctx),
-      .cmd_plane_i    (txb.plane),
-      .cmd_x4_i       (4'(txb.x >> 2)),
-      .cmd_y4_i       (4'(txb.y >> 2)),
-      .cmd_n4_i       (4'd1 << txb.tx_size),
-      .cmd_inside_w4_i(cmd_inside_w4),
-      .cmd_inside_h4_i(cmd_inside_h4),
-      .cmd_nz_above_o (cmd_nz_above),
-      .cmd_nz_left_o  (cmd_nz_left)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .capture_i     (ctx_capture_i),
+      .row_i         (lb_ctx_rdata_i),
+      .load_i        (sb_start_i),
+      .have_top_sb_i (have_top_sb_i),
+      .have_left_sb_i(have_left_sb_i),
+      .row_o         (lb_ctx_wdata_o),
+      .node_r_i      (node_r),
+      .node_c_i      (node_c),
+      .level_i       (level_q[1:0]),
+      .above_bit_o   (above_bit),
+      .left_bit_o    (left_bit),
+      .block_end_i   (state_q == ST_BLOCK_END),
+      .block_span_i  (block_span),
+      .part_value_i  (part_ctx_value(block_is4x4_q ? 3'd4 : block_level_q)),
+      .skip_i        (!any_nz_q),
+      .is4x4_i       (block_is4x4_q),
+      .ywin_i        (ywin_q),
+      .skip_ctx_o    (skip_ctx),
+      .above_modes_o (above_modes),
+      .left_modes_o  (left_modes),
+      .nz_write_i    (nz_write),
+      .nz_value_i    (res_eob_i != '0),
+      .plane_i       (res_txb.plane),
+      .x4_i          (txb_x4),
+      .y4_i          (txb_y4),
+      .n4_i          (4'd1 << res_txb.tx_size),
+      .luma_w_i      (luma_w_i),
+      .luma_h_i      (luma_h_i),
+      .nz_ctx_o      (nz_ctx),
+      .cmd_plane_i   (txb.plane),
+      .cmd_x4_i      (4'(txb.x >> 2)),
+      .cmd_y4_i      (4'(txb.y >> 2)),
+      .cmd_n4_i      (4'd1 << txb.tx_size),
+      .cmd_nz_above_o(cmd_nz_above),
+      .cmd_nz_left_o (cmd_nz_left)
   );
 
   // ===========================================================================
   // Items
   // ===========================================================================
-  wv_item_part_t  part_item;
-  wv_item_block_t block_item;
-  wv_item_txb_t   txb_item;
-  wv_item_txb_t   end_item;
+  logic [ITEM_W-1:0] part_word;
+  logic [ITEM_W-1:0] block_word;
+  logic [ITEM_W-1:0] txb_word;
+  logic [ITEM_W-1:0] end_word;
 
-
-  always_comb begin
-    part_item           = '0;
-    part_item.kind      = ITEM_PARTITION;
-    part_item.mi_row    = node_r;
-    part_item.mi_col    = node_c;
-    part_item.bsl       = level_q[1:0];
-    part_item.partition = node_none ? PARTITION_NONE : PARTITION_SPLIT;
-    part_item.ctx       = {level_q[1:0], left_bit, above_bit};
-    unique case ({
-      has_rows, has_cols
-    })
-      2'b11:   part_item.code = PART_CODE_FULL;
-      2'b01:   part_item.code = PART_CODE_HORZ;
-      2'b10:   part_item.code = PART_CODE_VERT;
-      default: part_item.code = PART_CODE_NONE;
-    endcase
-  end
-
-  always_comb begin
-    block_item            = '0;
-    block_item.kind       = ITEM_BLOCK;
-    block_item.mi_row     = node_r;
-    block_item.mi_col     = node_c;
-    block_item.bsize      = bsize;
-    block_item.skip       = !any_nz_q;
-    block_item.skip_ctx   = skip_ctx;
-    block_item.tx_size    = luma_tx;
-    block_item.uv_mode    = wv_pred_mode_e'(uvwin_q);
-    block_item.ref_frame  = REF_INTRA;
-    block_item.seg_id     = '0;
-    block_item.mv         = '0;
-    block_item.sub_mode   = block_is4x4_q ? ywin_q : {4{ywin_q[0]}};
-    block_item.above_mode = above_modes;
-    block_item.left_mode  = left_modes;
-  end
-
-  always_comb begin
-    txb_item         = '0;
-    txb_item.kind    = ITEM_TXB;
-    txb_item.row4    = txb_y4;
-    txb_item.col4    = txb_x4;
-    txb_item.plane   = res_txb.plane;
-    txb_item.tx_size = res_txb.tx_size;
-    txb_item.tx_type = res_txb.tx_type;
-    txb_item.nz_ctx  = nz_ctx;
-    txb_item.eob     = res_eob_i;
-    end_item         = '0;
-    end_item.kind    = ITEM_SB_END;
-  end
+  wv_md_item u_item (
+      .node_r_i     (node_r),
+      .node_c_i     (node_c),
+      .level_i      (level_q[1:0]),
+      .partition_i  (node_none ? PARTITION_NONE : PARTITION_SPLIT),
+      .has_rows_i   (has_rows),
+      .has_cols_i   (has_cols),
+      .above_bit_i  (above_bit),
+      .left_bit_i   (left_bit),
+      .bsize_i      (bsize),
+      .skip_i       (!any_nz_q),
+      .skip_ctx_i   (skip_ctx),
+      .tx_size_i    (luma_tx),
+      .uv_mode_i    (uvwin_q),
+      .sub_mode_i   (block_is4x4_q ? ywin_q : {4{ywin_q[0]}}),
+      .above_modes_i(above_modes),
+      .left_modes_i (left_modes),
+      .txb_row4_i   (txb_y4),
+      .txb_col4_i   (txb_x4),
+      .txb_plane_i  (res_txb.plane),
+      .txb_tx_size_i(res_txb.tx_size),
+      .txb_tx_type_i(res_txb.tx_type),
+      .txb_nz_ctx_i (nz_ctx),
+      .txb_eob_i    (res_eob_i),
+      .part_word_o  (part_word),
+      .block_word_o (block_word),
+      .txb_word_o   (txb_word),
+      .end_word_o   (end_word)
+  );
 
   always_comb begin
     item_wr_o   = 1'b0;
@@ -468,24 +336,24 @@ module wv_md_ctrl
     unique case (state_q)
       ST_NODE: begin
         item_wr_o   = node_inside;
-        item_data_o = ITEM_W'(part_item);
+        item_data_o = part_word;
       end
       ST_WAIT_RES: begin
         item_wr_o   = res_valid_i && (pass_q == 2'd3);
-        item_data_o = ITEM_W'(txb_item);
+        item_data_o = txb_word;
       end
       ST_ROUND: begin
         item_wr_o   = res_valid_i && round_final_q;
-        item_data_o = ITEM_W'(txb_item);
+        item_data_o = txb_word;
       end
       ST_BLOCK_END: begin
         item_wr_o   = 1'b1;
         item_addr_o = block_item_q;
-        item_data_o = ITEM_W'(block_item);
+        item_data_o = block_word;
       end
-      ST_SB_END: begin
-        item_wr_o   = (ld_cnt_q == 4'd0);
-        item_data_o = ITEM_W'(end_item);
+      ST_END: begin
+        item_wr_o   = 1'b1;
+        item_data_o = end_word;
       end
       default: ;
     endcase
@@ -494,89 +362,12 @@ module wv_md_ctrl
   // ===========================================================================
   // Candidate reads
   // ===========================================================================
-  logic [2:0] cand_level;
-  logic [7:0] cand_index;
-  logic [3:0] sub_row4;
-  logic [3:0] sub_col4;
-
-  assign sub_row4 = {node_r, cand_cnt_q[1]};
-  assign sub_col4 = {node_c, cand_cnt_q[0]};
-
-  always_comb begin
-    cand_level = block_is4x4_q ? 3'd4 : block_level_q;
-    unique case (block_level_q)
-      3'd0: cand_index = '0;
-      3'd1: cand_index = 8'({node_r[2], node_c[2]});
-      3'd2: cand_index = 8'({node_r[2:1], node_c[2:1]});
-      default: cand_index = 8'({node_r, node_c});
-    endcase
-    if (block_is4x4_q && cand_cnt_q != 3'd4) begin
-      cand_index = {sub_row4, sub_col4};
-    end
-  end
-
   // The last read of a BLOCK_4X4 (and the second of any other block) takes
   // the chroma entry of the block, which for BLOCK_4X4 is the 8x8 entry.
-  logic cand_uv_read;
-  assign cand_uv_read = block_is4x4_q ? (cand_cnt_q == 3'd4) : (cand_cnt_q == 3'd1);
-  assign cand_en_o    = (state_q == ST_CAND) && (cand_cnt_q <= (block_is4x4_q ? 3'd4 : 3'd1));
-  always_comb begin
-    if (cand_uv_read) begin
-      cand_addr_o = {cand_bank_q, cand_chroma_base(block_level_q) + CAND_ADDR_W'(cand_index)};
-    end else begin
-      cand_addr_o = {cand_bank_q, cand_luma_base(cand_level) + CAND_ADDR_W'(cand_index)};
-    end
-  end
-
-  // ===========================================================================
-  // Line buffers
-  // ===========================================================================
-  logic [ 63:0][7:0] sb_above_y_q;
-  logic [ 31:0][7:0] sb_above_u_q;
-  logic [ 31:0][7:0] sb_above_v_q;
-  logic [127:0]      lb_store_word;
-
-  assign lb_pix_addr_o = {sb_col_q, ld_cnt_q[2:0]};
-  assign lb_ctx_addr_o = sb_col_q;
-  assign lb_pix_en_o    = ((state_q == ST_LOAD) && have_top_sb_o && (ld_cnt_q < 4'd8))
-                          || ((state_q == ST_SB_END) && (ld_cnt_q < 4'd8));
-  assign lb_pix_we_o = (state_q == ST_SB_END);
-  assign lb_ctx_en_o    = ((state_q == ST_LOAD) && have_top_sb_o && (ld_cnt_q == 4'd0))
-                          || ((state_q == ST_SB_END) && (ld_cnt_q == 4'd0));
-  assign lb_ctx_we_o = (state_q == ST_SB_END);
-  assign lb_pix_wdata_o = lb_store_word;
-
-  always_comb begin
-    unique case (ld_cnt_q[2:0])
-      3'd0: lb_store_word = bottom_y_i[15:0];
-      3'd1: lb_store_word = bottom_y_i[31:16];
-      3'd2: lb_store_word = bottom_y_i[47:32];
-      3'd3: lb_store_word = bottom_y_i[63:48];
-      3'd4: lb_store_word = bottom_u_i[15:0];
-      3'd5: lb_store_word = bottom_u_i[31:16];
-      3'd6: lb_store_word = bottom_v_i[15:0];
-      default: lb_store_word = bottom_v_i[31:16];
-    endcase
-  end
-
-  assign sb_above_y_o = sb_above_y_q;
-  assign sb_above_u_o = sb_above_u_q;
-  assign sb_above_v_o = sb_above_v_q;
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == ST_LOAD && ld_cnt_q != '0) begin
-      unique case (ld_cnt_q[3:0])
-        4'd1: sb_above_y_q[15:0] <= lb_pix_rdata_i;
-        4'd2: sb_above_y_q[31:16] <= lb_pix_rdata_i;
-        4'd3: sb_above_y_q[47:32] <= lb_pix_rdata_i;
-        4'd4: sb_above_y_q[63:48] <= lb_pix_rdata_i;
-        4'd5: sb_above_u_q[15:0] <= lb_pix_rdata_i;
-        4'd6: sb_above_u_q[31:16] <= lb_pix_rdata_i;
-        4'd7: sb_above_v_q[15:0] <= lb_pix_rdata_i;
-        default: sb_above_v_q[31:16] <= lb_pix_rdata_i;
-      endcase
-    end
-  end
+  assign cand_en_o = (state_q == ST_CAND) && (cand_cnt_q <= (block_is4x4_q ? 3'd4 : 3'd1));
+  assign cand_addr_o = {
+    cand_bank_i, cand_read_addr(block_level_q, block_is4x4_q, node_r, node_c, cand_cnt_q)
+  };
 
   // ===========================================================================
   // Sequencer
@@ -621,7 +412,7 @@ module wv_md_ctrl
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (stop_i),
-      .qindex_i       (qindex_q),
+      .qindex_i       (qindex_i),
       .fetch_i        (fetch),
       .fetch_ybase_i  (ymode_base),
       .fetch_ymodes_i (ycand_q[sub_q][2:0]),
@@ -640,19 +431,15 @@ module wv_md_ctrl
       .best_o         (decide_best)
   );
 
-  assign sb_start_o = (state_q == ST_SB_START);
   assign restore_o = (state_q == ST_ISSUE) && pass_first_q;
   assign commit_o = (state_q == ST_PASS_END) || (state_q == ST_COMMIT);
-  assign src_done_o = (state_q == ST_SB_DONE) && rec_idle_i;
-  assign cand_done_o = src_done_o;
-  assign prod_done_o = src_done_o;
-  assign done_o = src_done_o && sb_last;
+  assign walk_done_o = (state_q == ST_END);
 
   assign lfi_wr_o = (state_q == ST_BLOCK_END);
   assign lfi_row_o = node_r;
   assign lfi_col_o = node_c;
   assign lfi_span_o = block_span;
-  assign lfi_data_o.level = lf_level_q;
+  assign lfi_data_o.level = lf_level_i;
   assign lfi_data_o.skip_inter = 1'b0;
   assign lfi_data_o.tx_size = luma_tx;
   assign lfi_data_o.bsize = bsize;
@@ -660,10 +447,6 @@ module wv_md_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q         <= ST_IDLE;
-      sb_col_q        <= '0;
-      sb_row_q        <= '0;
-      src_bank_q      <= '0;
-      cand_bank_q     <= '0;
       z_q             <= '0;
       level_q         <= '0;
       block_is4x4_q   <= 1'b0;
@@ -690,7 +473,6 @@ module wv_md_ctrl
       item_ptr_q      <= '0;
       block_item_q    <= '0;
       cand_cnt_q      <= '0;
-      ld_cnt_q        <= '0;
       ycand_q         <= '0;
       uvcand_q        <= '0;
       ywin_q          <= '0;
@@ -702,36 +484,12 @@ module wv_md_ctrl
     end else begin
       unique case (state_q)
         ST_IDLE: begin
-          if (pipe_start_i) begin
-            sb_col_q <= '0;
-            sb_row_q <= '0;
-            state_q  <= ST_WAIT_SB;
+          if (sb_start_i) begin
+            z_q        <= '0;
+            level_q    <= '0;
+            item_ptr_q <= '0;
+            state_q    <= ST_NODE;
           end
-        end
-
-        ST_WAIT_SB: begin
-          if (src_valid_i && cand_valid_i && prod_ready_i) begin
-            src_bank_q  <= src_bank_i;
-            cand_bank_q <= cand_bank_i;
-            ld_cnt_q    <= '0;
-            state_q     <= ST_LOAD;
-          end
-        end
-
-        // Eight pixel words and one context word, each read a cycle ahead
-        ST_LOAD: begin
-          if (!have_top_sb_o || ld_cnt_q == 4'd8) begin
-            state_q <= ST_SB_START;
-          end else begin
-            ld_cnt_q <= ld_cnt_q + 1'b1;
-          end
-        end
-
-        ST_SB_START: begin
-          z_q        <= '0;
-          level_q    <= '0;
-          item_ptr_q <= '0;
-          state_q    <= ST_NODE;
         end
 
         ST_NODE: begin
@@ -915,8 +673,7 @@ module wv_md_ctrl
 
         ST_ADVANCE: begin
           if (next_z == 7'd64) begin
-            ld_cnt_q <= '0;
-            state_q  <= ST_SB_END;
+            state_q <= ST_END;
           end else begin
             z_q     <= 6'(next_z);
             level_q <= next_level;
@@ -924,29 +681,8 @@ module wv_md_ctrl
           end
         end
 
-        ST_SB_END: begin
-          if (ld_cnt_q == 4'd7) begin
-            state_q <= ST_SB_DONE;
-          end else begin
-            ld_cnt_q <= ld_cnt_q + 1'b1;
-          end
-        end
-
-        ST_SB_DONE: begin
-          if (rec_idle_i) begin
-            if (sb_last) begin
-              state_q <= ST_IDLE;
-            end else begin
-              state_q <= ST_WAIT_SB;
-              if (row_last) begin
-                sb_col_q <= '0;
-                sb_row_q <= sb_row_q + 1'b1;
-              end else begin
-                sb_col_q <= sb_col_q + 1'b1;
-              end
-            end
-          end
-        end
+        // The SB's end item is written here
+        ST_END: state_q <= ST_IDLE;
 
         default: state_q <= ST_IDLE;
       endcase

@@ -40,16 +40,14 @@ module wv_md_ctx
     input  logic           [3:0]      x4_i,
     input  logic           [3:0]      y4_i,
     input  logic           [3:0]      n4_i,
-    input  logic           [4:0]      inside_w4_i,
-    input  logic           [4:0]      inside_h4_i,
+    input  logic           [6:0]      luma_w_i,
+    input  logic           [6:0]      luma_h_i,
     output logic           [1:0]      nz_ctx_o,
     // nonzero flags seen by a transform block being issued
     input  wv_plane_e                 cmd_plane_i,
     input  logic           [3:0]      cmd_x4_i,
     input  logic           [3:0]      cmd_y4_i,
     input  logic           [3:0]      cmd_n4_i,
-    input  logic           [4:0]      cmd_inside_w4_i,
-    input  logic           [4:0]      cmd_inside_h4_i,
     output logic                      cmd_nz_above_o,
     output logic                      cmd_nz_left_o
 );
@@ -108,6 +106,17 @@ module wv_md_ctx
     end
   end
 
+  // 4x4 columns and rows of each plane inside the frame
+  logic [4:0] inside_w4;
+  logic [4:0] inside_h4;
+  logic [4:0] cmd_inside_w4;
+  logic [4:0] cmd_inside_h4;
+
+  assign inside_w4     = (plane_i == PLANE_Y) ? 5'(luma_w_i >> 2) : 5'(luma_w_i >> 3);
+  assign inside_h4     = (plane_i == PLANE_Y) ? 5'(luma_h_i >> 2) : 5'(luma_h_i >> 3);
+  assign cmd_inside_w4 = (cmd_plane_i == PLANE_Y) ? 5'(luma_w_i >> 2) : 5'(luma_w_i >> 3);
+  assign cmd_inside_h4 = (cmd_plane_i == PLANE_Y) ? 5'(luma_h_i >> 2) : 5'(luma_h_i >> 3);
+
   logic [15:0] nz_above_row;
   logic [15:0] nz_left_row;
   logic [15:0] nz_mask_x;
@@ -129,8 +138,8 @@ module wv_md_ctx
       end
     endcase
     for (int pos = 0; pos < 16; pos++) begin
-      nz_mask_x[pos] = (5'(pos) >= 5'(x4_i)) && (5'(pos) < 5'(x4_i) + 5'(n4_i)) && (5'(pos) < inside_w4_i);
-      nz_mask_y[pos] = (5'(pos) >= 5'(y4_i)) && (5'(pos) < 5'(y4_i) + 5'(n4_i)) && (5'(pos) < inside_h4_i);
+      nz_mask_x[pos] = (5'(pos) >= 5'(x4_i)) && (5'(pos) < 5'(x4_i) + 5'(n4_i)) && (5'(pos) < inside_w4);
+      nz_mask_y[pos] = (5'(pos) >= 5'(y4_i)) && (5'(pos) < 5'(y4_i) + 5'(n4_i)) && (5'(pos) < inside_h4);
     end
   end
 
@@ -158,9 +167,9 @@ module wv_md_ctx
     endcase
     for (int pos = 0; pos < 16; pos++) begin
       cmd_mask_x[pos] = (5'(pos) >= 5'(cmd_x4_i)) && (5'(pos) < 5'(cmd_x4_i) + 5'(cmd_n4_i))
-                        && (5'(pos) < cmd_inside_w4_i);
+                        && (5'(pos) < cmd_inside_w4);
       cmd_mask_y[pos] = (5'(pos) >= 5'(cmd_y4_i)) && (5'(pos) < 5'(cmd_y4_i) + 5'(cmd_n4_i))
-                        && (5'(pos) < cmd_inside_h4_i);
+                        && (5'(pos) < cmd_inside_h4);
     end
   end
 

@@ -37,6 +37,28 @@ package wv_md_pkg;
     endcase
   endfunction
 
+  // Entry of read number count of a block: luma entries, then its chroma
+  // entry (a BLOCK_4X4 reads its four 4x4 entries and the chroma of its 8x8)
+  function automatic logic [CAND_ADDR_W-1:0] cand_read_addr(
+      input logic [2:0] level, input logic is4x4, input logic [2:0] node_r,
+      input logic [2:0] node_c, input logic [2:0] count);
+    logic [7:0] index;
+    logic       chroma;
+    unique case (level)
+      3'd0: index = '0;
+      3'd1: index = 8'({node_r[2], node_c[2]});
+      3'd2: index = 8'({node_r[2:1], node_c[2:1]});
+      default: index = 8'({node_r, node_c});
+    endcase
+    chroma = is4x4 ? (count == 3'd4) : (count == 3'd1);
+    if (chroma) begin
+      return cand_chroma_base(level) + CAND_ADDR_W'(index);
+    end else if (is4x4) begin
+      return cand_luma_base(3'd4) + CAND_ADDR_W'({node_r, count[1], node_c, count[0]});
+    end
+    return cand_luma_base(level) + CAND_ADDR_W'(index);
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */  // the estimation costs are not used
   function automatic logic [11:0] cand_modes(input logic [CAND_W-1:0] entry);
     return {entry[2*CAND_STRIDE+:4], entry[CAND_STRIDE+:4], entry[3:0]};

@@ -478,7 +478,7 @@ module tb_md;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (!(dut.u_ctrl.state_q inside {0, 1})) begin
+      if (!(dut.u_seq.state_q inside {0, 1})) begin
         busy_cycles++;
         sb_cycles++;
       end
