@@ -36,13 +36,15 @@ is built.
      - Thirteen candidates per shape through the transform unit cannot fit the M budget.
      - medium
      - Two-tier decision, see R3-1.
-     - not yet covered (partition search not built)
+     - not yet covered (partition search RTL not built; first and second tier in the Partition and Mode
+       Decision Unit document, sections 5 and 6)
    * - R1-4
      - The budget guard's NONE fallback is illegal at the frame edge (a 32x32 node at mi row 44 of a 640x360
        frame allows only HORZ or SPLIT).
      - high
      - The fallback is the cheapest legal partition by has_rows and has_cols, in the RTL and the model.
-     - not yet covered (guard not built)
+     - not yet covered (guard RTL not built; fallback in the Partition and Mode Decision Unit document,
+       section 9.2)
    * - R1-5, R2-1
      - A keyframe on a descriptor with frame_context_idx 2 saves its context in slot 2, while the decoder
        uses slot 0. The same happens for error-resilient frames and for reset_frame_context on inter frames.
@@ -75,12 +77,14 @@ is built.
      - The partition search needs about 2.5 times its budget.
      - high
      - Two-tier decision with 32 samples a cycle through the transform unit.
-     - not yet covered (partition search not built)
+     - not yet covered (partition search RTL not built; transform work per SB in the Partition and Mode
+       Decision Unit document, section 18.1)
    * - R3-2
      - Keyframe intra evaluation is bound by transform latency.
      - high
      - Independent chains interleaved on the transform unit, short path for 4x4 and 8x8.
-     - not yet covered (partition search not built)
+     - not yet covered (partition search RTL not built). The fixed 4x4 partition, which is latency-bound in
+       the same way, measures 12,644 cycles per SB in md_tq_p4_128x128.
    * - R3-3
      - One interpolation engine cannot serve both sub-pel refinement and prediction.
      - high
@@ -120,8 +124,9 @@ is built.
      - The budget guard's result depends on how interleaved chains reach the transform unit, so the stream
        depends on memory timing.
      - high
-     - The remaining units are divided among the chains at node entry by a fixed rule.
-     - not yet covered (guard not built)
+     - Units are charged per evaluation from a fixed table, and the allowance is divided at node entry by
+       a fixed rule (Partition and Mode Decision Unit document, section 9), so it depends on the input only.
+     - not yet covered (guard RTL not built)
    * - S-5
      - A keyframe that overflows the bucket is committed, so the buffer overflows without a declared drop.
      - medium

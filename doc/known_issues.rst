@@ -22,8 +22,9 @@ The following table lists the failing tests and the targets that the block misse
      - Reason
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction before predicting the next,
-       so the transform unit's 20-cycle short path sets the pace: 10,980 cycles per SB in
-       ``md_tq_p4_128x128`` against the stage's 8,000 mean. Larger fixed sizes are within budget.
+       so the transform unit's 20-cycle short path sets the pace, and each sub-block adds the rate and
+       distortion choice (about six cycles): 12,644 cycles per SB in ``md_tq_p4_128x128`` against the
+       stage's 8,000 mean and 12,000 bound. Larger fixed sizes are within budget.
    * - Clock of 600 MHz (1,667 ps) in trial synthesis, first attempt
      - ``make synth`` misses the period register to register in wv_md with wv_tq (-283 ps, forward
        column pass product to partial sum), wv_lf (-197 ps, filter lane), wv_ie (-164 ps, SATD adder
@@ -55,12 +56,15 @@ The following features of the requirements are not built yet.
      - State
    * - Inter frames, motion estimation and the window fills
      - The memory engine has the window and MV field clients and their IDs, tied off at the top.
-   * - Partition search, HORZ and VERT, the budget guard
-     - Mode decision codes the descriptor's fixed partition only. The guard's deterministic allowance
-       rule is in the microarchitecture document.
+   * - Partition search, HORZ and VERT, sub-8x8 shapes, pruning, the budget guard
+     - Specified in the mode decision unit document (sections 3 to 9, SEARCH_CTRL in the interface
+       specification) but not built. Mode decision codes the descriptor's fixed partition only, and a
+       descriptor with fixed_part 0 is coded as fixed 4x4 blocks. The chain scheduler and the sub-8x8
+       lanes of section 18.1 are not built either.
    * - Cost tables and coefficient rate
-     - The probability engine defines the read port only. The transform unit's rate field is zero and
-       no decision uses it.
+     - Mode decision chooses modes by distortion plus lambda times rate and has its cost port, but the
+       top level ties that port to zero until the probability engine's cost tables are wired, and the
+       transform unit's rate field is zero, so today's decisions are by distortion alone.
    * - Backward adaptation and compressed-header updates
      - Counts are kept by the tokenizer and not read. Frames must use refresh_frame_context 0 or
        frame_parallel_decoding_mode 1.
@@ -97,8 +101,13 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Mode decision neighbour gather
      - The gather of neighbour pixels is a 64-way byte select from the command into the predictor's
        input register. It has not been timed.
-   * - Mode decision file size
-     - wv_md_ctrl.sv is about 880 lines, past the 600-line split guideline.
+   * - Mode decision unit reference
+     - The unit test reference (md_ref.cc) models the fixed-partition mode only, and its cost table and
+       stand-in rate are made up for the test. The search has no unit test.
+   * - Mode decision first tier
+     - The search ranks modes by the intra estimation costs, which are open loop on source pixels and
+       exist only for square blocks. Rectangles and sub-8x8 shapes estimate a missing mode with the
+       third candidate's cost. Whether this meets the search-quality target has not been measured.
    * - Loop filter levels
      - Each lane takes its level from the filter entry that the decoder reads, which matches the decoder
        while all blocks share one level. Per-block levels are not tested.

@@ -191,11 +191,12 @@ In the fixed-partition test mode every block takes the descriptor's size within 
 rules. The exact rules for intra estimation, mode decision, transform and quantization, filter level and
 tokens are given in the unit documents, so that the transaction-level model matches the RTL bit for bit.
 
-The partition search, the two-tier inter decision and the budget guard are not built yet. When they are, the
-guard must not depend on how the interleaved search chains reach the transform unit. At node entry the
-remaining work units are divided among the NONE, HORZ, VERT and SPLIT chains by a fixed rule, each chain tests
-only its own allowance, and the counts are combined once all chains have finished. The guard's result then
-depends on the input alone, not on memory timing.
+The intra partition search and its budget guard are specified in the Partition and Mode Decision Unit
+document (sections 3 to 9) and are not built yet. The guard must not depend on how the interleaved search
+chains reach the transform unit. It therefore counts work units from a fixed table, and at node entry the
+units of the options without a node below them are known, so the SPLIT chain takes the remainder and divides
+it among its children by a fixed rule. The guard's result then depends on the input alone, not on memory
+timing. The two-tier inter decision is not specified yet.
 
 5. Memory engine
 ================
