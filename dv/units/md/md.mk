@@ -71,3 +71,6 @@ md_p16_24x200_SEED  := 21
 # A coarse quantizer, so that candidates differ in which transform blocks
 # have no levels, which changes the nonzero contexts and the rates
 $(foreach size,64 16 4,$(eval $(call md_case,$(size),128x128_q200,+width=128 +height=128 +qindex=200 +smooth=1 +seed=8,8)))
+
+# Both frame edges with odd mi counts (81 x 45), every fixed size
+$(foreach size,$(MD_SIZES),$(eval $(call md_case,$(size),642x358,+width=642 +height=358 +seed=9,9)))
