@@ -660,11 +660,25 @@ NONE, HORZ, VERT, 64 to 16   9 x 6,144               32          1,728
 The throughput bound is therefore about 3,100 cycles. The latency bound
 is set by the 64 8x8 nodes, which must be decided one after the other
 because each predicts from its neighbour's winner. The longest chain of an
-8x8 node is a BLOCK_4X4 or BLOCK_8X4, four dependent 4x4 luma blocks of 20
-cycles, so an 8x8 node takes about 100 cycles and the SB about 6,400, with
-the larger levels overlapped. Pruning removes most 8x8 subtrees of flat
-content, and the guard closes the SPLIT chains that remain once an SB's
-units run out, which bounds the worst SB.
+8x8 node is a BLOCK_4X4 or BLOCK_8X4, four dependent 4x4 luma blocks. On
+the transform unit's short path of 20 cycles an 8x8 node takes about 100
+cycles and the SB about 6,400, which leaves too little margin. The sub-8x8
+options therefore run in a loop of their own with three lanes, one for
+each of BLOCK_8X4, BLOCK_4X8 and BLOCK_4X4, beside the transform unit. A
+lane predicts, transforms, quantizes, reconstructs and rates one 4x4 block
+in 8 cycles, so the three options of an 8x8 node take 32 cycles of luma,
+the 8x8 node with its NONE option and chroma about 50, and the 64 nodes
+about 3,200 cycles. The larger levels overlap these on the transform unit.
+
+Pruning removes most 8x8 subtrees of flat content. The guard closes the
+SPLIT chains that remain once an SB's units run out, which bounds the worst
+SB. Its units charge the transform unit's latencies as if every evaluation
+ran alone, so they overstate the transform cycles of interleaved chains.
+The units of an SB can exceed guard_limit by the fallbacks of its closed
+nodes, which code the rest of the SB once (at most about 4,500 units when
+they are 8x8 nodes). The guard_limit that keeps every SB below 12,000
+cycles, and the mean of 8,000, have not been measured, because the search
+is not built.
 
 18.2 Measured
 -------------
@@ -728,6 +742,7 @@ md_p<size>_128x128_q200       smooth content at qindex 200, sizes 64, 16 and 4
 md_p<size>_642x358            both frame edges with odd mi counts, every fixed size
 ============================  =========================================================
 
-Assertions in wv_md_ctrl_chk, wv_md_txb_chk and wv_md_obank_chk cover the
-request handshakes, bank ownership, the source credit and the walker's
-range.
+Assertions in wv_md_seq_chk, wv_md_ctrl_chk, wv_md_rd_chk, wv_md_txb_chk
+and wv_md_obank_chk cover the request handshakes, bank ownership, the
+source credit, the walker's range and the order of cost fetches and
+choices.
