@@ -433,6 +433,7 @@ package ctrl_model_pkg;
       if (cfg.recon_base != {f.glob[1][7:0], f.glob[0]}) fail("recon_base");
       if (cfg.src_y_base != {f.desc[DW_SRC_Y_HI][7:0], f.desc[DW_SRC_Y_LO]}) fail("src_y_base");
       if (cfg.out_size != f.desc[DW_OUT_SIZE]) fail("out_size");
+      if (cfg.search_ctrl != f.desc[DW_SEARCH_CTRL]) fail("search_ctrl");
     endfunction
 
     function void check_quant(ctrl_frame f, wv_frame_cfg_t cfg);

@@ -609,6 +609,7 @@ module tb_ctrl_core #(
       words[DW_ROI0+2*r]   = {4'b0, 8'(s.roi_delta[r]), 10'(r), 10'(r)};
       words[DW_ROI0+2*r+1] = {12'b0, 10'(r + 2), 10'(r + 2)};
     end
+    words[DW_SEARCH_CTRL] = {16'(s.tag * 37), 14'b0, 2'(s.tag)};
     for (int i = 0; i < DESC_WORDS; i++) begin
       if (words[i] != staging[i] && (word_kept(i) || words[i] != 0)) begin
         axil_write(REG_DESC_BASE + 12'(4 * i), words[i]);
