@@ -812,8 +812,9 @@ exclusive end, as given below.
 
 SEARCH_CTRL controls the partition search of frames with fixed_part 0. Its
 fields are given below. A word of 0 runs the exhaustive search, which is
-slow and meant for measurement. The rules are those of the Partition and
-Mode Decision Unit document, sections 8 and 9.
+slow and meant for measurement, and 0x4E20_0003 (pruning, and the guard at
+20,000 units) is the production setting. The rules are those of the
+Partition and Mode Decision Unit document, sections 8 and 9.
 
 .. list-table::
    :header-rows: 1

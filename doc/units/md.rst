@@ -341,21 +341,27 @@ reconstruction (the prediction plus the zero residual) and its zero levels.
 7.1 Search
 ----------
 
-Each visited node evaluates its options that are neither pruned (section 8)
-nor excluded by the guard (section 9). The cost of an option is its Jp
-plus the J of each of its blocks, or, for SPLIT above 8x8, Jp plus the cost
-of each visited child node. The cost of a node is the least cost among its
-evaluated options. A tie goes to the earlier option in the order NONE,
-HORZ, VERT, SPLIT.
+The first option of a visited node is its cheapest legal partition: NONE
+when it has rows and columns, HORZ when it lacks rows, VERT when it lacks
+columns, and SPLIT when it lacks both. A node evaluates its first option,
+then SPLIT, then HORZ, then VERT, leaving out the options that are not
+legal, that pruning drops (section 8) or that the guard leaves out
+(section 9). The cost of an option is its Jp plus the J of each of its
+blocks, or, for SPLIT above 8x8, Jp plus the cost of each visited child
+node. The cost of a node is the least cost among its evaluated options. A
+tie goes to the earlier option in the order NONE, HORZ, VERT, SPLIT,
+whatever the order of evaluation.
 
 Every evaluation sees exactly the state that the decoder would have after
 decoding, in decode order, every block that was decided before the node,
 followed by the blocks that the same option placed before it inside the
 node. The state contains the reconstruction of all three planes and the
-above and left partition, skip, mode and nonzero contexts. Options of one
-node are therefore independent of each other, and the order in which the
-RTL runs them does not change any result. The winning option's blocks,
-levels, reconstruction and contexts become the state for the next node.
+above and left partition, skip, mode and nonzero contexts. The options of
+one node are therefore independent of each other. Only which options are
+evaluated depends on the order of section 7.1, and the RTL may run them in
+any order or at once as long as it evaluates exactly that set. The winning
+option's blocks, levels, reconstruction and contexts become the state for
+the next node.
 
 7.2 Exhaustive mode
 -------------------
@@ -370,19 +376,26 @@ measurement.
 ==========
 
 Pruning applies when SEARCH_CTRL.prune_en is 1, at nodes with both rows
-and columns (PART_CODE_FULL) that the guard has not closed. It uses the IE
-entries only, so every pruning decision is known when the node is entered.
-With ``c0`` the cost of the first candidate of the node's own luma entry,
-``cs`` the sum of ``c0`` over its four children's luma entries (26 bits),
-``npix = 4096 >> (2 * l)`` and ``T = npix * dcq`` (24 bits):
+and columns (PART_CODE_FULL) that the guard has not closed. It drops
+options by the results of the options evaluated before them:
 
-* flat is ``(c0 << 4) < T``,
-* gain is ``c0 - cs`` as a signed 27-bit value,
-* HORZ and VERT are dropped when flat is 1 or ``gain * 32 < T``,
-* SPLIT is dropped when flat is 1 or ``gain * 64 < T``.
+* When the block of NONE has skip 1, SPLIT, HORZ and VERT are dropped.
+* Otherwise SPLIT is evaluated, and HORZ and VERT are dropped when
+  ``(Jnone << 4) < 14 * Jsplit``, with Jnone and Jsplit the costs of those
+  two options (section 7.1, 48 bits, products 52 bits). A SPLIT that the
+  guard left out has no cost, and HORZ and VERT are then not dropped by
+  this rule.
 
-NONE is never pruned. At an 8x8 node HORZ, VERT and SPLIT are the sub-8x8
-blocks of section 3.2, and the children are the four 4x4 entries.
+NONE is never pruned. At an 8x8 node NONE is BLOCK_8X8, SPLIT is
+BLOCK_4X4, and HORZ and VERT are BLOCK_8X4 and BLOCK_4X8.
+
+The rules were chosen on search-quality runs of the encoder model changed
+to these rules (640x360 and 1280x720 keyframes of testsrc2, mandelbrot,
+smptebars and noise at qindex 40, 100 and 180). They stayed within 1.1% of
+the exhaustive search's total cost and cut the work units of an SB from a
+mean of about 46,900 to about 20,600 at 640x360 and 17,500 at 1280x720.
+Rules on the IE costs alone were tried and missed the 3% target by far,
+because the IE costs do not see what smaller transforms gain.
 
 9. Budget guard
 ===============
@@ -406,33 +419,40 @@ Size      Units
 
 The units U of an option with no node below it (NONE, HORZ and VERT above
 8x8, every option at 8x8) are the sum over its blocks. They depend only on
-the node's position, so they are known when the node is entered.
+the node's position. U of a SPLIT above 8x8 is not defined, and U of the
+SPLIT of a node without rows and columns is taken as 0.
 
 9.2 Allowance
 -------------
 
 When SEARCH_CTRL.guard_en is 1 every SB starts with an allowance of
-``A = guard_limit`` units for its 64x64 node. At the entry of a node with
-allowance A, let ``U_leaf`` be the sum of U over the options that survive
-pruning, except SPLIT above 8x8 (at 8x8 SPLIT is included). The node is open
-when ``A >= U_leaf`` and closed otherwise. Allowances and spent counts are
-17 bits wide and never negative.
+``A = guard_limit`` units for its 64x64 node. A node with allowance A is
+open when ``A >= U`` of its first option, and closed otherwise. An open
+node keeps the count S of the units charged by its options so far, which
+starts at 0. Allowances and counts are 17 bits wide and never negative.
 
-An open node evaluates its options. Above 8x8 its SPLIT option gets
-``As = A - U_leaf``. Its visited children are entered in order, and the
-child entered when m visited children remain (m = 4 down to 1, this one
-included) gets ``(max(As - spent, 0) * W[m]) >> 4`` with W[4] = 4, W[3] =
-5, W[2] = 8 and W[1] = 16, where spent is the units charged so far by the
-earlier children of this SPLIT. The units charged by a child are those of
-every block evaluated inside it, in every option of every node below it,
-closed nodes included.
+An open node evaluates its options in the order of section 7.1. An option
+with no node below it, other than the first, is evaluated only when
+``A - S >= U`` of that option as it is reached, and left out otherwise. A
+SPLIT above 8x8 gets ``As = max(A - S, 0)`` as it is reached. Its visited
+children are entered in order, and the child entered when m visited
+children remain (m = 4 down to 1, this one included, counting the children
+whose origin lies inside the frame) gets ``(max(As - spent, 0) * W[m]) >>
+4`` with W[4] = 4, W[3] = 5, W[2] = 8 and W[1] = 16, where spent is the
+units charged so far by the earlier children of this SPLIT. The units
+charged by an option are those of every block evaluated inside it, in
+every option of every node below it, closed nodes included.
 
-A closed node evaluates only its cheapest legal partition: NONE when it has
-rows and columns, HORZ when it lacks rows, VERT when it lacks columns, and
-SPLIT when it lacks both, whose child nodes are all closed too. A closed
-node is not pruned. Each of its blocks takes the first-tier winners of
-luma and chroma and goes through the second tier as usual, and its units
-are charged like any others. With guard_en 0 every node is open.
+A closed node evaluates only its first option, whose child nodes, for a
+SPLIT, are all closed too. A closed node is not pruned. Each of its blocks
+takes the first-tier winners of luma and chroma and goes through the
+second tier as usual, and its units are charged like any others. With
+guard_en 0 every node is open and no option is left out by the guard.
+
+On the same runs, prune_en 1 with guard_en 1 and a guard_limit of 20,000
+stayed within 1.7% of the exhaustive search with no
+SB above 20,000 units, and a guard_limit of 16,000 missed the 3% target
+(up to 4.6%). 20,000 is therefore the production setting.
 
 10. Fixed-partition mode
 ========================
@@ -674,11 +694,12 @@ Pruning removes most 8x8 subtrees of flat content. The guard closes the
 SPLIT chains that remain once an SB's units run out, which bounds the worst
 SB. Its units charge the transform unit's latencies as if every evaluation
 ran alone, so they overstate the transform cycles of interleaved chains.
-The units of an SB can exceed guard_limit by the fallbacks of its closed
-nodes, which code the rest of the SB once (at most about 4,500 units when
-they are 8x8 nodes). The guard_limit that keeps every SB below 12,000
-cycles, and the mean of 8,000, have not been measured, because the search
-is not built.
+At the production setting (section 9.2) an SB charges at most about
+20,000 units and a mean of about 11,000 to 14,000 on the search-quality
+clips. The engine must therefore run a full allowance in under 12,000
+cycles and the mean in under 8,000, which the chain interleaving and the
+sub-8x8 lanes above are sized for. Neither figure has been measured,
+because the search is not built.
 
 18.2 Measured
 -------------
