@@ -124,8 +124,9 @@ is built.
      - The budget guard's result depends on how interleaved chains reach the transform unit, so the stream
        depends on memory timing.
      - high
-     - Units are charged per evaluation from a fixed table, and the allowance is divided at node entry by
-       a fixed rule (Partition and Mode Decision Unit document, section 9), so it depends on the input only.
+     - Units are charged per evaluation from a fixed table, and each option's allowance is what the options
+       before it in a fixed order left, counted in units (Partition and Mode Decision Unit document,
+       section 9), so the result depends on the input only.
      - not yet covered (guard RTL not built)
    * - S-5
      - A keyframe that overflows the bucket is committed, so the buffer overflows without a declared drop.

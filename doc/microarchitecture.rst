@@ -193,10 +193,10 @@ tokens are given in the unit documents, so that the transaction-level model matc
 
 The intra partition search and its budget guard are specified in the Partition and Mode Decision Unit
 document (sections 3 to 9) and are not built yet. The guard must not depend on how the interleaved search
-chains reach the transform unit. It therefore counts work units from a fixed table, and at node entry the
-units of the options without a node below them are known, so the SPLIT chain takes the remainder and divides
-it among its children by a fixed rule. The guard's result then depends on the input alone, not on memory
-timing. The two-tier inter decision is not specified yet.
+chains reach the transform unit. It therefore counts work units from a fixed table, and each option of a
+node gets what the options before it in a fixed order left, counted in units, never in cycles. The guard's
+result then depends on the input alone, not on memory timing. The two-tier inter decision is not specified
+yet.
 
 5. Memory engine
 ================
