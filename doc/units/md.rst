@@ -715,18 +715,18 @@ Fixed size  Transform stand-in, mean per SB        wv_tq, mean per SB
             (make test, md_p<size>_128x128)        (make test, md_tq_p<size>_128x128)
 ==========  =====================================  =====================================
 64x64       2,233                                  6,626
-32x32       2,190                                  3,281
-16x16       2,242                                  4,437
-8x8         4,520                                  6,245
-4x4         8,711                                  12,645
+32x32       2,163                                  3,253
+16x16       2,130                                  4,325
+8x8         4,081                                  5,797
+4x4         8,275                                  12,133
 ==========  =====================================  =====================================
 
 The fixed partition of 4x4 misses both the mean budget and the 12,000 cycle
 bound, because each of the four sub-blocks of a BLOCK_4X4 waits for the
-reconstruction of the one before, and each adds the rate-distortion choice
-of section 10 (about six cycles from the last result to the winner, twice
-when the UV mode is chosen as well). The wv_tq figures are those of the
-transform unit without its rate path, which returns a rate of 0.
+reconstruction of the one before, and each waits for its Y choice of section
+10 (five cycles from its last result to the winner). The UV choice runs
+while the final round issues the Y winner. The wv_tq figures are those of
+the transform unit without its rate path, which returns a rate of 0.
 
 19. Verification
 ================

@@ -143,6 +143,7 @@ module wv_md_ctrl
   logic [1:0] txb_idx_q;
   logic [SSE_W+1:0] sse_acc_q;
   logic [RATE_W-1:0] rate_acc_q;
+  logic decide_chroma_q;  // the next choice is the UV mode's
   logic [3:0] pass_nz_q;
   logic any_nz_q;
   logic [ITEM_ADDR_W-1:0] item_ptr_q;
@@ -231,7 +232,8 @@ module wv_md_ctrl
     txb_o.nz_ctx = 2'(nz_above_bit) + 2'(nz_left_bit);
   end
   assign txb_valid_o = ((state_q == ST_ISSUE) && !pass_first_q && txb_inside)
-                       || ((state_q == ST_ROUND) && (issue_idx_q < round_count));
+                       || ((state_q == ST_ROUND) && (issue_idx_q < round_count)
+                           && !(round_final_q && decide_chroma_q && (issue_idx_q != '0)));
 
   // ===========================================================================
   // Contexts
@@ -393,7 +395,6 @@ module wv_md_ctrl
   // after the Y mode of position 3.
   logic                   fetch_pending_q;
   logic                   decide_issued_q;
-  logic                   decide_chroma_q;
   logic                   fetch;
   logic                   fetch_busy;
   logic                   decide;
@@ -406,7 +407,28 @@ module wv_md_ctrl
                  || ((state_q == ST_ISSUE) && pass_first_q && (pass_q == 2'd0) && !chroma_q && !round_flow);
   assign ymode_ctx = 7'(above_modes[sub_q]) * 7'd10 + 7'(left_modes[sub_q]);
   assign ymode_base = COST_ADDR_W'(COST_Y_MODE) + COST_ADDR_W'({ymode_ctx, 4'b0000});
-  assign decide = (state_q == ST_DECIDE) && !decide_issued_q && !fetch_busy;
+  // The Y choice of a round starts with the round's last result, which is
+  // forwarded when it is Y candidate 2.
+  logic                   round_last;
+  logic                   decide_early;
+  logic [2:0][ SSE_W+1:0] decide_dist;
+  logic [2:0][RATE_W-1:0] decide_rate;
+
+  assign round_last = (state_q == ST_ROUND) && !round_final_q && res_valid_i
+                      && (collect_idx_q + 1'b1 == round_count);
+  assign decide_early = round_last && !decide_chroma_q;
+  assign decide = (decide_early || (state_q == ST_DECIDE)
+                   || ((state_q == ST_ROUND) && round_final_q && decide_chroma_q))
+                  && !decide_issued_q && !fetch_busy;
+
+  always_comb begin
+    decide_dist = decide_chroma_q ? dist_uv_q[2:0] : dist_y_q[2:0];
+    decide_rate = decide_chroma_q ? rate_uv_q[2:0] : rate_y_q[2:0];
+    if (decide_early && (collect_idx_q == 4'd2)) begin
+      decide_dist[2] = (SSE_W + 2)'(res_sse_i);
+      decide_rate[2] = RATE_W'(res_rate_i);
+    end
+  end
 
   wv_md_rd u_rd (
       .clk_i          (clk_i),
@@ -425,8 +447,8 @@ module wv_md_ctrl
       .decide_i       (decide),
       .decide_chroma_i(decide_chroma_q),
       .decide_row_i   (ybest_q[sub_q]),
-      .dist_i         (decide_chroma_q ? dist_uv_q[2:0] : dist_y_q[2:0]),
-      .rate_i         (decide_chroma_q ? rate_uv_q[2:0] : rate_y_q[2:0]),
+      .dist_i         (decide_dist),
+      .rate_i         (decide_rate),
       .done_o         (decide_done),
       .best_o         (decide_best)
   );
@@ -572,33 +594,15 @@ module wv_md_ctrl
         // Y first, then UV after the last sub-block of a round, or the plane
         // of the passes just finished
         ST_DECIDE: begin
-          if (decide) begin
-            decide_issued_q <= 1'b1;
-          end
           if (decide_done) begin
-            decide_issued_q <= 1'b0;
-            if (decide_chroma_q) begin
-              uvbest_q    <= decide_best;
-              uvwin_q     <= uvcand_q[decide_best];
-              uvcand_q[3] <= uvcand_q[decide_best];
+            if (!round_flow) begin
+              pass_q  <= 2'd3;
+              state_q <= ST_ISSUE;
             end else begin
-              ybest_q[sub_q]    <= decide_best;
-              ywin_q[sub_q]     <= ycand_q[sub_q][decide_best];
-              ycand_q[sub_q][3] <= ycand_q[sub_q][decide_best];
-            end
-            if (!decide_chroma_q && round_flow && (sub_q == last_sub)) begin
-              decide_chroma_q <= 1'b1;
-            end else begin
-              decide_chroma_q <= 1'b0;
-              if (round_flow) begin
-                round_final_q <= 1'b1;
-                issue_idx_q   <= '0;
-                collect_idx_q <= '0;
-                state_q       <= ST_ROUND;
-              end else begin
-                pass_q  <= 2'd3;
-                state_q <= ST_ISSUE;
-              end
+              round_final_q <= 1'b1;
+              issue_idx_q   <= '0;
+              collect_idx_q <= '0;
+              state_q       <= ST_ROUND;
             end
           end
         end
@@ -686,6 +690,28 @@ module wv_md_ctrl
 
         default: state_q <= ST_IDLE;
       endcase
+
+      // Choices, Y then UV. The UV choice of a round runs while the final
+      // round issues its Y winner, so only its UV commands wait for it.
+      if (decide) begin
+        decide_issued_q <= 1'b1;
+      end
+      if (decide_done) begin
+        decide_issued_q <= 1'b0;
+        if (decide_chroma_q) begin
+          uvbest_q        <= decide_best;
+          uvwin_q         <= uvcand_q[decide_best];
+          uvcand_q[3]     <= uvcand_q[decide_best];
+          decide_chroma_q <= 1'b0;
+        end else begin
+          ybest_q[sub_q]    <= decide_best;
+          ywin_q[sub_q]     <= ycand_q[sub_q][decide_best];
+          ycand_q[sub_q][3] <= ycand_q[sub_q][decide_best];
+          if (round_flow && (sub_q == last_sub)) begin
+            decide_chroma_q <= 1'b1;
+          end
+        end
+      end
 
       // Pass end, in the cycle of the last result
       if (pass_done) begin
