@@ -166,6 +166,9 @@ md_ie_cand_done_i        in   logic                pulse, mode decision released
 md_ie_cand_addr_i        in   [9:0]                {bank, entry} read address
 md_ie_cand_en_i          in   logic                read enable
 ie_md_cand_data_o        out  wv_ie_cand_t         entry, one cycle after the enable
+ie_prob_cost_en_o        out  logic                cost table read enable
+ie_prob_cost_addr_o      out  [15:0]               cost table address
+prob_ie_cost_i           in   [15:0]               cost entry, two cycles after the enable
 =======================  ===  ===================  =======================================
 
 The unit reads only mi_cols, mi_rows, sb_cols, sb_rows and tile_cols_log2 of
@@ -214,21 +217,27 @@ The order of the Hadamard rows does not change the result.
 
 The cost of mode m for a block is the sum of the SATD of its transform
 blocks, plus RATE[m]. For a 64x64 block this sums the four 32x32 transform
-blocks, and for a chroma block it sums the U block and the V block. RATE is
-the constant table below.
+blocks, and for a chroma block it sums the U block and the V block.
 
-=========  ====  =========  ====
-Mode       RATE  Mode       RATE
-=========  ====  =========  ====
-DC_PRED    4     D117_PRED  16
-V_PRED     8     D153_PRED  16
-H_PRED     8     D207_PRED  16
-D45_PRED   16    D63_PRED   16
-D135_PRED  16    TM_PRED    12
-=========  ====  =========  ====
+RATE[m] is the mode's entry in the frame's bit-cost tables (Probability
+Engine Unit, section 7), shifted right by 6 bits, which gives quarter bits.
+Stage E runs ahead of mode decision, so the final modes of the blocks above,
+of the left SB and of the blocks of the same SB are not known. Every block
+therefore takes one fixed context:
+
+* a luma block uses the y mode entry at context 0 (address 18432 + m), which
+  on an intra frame is the keyframe context with DC_PRED above and DC_PRED to
+  the left, and on an inter frame is size group 0;
+* a chroma block uses the uv mode entry after y mode DC_PRED (address 20032
+  + m).
+
+The unit reads these twenty entries through its cost port when
+fctl_ie_pipe_start_i is asserted, one a cycle, and holds them for the frame.
+The reads end within 22 cycles, long before the first cost is formed, because
+the first SB copies its source bank for 384 cycles first.
 
 Costs are 24-bit unsigned and never saturate, because the largest possible
-cost is about 2.1 million.
+cost is about 2.1 million. RATE[m] is at most 224 (an entry of 14,336).
 
 4.4 Candidates
 --------------

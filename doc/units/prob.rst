@@ -7,8 +7,9 @@ the working probabilities of the two frames in flight. It loads a frame's
 context at setup under the reset rules of the VP9 specification, captures
 the frame's end-of-frame context as pending state, and changes the four
 saved contexts only in the commit cycle. The writer reads the working set of
-the frame in its write phase. Backward adaptation, delta updates and the
-bit-cost tables are not built yet (section 7).
+the frame in its write phase. It builds the bit-cost tables of the frame at
+setup (section 7). Backward adaptation and delta updates are not built yet
+(section 9).
 
 1 Structure
 ===========
@@ -29,6 +30,12 @@ The modules are listed below.
      - Default context, 128 words of 16 probabilities, one cycle of latency
    * - wv_prob_pkg
      - Store sizes, pointer and rule types
+   * - wv_prob_cost
+     - Bit-cost tables, their build and read ports (section 7)
+   * - wv_prob_cost_pkg
+     - Table sizes, address map and component types
+   * - wv_prob_bitcost_pkg
+     - Cost of one bit, generated (section 7.1)
 
 2 Context layout
 ================
@@ -105,7 +112,8 @@ The requests and what each does are listed below.
        as the decoder will hold it once the write-phase frame has committed:
        that frame's pending context if it refreshes this index, the default
        if it resets this index, otherwise the saved context. The frame's own
-       resets then apply. ``prob_fctl_setup_done_o`` pulses 130 cycles after the request.
+       resets then apply, and the bit-cost tables are built (section 7.3).
+       ``prob_fctl_setup_done_o`` pulses 842 cycles after the request.
    * - ``fctl_prob_end_i``
      - Copies the encode working set into a free pool slot as the pending
        context, records the frame's rules, and makes the encode working set
@@ -170,20 +178,181 @@ The ports are listed below.
        ``prob_bsw_rd_data_o[2]``
      - in, out
      - Writer reads, two cycles of latency
+   * - ``md_prob_cost_*``, ``ie_prob_cost_*``, ``tq_prob_cost_*``
+     - in, out
+     - Cost reads (section 7.4)
 
-7 Work not built
+7 Bit-cost tables
 ================
 
-Backward adaptation from the tokenizer's counts (its count port is defined in
-Tokenizer and counts, section 5), the compressed-header delta updates and the segmentation
-tree probabilities are not built. The capture already reads the encode
-working set and writes a pool slot, which is where adaptation will sit.
+7.1 Cost of a bit
+-----------------
 
-The bit-cost tables are not built either. They will be built at setup from
-the encode working set, and md, ie and tq may plan on the read port below. A
-cost is in 1/256 bit, taken from a 256-entry table of round(-256 log2(p/256))
-for a zero at probability p and of the same at 256 - p for a one. A table
-entry is the sum of the node costs along its path.
+Costs are unsigned integers in 1/256 bit. A zero coded at probability p (the
+probability of a zero, 1 to 255, as the boolean coder takes it) costs T(p),
+and a one costs T(256 - p), where T(p) = round(256 * (8 - log2 p)). T(0) is
+defined as T(1) and is never used, because no probability of a valid context
+is 0. No value of the formula lies halfway between two integers. The table
+is generated into wv_prob_bitcost_pkg by rtl/prob/gen/gen_prob_cost_table.py,
+and its values are listed below (row p, column +k gives T(p + k)).
+
+===  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+p    +0    +1    +2    +3    +4    +5    +6    +7    +8    +9    +10   +11   +12   +13   +14   +15
+===  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+0    2048  2048  1792  1642  1536  1454  1386  1329  1280  1236  1198  1162  1130  1101  1073  1048
+16   1024  1002  980   961   942   924   906   890   874   859   845   831   817   804   792   780
+32   768   757   746   735   724   714   705   695   686   676   668   659   650   642   634   626
+48   618   611   603   596   589   582   575   568   561   555   548   542   536   530   524   518
+64   512   506   501   495   490   484   479   474   468   463   458   453   449   444   439   434
+80   430   425   420   416   412   407   403   399   394   390   386   382   378   374   370   366
+96   362   358   355   351   347   343   340   336   333   329   326   322   319   315   312   309
+112  305   302   299   296   292   289   286   283   280   277   274   271   268   265   262   259
+128  256   253   250   247   245   242   239   236   234   231   228   226   223   220   218   215
+144  212   210   207   205   202   200   197   195   193   190   188   185   183   181   178   176
+160  174   171   169   167   164   162   160   158   156   153   151   149   147   145   143   140
+176  138   136   134   132   130   128   126   124   122   120   118   116   114   112   110   108
+192  106   104   102   101   99    97    95    93    91    89    87    86    84    82    80    78
+208  77    75    73    71    70    68    66    64    63    61    59    58    56    54    53    51
+224  49    48    46    44    43    41    40    38    36    35    33    32    30    28    27    25
+240  24    22    21    19    18    16    15    13    12    10    9     7     6     4     3     1
+===  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+
+7.2 Entries
+-----------
+
+An entry is the sum of the bit costs along the path of one symbol through its
+VP9 tree, with the probabilities named below. Node k of a tree uses
+probability k of its context. A path is written as the list of coded bits,
+node by node. The intra mode tree and the partition tree are those of the VP9
+specification.
+
+The following table gives the mode paths, with modes in the specification's
+order (DC, V, H, D45, D135, D117, D153, D207, D63, TM).
+
+=========  ========================================
+Mode       Bits at nodes 0 to 8
+=========  ========================================
+DC_PRED    n0=0
+TM_PRED    n0=1 n1=0
+V_PRED     n0=1 n1=1 n2=0
+H_PRED     n0=1 n1=1 n2=1 n3=0 n4=0
+D135_PRED  n0=1 n1=1 n2=1 n3=0 n4=1 n5=0
+D117_PRED  n0=1 n1=1 n2=1 n3=0 n4=1 n5=1
+D45_PRED   n0=1 n1=1 n2=1 n3=1 n6=0
+D63_PRED   n0=1 n1=1 n2=1 n3=1 n6=1 n7=0
+D153_PRED  n0=1 n1=1 n2=1 n3=1 n6=1 n7=1 n8=0
+D207_PRED  n0=1 n1=1 n2=1 n3=1 n6=1 n7=1 n8=1
+=========  ========================================
+
+A partition inside the frame is coded on the full tree (NONE n0=0, HORZ n0=1
+n1=0, VERT n0=1 n1=1 n2=0, SPLIT n0=1 n1=1 n2=1). A block with its columns
+inside the frame but not its rows codes one bit at node 1 (HORZ 0, SPLIT 1),
+and a block with its rows inside but not its columns codes one bit at node 2
+(VERT 0, SPLIT 1). Skip is one bit at node 0.
+
+A coefficient context has the three model probabilities p0, p1 and p2 of the
+frame (more coefficients, nonzero, above one). The decoder expands them into
+eleven node probabilities, where nodes 3 to 10 take the row p2 of the
+specification's Pareto table (the model's pareto8 table, rows 1 to 255,
+which wv_bsw_rom_pkg holds as pareto_prob). Each context is stored as the
+components below.
+
+===========  =====  ======================================================
+Component    Bits   Value
+===========  =====  ======================================================
+eob          12     T(p0), the end of block
+more         12     T(256 - p0), a token follows
+zero         12     T(p1)
+nonzero      12     T(256 - p1)
+one          12     T(p2)
+above_one    12     T(256 - p2)
+tail[k]      14     path cost from node 3 of token TWO + k (k 0 to 8, TWO,
+                    THREE, FOUR, CAT1 to CAT6), listed below
+===========  =====  ======================================================
+
+With the Pareto probabilities q3 to q10 of the context, the tail paths are
+given in the following table.
+
+======  ===========================
+Token   Bits at nodes 3 to 10
+======  ===========================
+TWO     n3=0 n4=0
+THREE   n3=0 n4=1 n5=0
+FOUR    n3=0 n4=1 n5=1
+CAT1    n3=1 n6=0 n7=0
+CAT2    n3=1 n6=0 n7=1
+CAT3    n3=1 n6=1 n8=0 n9=0
+CAT4    n3=1 n6=1 n8=0 n9=1
+CAT5    n3=1 n6=1 n8=1 n10=0
+CAT6    n3=1 n6=1 n8=1 n10=1
+======  ===========================
+
+The cost of token t without the more-coefficients bit is zero for ZERO,
+nonzero + one for ONE and nonzero + above_one + tail[t - TWO] for TWO and
+above. With the bit, more is added. Extra bits and the sign are not part of
+any entry (see Transform and reconstruction, section 6.1).
+
+The tables hold the following entries. The keyframe probabilities are the
+specification's constant tables, used on keyframes and intra-only frames.
+Every other probability is the frame's own, from the encode working set.
+
+==================  ====================================================
+Entry               Probabilities
+==================  ====================================================
+Coefficient         Model probabilities at PROB_OFS_COEF +
+                    ((((tx*2 + plane)*2 + ref)*6 + band)*6 + ctx)*3, for
+                    every tx size, plane type (0 luma), reference type
+                    (0 intra), band and context. Band 0 has contexts 0 to
+                    2 only.
+Y mode              Intra frames: keyframe y mode probabilities at context
+                    above*10 + left (0 to 99). Inter frames: y mode
+                    probabilities of size group g at context g (0 to 3),
+                    and contexts 4 to 99 hold 0.
+UV mode             uv mode probabilities after y mode y (0 to 9), the
+                    keyframe table on intra frames.
+Partition           partition probabilities at context ctx (0 to 15,
+                    bsl*4 + above + 2*left as in section 2), the keyframe
+                    table on intra frames, with the full-tree and the two
+                    frame-edge forms.
+Skip                skip probability at context 0 to 2.
+==================  ====================================================
+
+7.3 Build
+---------
+
+The tables are built at every setup, after the load of section 4, from the
+loaded encode working set. wv_prob_cost keeps its own copy of the
+probabilities it needs, written from the load stream, so the build reads
+nothing the rest of the engine uses. The build runs one job a cycle in the
+order below, and each job writes one context of every entry kind it builds.
+
+==========  ======  ==========================================
+Jobs        Count   Built
+==========  ======  ==========================================
+0 to 575    576     coefficient contexts in flat order
+576 to 578  3       skip contexts
+579 to 594  16      partition contexts
+595 to 604  10      uv mode contexts
+605 to 704  100     y mode contexts
+==========  ======  ==========================================
+
+``prob_fctl_setup_done_o`` pulses once the last job is written, which is
+``SETUP_CYCLES`` = 842 cycles after ``fctl_prob_setup_i`` (130 for the load,
+705 jobs and 7 cycles of pipeline). This is charged to the frame's serial
+remainder. No unit may read a cost port between ``fctl_prob_setup_i`` and
+``prob_fctl_setup_done_o``, and a read in that window returns an unspecified
+value. A stop ends the build, after which the tables are unspecified until
+the next setup has finished. The tables belong to the frame in its encode
+phase only, because the frame in its write phase reads none of them.
+
+7.4 Read ports
+--------------
+
+Each port is listed below. Mode decision reads every mode, partition and skip
+entry through the address map of section 7.5, one read a cycle. Intra
+estimation reads its twenty fixed entries (Intra Estimation Unit, section
+4.3) once a frame, and its port returns those entries only. The transform
+unit reads the coefficient contexts of one slice band by band.
 
 .. list-table::
    :header-rows: 1
@@ -192,17 +361,36 @@ entry is the sum of the node costs along its path.
    * - Port
      - Width
      - Function
-   * - ``<u>_prob_cost_en_i``
-     - 1
-     - Read, one port per reading unit (md, ie, tq)
-   * - ``<u>_prob_cost_addr_i``
+   * - ``md_prob_cost_en_i``, ``md_prob_cost_addr_i``
+     - 1, 16
+     - Mode decision read, by the map of section 7.5
+   * - ``prob_md_cost_o``
      - 16
-     - Entry, by the map below
-   * - ``prob_<u>_cost_o``
+     - Entry, two cycles after the read
+   * - ``ie_prob_cost_en_i``, ``ie_prob_cost_addr_i``
+     - 1, 16
+     - Intra estimation read, addresses 18432 to 18441 and 20032 to 20041
+       only
+   * - ``prob_ie_cost_o``
      - 16
-     - Cost, two cycles after the read
+     - Entry, two cycles after the read, 0 for any other address
+   * - ``tq_prob_cost_en_i``, ``tq_prob_cost_addr_i``
+     - 1, 7
+     - Transform unit read of slice*6 + band, where slice is
+       (tx*2 + plane)*2 + ref
+   * - ``prob_tq_cost_o``
+     - 1188
+     - The six contexts of that band, context c in bits 198c to 198c + 197
+       (components in the order of the table in section 7.2 from bit 0:
+       eob, more, zero, nonzero, one, above_one, tail[0] to tail[8]), two
+       cycles after the read. Contexts 3 to 5 of band 0 are unspecified.
 
-The entries are laid out as follows.
+7.5 Address map
+---------------
+
+The entries of the md and ie ports are laid out as follows. Every address not
+listed returns 0, as do the coefficient addresses below 18432, which the
+transform unit reads through its own port.
 
 .. list-table::
    :header-rows: 1
@@ -210,20 +398,25 @@ The entries are laid out as follows.
 
    * - Address
      - Entry
-   * - ctx*32 + t
-     - Coefficient token t at coefficient context ctx (0 to 575): t 0 is
-       EOB, 1 to 11 are ZERO, ONE, TWO, THREE, FOUR and CAT1 to CAT6 with
-       the more-coefficients bit, 17 to 27 the same tokens without it.
-       Extra bits and the sign are not included.
    * - 18432 + ctx*16 + m
-     - Intra y mode m at keyframe context ctx (above*10 + left)
+     - Y mode m (0 to 9) at y mode context ctx (0 to 99)
    * - 20032 + y*16 + m
      - UV mode m after y mode y
    * - 20192 + ctx*4 + p
-     - Partition p at partition context ctx, keyframe probabilities on
-       intra frames
+     - Partition p (NONE, HORZ, VERT, SPLIT) at partition context ctx, full
+       tree
    * - 20256 + ctx*2 + s
-     - Skip s at skip context ctx
+     - Skip s at skip context ctx (0 to 2)
+   * - 20288 + ctx*4 + e
+     - Partition at a frame edge: e 0 is HORZ and e 1 SPLIT for a block with
+       columns but not rows inside, e 2 is VERT and e 3 SPLIT for a block with
+       rows but not columns inside
+
+The map differs from the earlier plan in three points. The coefficient
+entries are read by the transform unit alone, through a port that returns a
+band of contexts a read, because the coefficient rate needs many costs a
+cycle. The frame-edge partition entries are added. The y mode region holds
+the size-group contexts on inter frames.
 
 8 Verification
 ==============
@@ -243,3 +436,11 @@ same rules, and that a capture never writes a slot a saved context points
 at. dv/formal/prob proves without a bound (abc pdr) that the saved contexts
 change only in the cycle after a commit and that no pool write reaches a
 slot a saved or pending context holds. It passes on this version.
+
+9 Work not built
+================
+
+Backward adaptation from the tokenizer's counts (its count port is defined in
+Tokenizer and counts, section 5), the compressed-header delta updates and the segmentation
+tree probabilities are not built. The capture already reads the encode
+working set and writes a pool slot, which is where adaptation will sit.

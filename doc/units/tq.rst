@@ -96,6 +96,29 @@ request taken, and takes its beats from the path at the head of that queue,
 so the two paths never reorder the outputs. A result from the short path is
 not shown before the last recon beat of its block is on offer.
 
+1.4 Rate path
+-------------
+
+The rate of section 6.1 is computed by wv_tq_rate from the level beats as the
+consumer takes them, so it needs no copy of the levels. A first pass runs in
+raster order, one beat a cycle. It forms every position's token and energy,
+its context from the energies of its own beat and of the beat before, and the
+sign and extra-bit costs, which depend on the level alone. Token and context
+are written into a store in scan order, whose wiring is fixed for each size
+and scan, because the more-coefficients rule and the end of block need the
+whole block. A second pass reads the store 32 scan positions a cycle, looks
+up each position's components by context among the six contexts of its band,
+and sums the terms of section 6.1. The store is double-buffered, so one block
+runs its second pass while the next runs its first.
+
+The components of the request's slice are held in a register of 33 contexts,
+loaded from the probability engine six contexts a read (one band). Two
+slices are kept. A block whose slice is in neither waits for a load of eight
+cycles, which happens only when the slice changes, and it is hidden when the
+request arrives eight cycles or more ahead of its levels. The rate joins the
+result in request order, and the result of a block is offered only once its
+rate is ready, which needs its level beats taken.
+
 2. Interface
 ============
 
@@ -110,7 +133,8 @@ rst_ni                   in   logic             asynchronous reset, active low
 fctl_tq_stop_i           in   logic             drop every block in flight
 md_tq_req_valid_i        in   logic             request valid
 tq_md_req_ready_o        out  logic             request accepted
-md_tq_req_i              in   wv_tq_req_t       size, type, qindex, chroma, tag
+md_tq_req_i              in   wv_tq_req_t       size, type, qindex, chroma, nz_ctx,
+                                                  is_inter, tag
 md_tq_beat_valid_i       in   logic             source and prediction beat valid
 tq_md_beat_ready_o       out  logic             beat accepted
 md_tq_src_i              in   [32][7:0]         source samples, lane 0 first in raster
@@ -124,7 +148,14 @@ tq_md_coef_o             out  [32][15:0]        quantized levels, two's compleme
 tq_md_rsp_valid_o        out  logic             result valid
 md_tq_rsp_ready_i        in   logic             result accepted
 tq_md_rsp_o              out  wv_tq_rsp_t       tag, eob, SSE, rate
+tq_prob_cost_en_o        out  logic             cost table read (Probability Engine Unit,
+                                                  section 7.4)
+tq_prob_cost_addr_o      out  [6:0]             slice*6 + band
+prob_tq_cost_i           in   [1187:0]          six contexts of components
 =======================  ===  ================  ==========================================
+
+The request fields nz_ctx (above nonzero plus left nonzero, 0 to 2) and
+is_inter (0 for the intra token tables) serve the rate only.
 
 In a 4x4 beat the source and prediction lanes 16 to 31 are ignored. The level
 beats of a block leave ahead of its recon beats, and the result
@@ -294,8 +325,68 @@ Size       Type             Scan
 4 to 16    TX_DCT_ADST      col
 =========  ===============  ==========
 
-The rate field of the result is zero. No probability cost tables reach the
-unit yet, and no decision uses the field.
+6.1 Rate
+--------
+
+The rate of the result is the cost of the block's tokens in 1/256 bit, as the
+tokenizer would code them if the block is not skipped, taken from the
+coefficient components of the frame's bit-cost tables (Probability Engine
+Unit, section 7). It is defined on the levels of section 4, with N the block
+size, the scan of this section (position c holds raster index scan[c]) and
+the end of block eob.
+
+The token of a level of magnitude a is ZERO (0), ONE (1), TWO (2), THREE (3),
+FOUR (4), CAT1 (5 to 6), CAT2 (7 to 10), CAT3 (11 to 18), CAT4 (19 to 34),
+CAT5 (35 to 66) or CAT6 (67 and above). Its energy is 0 for ZERO, 1 for ONE,
+2 for TWO, 3 for THREE and FOUR, 4 for CAT1 and CAT2, and 5 for CAT3 to CAT6.
+
+The band of a position follows its scan position c. The bands of positions
+0 to 15 of a 4x4 block are 0, 1, 1, 2, 2, 2, 3, 3, 3, 3, 4, 4, 4, 5, 5, 5.
+In larger blocks position 0 is band 0, positions 1 to 2 band 1, 3 to 5 band
+2, 6 to 9 band 3, 10 to 20 band 4 and every later position band 5.
+
+The context of position 0 is the request's nz_ctx. For c above 0, let the
+raster index scan[c] lie at row r and column k. Its two neighbours are the
+position to its left (r, k - 1) and the position above it (r - 1, k), chosen
+as follows: the left one twice when r is 0, the above one twice when k is 0,
+and otherwise the left one twice for the row scan (TX_ADST_DCT below 32x32),
+the above one twice for the column scan (TX_DCT_ADST below 32x32), and one of
+each for the default scan. The context is ``(1 + e1 + e2) >> 1``, where e1 and
+e2 are the energies of the levels at the two neighbours. Position eob, when
+it exists, takes its band and context by the same rules.
+
+The components come from slice ``(tx_size*2 + chroma)*2 + is_inter`` at the
+band and context of each position. The rate is the sum of the following
+terms, saturated to 2^20 - 1 (1,048,575):
+
+* for every position c below eob, the token cost without the
+  more-coefficients bit (zero for ZERO, nonzero + one for ONE, nonzero +
+  above_one + tail[t - TWO] for TWO and above);
+* for every position c below eob where c is 0 or the level at c - 1 is
+  nonzero, the component more;
+* when eob is below N*N, the component eob at position eob (for eob 0 this
+  is band 0 at context nz_ctx);
+* for every nonzero level, 256 for the sign;
+* for every CAT token, the cost of its extra bits. The value a minus the
+  category's base (5, 7, 11, 19, 35, 67) is coded most significant bit first
+  on the number of bits of the following table, each bit at its fixed
+  probability p with the costs T(p) for a zero and T(256 - p) for a one.
+
+========  ====  ==================================================
+Token     Bits  Probabilities, first bit first
+========  ====  ==================================================
+CAT1      1     159
+CAT2      2     165, 145
+CAT3      3     173, 148, 140
+CAT4      4     176, 155, 140, 135
+CAT5      5     180, 157, 141, 134, 130
+CAT6      14    254, 254, 254, 252, 249, 243, 230, 196, 177, 153,
+                140, 133, 130, 129
+========  ====  ==================================================
+
+The rate is computed for every block, whatever final_pass holds. A block
+that mode decision codes as skipped costs none of it, and the skip flag's
+own cost is read from the tables.
 
 7. Performance
 ==============

@@ -515,6 +515,8 @@ package wv_pkg;
     logic                chroma;      // selects uv quantizers
     logic [QINDEX_W-1:0] qindex;
     logic                final_pass;  // coefficients go to the P bank
+    logic [1:0]          nz_ctx;      // first token context, above plus left nonzero
+    logic                is_inter;    // token tables of inter blocks
     logic [TQ_TAG_W-1:0] tag;
   } wv_tq_req_t;
 
