@@ -12,6 +12,8 @@ rtl/lf/wv_lf_pkg.sv
 rtl/tok/wv_tok_pkg.sv
 rtl/tok/wv_tok_scan_pkg.sv
 rtl/prob/wv_prob_pkg.sv
+rtl/prob/wv_prob_cost_pkg.sv
+rtl/prob/wv_prob_bitcost_pkg.sv
 rtl/bsw/wv_bsw_pkg.sv
 rtl/bsw/wv_bsw_rom_pkg.sv
 rtl/ctrl/wv_fctl_geom.sv
@@ -72,6 +74,8 @@ rtl/tok/wv_tok_wr.sv
 rtl/tok/wv_tok.sv
 rtl/prob/wv_prob_default_rom.sv
 rtl/prob/wv_prob_ctx_rule.sv
+rtl/prob/wv_prob_cost_tree.sv
+rtl/prob/wv_prob_cost.sv
 rtl/prob/wv_prob.sv
 rtl/bsw/wv_bool_enc.sv
 rtl/bsw/wv_bsw_pack.sv

@@ -113,7 +113,7 @@ The requests and what each does are listed below.
        that frame's pending context if it refreshes this index, the default
        if it resets this index, otherwise the saved context. The frame's own
        resets then apply, and the bit-cost tables are built (section 7.3).
-       ``prob_fctl_setup_done_o`` pulses 842 cycles after the request.
+       ``prob_fctl_setup_done_o`` pulses 839 cycles after the request.
    * - ``fctl_prob_end_i``
      - Copies the encode working set into a free pool slot as the pending
        context, records the frame's rules, and makes the encode working set
@@ -324,21 +324,24 @@ The tables are built at every setup, after the load of section 4, from the
 loaded encode working set. wv_prob_cost keeps its own copy of the
 probabilities it needs, written from the load stream, so the build reads
 nothing the rest of the engine uses. The build runs one job a cycle in the
-order below, and each job writes one context of every entry kind it builds.
+order below, and each job builds one context of one entry kind (the skip job
+builds all three skip contexts).
 
 ==========  ======  ==========================================
 Jobs        Count   Built
 ==========  ======  ==========================================
 0 to 575    576     coefficient contexts in flat order
-576 to 578  3       skip contexts
-579 to 594  16      partition contexts
-595 to 604  10      uv mode contexts
-605 to 704  100     y mode contexts
+576         1       skip contexts 0 to 2
+577 to 592  16      partition contexts
+593 to 602  10      uv mode contexts
+603 to 702  100     y mode contexts
 ==========  ======  ==========================================
 
-``prob_fctl_setup_done_o`` pulses once the last job is written, which is
-``SETUP_CYCLES`` = 842 cycles after ``fctl_prob_setup_i`` (130 for the load,
-705 jobs and 7 cycles of pipeline). This is charged to the frame's serial
+The first job starts in the cycle after the load ends, and a job is written
+six cycles after it starts (copy read, probability select, Pareto expansion,
+bit costs, pair sums, path sums). ``prob_fctl_setup_done_o`` pulses in the
+cycle the last job is written, 839 cycles after ``fctl_prob_setup_i`` (130 for
+the load and 709 for the build). This is charged to the frame's serial
 remainder. No unit may read a cost port between ``fctl_prob_setup_i`` and
 ``prob_fctl_setup_done_o``, and a read in that window returns an unspecified
 value. A stop ends the build, after which the tables are unspecified until

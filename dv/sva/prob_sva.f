@@ -1,1 +1,2 @@
 dv/sva/wv_prob_chk.sv
+dv/sva/wv_prob_cost_chk.sv

@@ -383,6 +383,10 @@ module wv_md_txb
   assign tq_req_o.chroma = (cmd_i.plane != PLANE_Y);
   assign tq_req_o.qindex = cmd_i.qindex;
   assign tq_req_o.final_pass = cmd_i.final_pass;
+
+  // Token context of the rate, not carried by the command yet
+  assign tq_req_o.nz_ctx = '0;
+  assign tq_req_o.is_inter = 1'b0;
   assign tq_req_o.tag = {cmd_i.final_pass, 5'(cmd_i.mode), cmd_i.plane};
 
   // ===========================================================================

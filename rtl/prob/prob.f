@@ -1,4 +1,8 @@
 rtl/prob/wv_prob_pkg.sv
+rtl/prob/wv_prob_cost_pkg.sv
+rtl/prob/wv_prob_bitcost_pkg.sv
 rtl/prob/wv_prob_default_rom.sv
 rtl/prob/wv_prob_ctx_rule.sv
+rtl/prob/wv_prob_cost_tree.sv
+rtl/prob/wv_prob_cost.sv
 rtl/prob/wv_prob.sv

@@ -4,6 +4,7 @@
 
 module wv_venc_top
   import wv_pkg::*;
+  import wv_prob_cost_pkg::BAND_COST_W;
 #(
     parameter bit TLAYER_EN = 1'b1,
     parameter bit ROI_EN    = 1'b1
@@ -310,6 +311,19 @@ module wv_venc_top
   logic                   [                       1:0][PROB_ADDR_W-1:0] bsw_prob_rd_addr;
   logic                   [                       1:0][            7:0] prob_bsw_rd_data;
 
+  // cost tables
+  logic                                                                 md_prob_cost_en;
+  logic                   [                      15:0]                  md_prob_cost_addr;
+  /* verilator lint_off UNUSEDSIGNAL */  // read once mode decision has its cost port
+  logic                   [                      15:0]                  prob_md_cost;
+  logic                   [                      15:0]                  prob_ie_cost;
+  logic                   [           BAND_COST_W-1:0]                  prob_tq_cost;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                                 ie_prob_cost_en;
+  logic                   [                      15:0]                  ie_prob_cost_addr;
+  logic                                                                 tq_prob_cost_en;
+  logic                   [                       6:0]                  tq_prob_cost_addr;
+
   // ===========================================================================
   // Memory engine (stage F source fetch, recon write, DMA clients)
   // ===========================================================================
@@ -580,8 +594,26 @@ module wv_venc_top
       .fctl_prob_discard_i   (fctl_discard),
       .bsw_prob_rd_en_i      (bsw_prob_rd_en),
       .bsw_prob_rd_addr_i    (bsw_prob_rd_addr),
-      .prob_bsw_rd_data_o    (prob_bsw_rd_data)
+      .prob_bsw_rd_data_o    (prob_bsw_rd_data),
+      .md_prob_cost_en_i     (md_prob_cost_en),
+      .md_prob_cost_addr_i   (md_prob_cost_addr),
+      .prob_md_cost_o        (prob_md_cost),
+      .ie_prob_cost_en_i     (ie_prob_cost_en),
+      .ie_prob_cost_addr_i   (ie_prob_cost_addr),
+      .prob_ie_cost_o        (prob_ie_cost),
+      .tq_prob_cost_en_i     (tq_prob_cost_en),
+      .tq_prob_cost_addr_i   (tq_prob_cost_addr),
+      .prob_tq_cost_o        (prob_tq_cost)
   );
+
+  // Mode decision and its transform unit have no cost read port yet. These
+  // reads stay idle until those ports are connected here.
+  assign md_prob_cost_en   = 1'b0;
+  assign md_prob_cost_addr = '0;
+  assign tq_prob_cost_en   = 1'b0;
+  assign tq_prob_cost_addr = '0;
+  assign ie_prob_cost_en   = 1'b0;
+  assign ie_prob_cost_addr = '0;
 
   // Counts are read by backward adaptation, which is not built yet
   assign prob_tok_cnt_en   = 1'b0;

@@ -10,6 +10,7 @@ module tb_prob_ctx;
 
   localparam int unsigned FRAMES = 160;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned SETUP_CYCLES = 839;  // load and cost table build
   localparam int DEFAULT_ID = -1;
 
   logic                                 clk;
@@ -43,7 +44,16 @@ module tb_prob_ctx;
       .fctl_prob_discard_i   (discard),
       .bsw_prob_rd_en_i      (rd_en),
       .bsw_prob_rd_addr_i    (rd_addr),
-      .prob_bsw_rd_data_o    (rd_data)
+      .prob_bsw_rd_data_o    (rd_data),
+      .md_prob_cost_en_i     (1'b0),
+      .md_prob_cost_addr_i   ('0),
+      .prob_md_cost_o        (),
+      .ie_prob_cost_en_i     (1'b0),
+      .ie_prob_cost_addr_i   ('0),
+      .prob_ie_cost_o        (),
+      .tq_prob_cost_en_i     (1'b0),
+      .tq_prob_cost_addr_i   ('0),
+      .prob_tq_cost_o        ()
   );
 
   initial clk = 1'b0;
@@ -189,11 +199,20 @@ module tb_prob_ctx;
   endtask
 
   task automatic load(input wv_frame_cfg_t cfg, output int expect_id);
+    int unsigned start;
     @(negedge clk);
     enc_cfg   = cfg;
     expect_id = expected_load(cfg);
-    pulse(setup);
+    @(negedge clk);
+    setup = 1'b1;
+    start = cycles;
+    @(negedge clk);
+    setup = 1'b0;
     while (!setup_done) @(negedge clk);
+    if (cycles - start != SETUP_CYCLES) begin
+      errors++;
+      $display("setup took %0d cycles, expected %0d", cycles - start, SETUP_CYCLES);
+    end
   endtask
 
   // ===========================================================================
