@@ -120,7 +120,9 @@ struct Item {
     // Block
     int mi_row = 0;
     int mi_col = 0;
-    int block_size = 0;    // 64, 32, 16, 8 or 4 for BLOCK_4X4
+    int block_size = 0;    // larger side, 4 for the sub-8x8 shapes
+    int width = 0;         // luma pixels, 4 or 8 inside the 8x8 of a sub-8x8 shape
+    int height = 0;
     int tx_size = 0;
     int uv_tx_size = 0;
     int skip = 0;
@@ -129,6 +131,7 @@ struct Item {
     int above_mode[4] = {0, 0, 0, 0};
     int left_mode[4] = {0, 0, 0, 0};
     int uv_mode = 0;
+    uint64_t distortion = 0;   // SSE of the coded transform blocks, all planes
     std::vector<TxBlock> tx_blocks;
 };
 
@@ -175,6 +178,29 @@ struct ProbContext {
     void set_defaults();
 };
 
+// ----------------------------------------------------------------------------
+// Bit-cost tables, in 1/256 bit, in the probability engine's address map
+// ----------------------------------------------------------------------------
+
+constexpr int kCostCoefBase      = 0;
+constexpr int kCostYModeBase     = 18432;
+constexpr int kCostUvModeBase    = 20032;
+constexpr int kCostPartitionBase = 20192;
+constexpr int kCostSkipBase      = 20256;
+constexpr int kCostEntries       = 20262;
+
+struct CostTables {
+    std::vector<uint16_t> entry;
+
+    void build(const ProbContext &context);
+    int at(int address) const { return entry[address]; }
+};
+
+int bit_cost(int probability, int bit);
+int intra_mode_cost(int mode, const uint8_t *probs);
+int token_cost(const uint8_t *p, int token, bool with_more);
+int token_of_level(int level);
+
 struct FrameState {
     FrameConfig config;
     Geometry geometry;
@@ -188,6 +214,7 @@ struct FrameState {
     std::vector<std::vector<SymRecord>> tile_records;
     std::vector<uint8_t> frame_bytes;
     ProbContext context;
+    CostTables costs;
     FILE *dump_candidates = nullptr;
     FILE *dump_ie_table = nullptr;
 };

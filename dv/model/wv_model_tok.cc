@@ -131,12 +131,16 @@ void tok_frame(FrameState &frame) {
 
             case Item::kBlock: {
                 out.push_back({kSymSkip, item.skip_ctx, item.skip});
-                const int sub_blocks = item.block_size == 4 ? 4 : 1;
-                for (int s = 0; s < sub_blocks; s++) {
+                // Sub-8x8 shapes code one mode per 4x4 column and row they split
+                const bool sub8x8 = item.width < 8 || item.height < 8;
+                for (int s = 0; s < (sub8x8 ? 4 : 1); s++) {
+                    if ((item.width == 8 && (s & 1)) || (item.height == 8 && (s & 2))) {
+                        continue;
+                    }
                     out.push_back({kSymKfYMode, item.above_mode[s] * 10 + item.left_mode[s],
                                    item.y_mode[s]});
                 }
-                out.push_back({kSymUvMode, item.y_mode[sub_blocks == 4 ? 3 : 0], item.uv_mode});
+                out.push_back({kSymUvMode, item.y_mode[3], item.uv_mode});
                 for (const TxBlock &block : item.tx_blocks) {
                     tokenize_tx_block(block, 0, out);
                 }

@@ -1,0 +1,193 @@
+// ============================================================================
+// wv_model_cost.cc : bit-cost tables from the frame's probabilities
+// ============================================================================
+
+#include <cmath>
+#include <cstring>
+
+#include "wv_model.h"
+
+namespace wv {
+
+// ----------------------------------------------------------------------------
+// Cost of one bool
+// ----------------------------------------------------------------------------
+
+int bit_cost(int probability, int bit) {
+    static int table[256];
+    static bool built = false;
+    if (!built) {
+        table[0] = 0;
+        for (int p = 1; p < 256; p++) {
+            table[p] = static_cast<int>(std::lround(-256.0 * std::log2(p / 256.0)));
+        }
+        built = true;
+    }
+    return table[bit ? 256 - probability : probability];
+}
+
+// ----------------------------------------------------------------------------
+// Intra mode tree
+// ----------------------------------------------------------------------------
+
+// Node i has children tree[2i] and tree[2i+1]; a value -m ends at mode m
+static const int kIntraModeTree[18] = {
+    -kDcPred,   2,
+    -kTmPred,   4,
+    -kVPred,    6,
+    8,          12,
+    -kHPred,    10,
+    -kD135Pred, -kD117Pred,
+    -kD45Pred,  14,
+    -kD63Pred,  16,
+    -kD153Pred, -kD207Pred,
+};
+
+static int tree_cost(const int *tree, int value, const uint8_t *probs, int node) {
+    for (int bit = 0; bit < 2; bit++) {
+        const int child = tree[node + bit];
+        if (child <= 0) {
+            if (-child == value) {
+                return bit_cost(probs[node >> 1], bit);
+            }
+        } else {
+            const int below = tree_cost(tree, value, probs, child);
+            if (below >= 0) {
+                return bit_cost(probs[node >> 1], bit) + below;
+            }
+        }
+    }
+    return -1;
+}
+
+int intra_mode_cost(int mode, const uint8_t *probs) {
+    return tree_cost(kIntraModeTree, mode, probs, 0);
+}
+
+// ----------------------------------------------------------------------------
+// Coefficient tokens
+// ----------------------------------------------------------------------------
+
+// Token t of 0 to 10 is ZERO, ONE, TWO, THREE, FOUR, CAT1 to CAT6
+int token_cost(const uint8_t *p, int token, bool with_more) {
+    int cost = with_more ? bit_cost(p[0], 1) : 0;
+    if (token == 0) {
+        return cost + bit_cost(p[1], 0);
+    }
+    cost += bit_cost(p[1], 1);
+    if (token == 1) {
+        return cost + bit_cost(p[2], 0);
+    }
+    cost += bit_cost(p[2], 1);
+    const uint8_t *q = kModelPareto8[p[2]];
+    if (token <= 4) {
+        cost += bit_cost(q[0], 0);
+        if (token == 2) {
+            return cost + bit_cost(q[1], 0);
+        }
+        return cost + bit_cost(q[1], 1) + bit_cost(q[2], token == 4);
+    }
+    cost += bit_cost(q[0], 1);
+    const int cat = token - 5;
+    if (cat <= 1) {
+        return cost + bit_cost(q[3], 0) + bit_cost(q[4], cat);
+    }
+    cost += bit_cost(q[3], 1);
+    if (cat <= 3) {
+        return cost + bit_cost(q[5], 0) + bit_cost(q[6], cat - 2);
+    }
+    return cost + bit_cost(q[5], 1) + bit_cost(q[7], cat - 4);
+}
+
+int token_of_level(int level) {
+    level = level < 0 ? -level : level;
+    if (level <= 4) return level;
+    if (level <= 6) return 5;
+    if (level <= 10) return 6;
+    if (level <= 18) return 7;
+    if (level <= 34) return 8;
+    if (level <= 66) return 9;
+    return 10;
+}
+
+// ----------------------------------------------------------------------------
+// Table in the read-port address map
+// ----------------------------------------------------------------------------
+
+void CostTables::build(const ProbContext &context) {
+    entry.assign(kCostEntries, 0);
+
+    // Coefficient contexts in the tokenizer's numbering
+    for (int ctx = 0; ctx < 576; ctx++) {
+        const int band_ctx = ctx % 36;
+        const int group = ctx / 36;
+        const uint8_t *p = context.coef[group >> 2][(group >> 1) & 1][group & 1][band_ctx / 6]
+                                       [band_ctx % 6];
+        entry[kCostCoefBase + ctx * 32] = static_cast<uint16_t>(bit_cost(p[0], 0));
+        for (int t = 0; t < 11; t++) {
+            entry[kCostCoefBase + ctx * 32 + 1 + t] = static_cast<uint16_t>(token_cost(p, t, true));
+            entry[kCostCoefBase + ctx * 32 + 17 + t] = static_cast<uint16_t>(token_cost(p, t, false));
+        }
+    }
+
+    // Keyframe modes
+    for (int above = 0; above < 10; above++) {
+        for (int left = 0; left < 10; left++) {
+            const uint8_t *probs = kf_y_mode_probs(above, left);
+            for (int m = 0; m < 10; m++) {
+                entry[kCostYModeBase + (above * 10 + left) * 16 + m] =
+                    static_cast<uint16_t>(intra_mode_cost(m, probs));
+            }
+        }
+    }
+    for (int y = 0; y < 10; y++) {
+        for (int m = 0; m < 10; m++) {
+            entry[kCostUvModeBase + y * 16 + m] =
+                static_cast<uint16_t>(intra_mode_cost(m, kf_uv_mode_probs(y)));
+        }
+    }
+
+    // Partitions and skip
+    for (int ctx = 0; ctx < 16; ctx++) {
+        const uint8_t *p = kKfPartitionProbs[ctx];
+        entry[kCostPartitionBase + ctx * 4 + 0] = static_cast<uint16_t>(bit_cost(p[0], 0));
+        entry[kCostPartitionBase + ctx * 4 + 1] =
+            static_cast<uint16_t>(bit_cost(p[0], 1) + bit_cost(p[1], 0));
+        entry[kCostPartitionBase + ctx * 4 + 2] =
+            static_cast<uint16_t>(bit_cost(p[0], 1) + bit_cost(p[1], 1) + bit_cost(p[2], 0));
+        entry[kCostPartitionBase + ctx * 4 + 3] =
+            static_cast<uint16_t>(bit_cost(p[0], 1) + bit_cost(p[1], 1) + bit_cost(p[2], 1));
+    }
+    for (int ctx = 0; ctx < 3; ctx++) {
+        for (int s = 0; s < 2; s++) {
+            entry[kCostSkipBase + ctx * 2 + s] = static_cast<uint16_t>(bit_cost(context.skip[ctx], s));
+        }
+    }
+}
+
+}  // namespace wv
+
+// ----------------------------------------------------------------------------
+// C entry point for unit testbenches
+// ----------------------------------------------------------------------------
+
+extern "C" {
+
+// Entry of the cost table built from the keyframe context (the defaults)
+int wv_model_cost_entry(int address) {
+    static wv::CostTables tables;
+    static bool built = false;
+    if (!built) {
+        wv::init_tables();
+        wv::ProbContext context;
+        context.set_defaults();
+        tables.build(context);
+        built = true;
+    }
+    if (address < 0 || address >= wv::kCostEntries) {
+        return -1;
+    }
+    return tables.entry[address];
+}
+
+}

@@ -1,0 +1,93 @@
+// ============================================================================
+// wv_model_md.h : block coding shared by the fixed walk and the search
+// ============================================================================
+
+#ifndef WV_MODEL_MD_H
+#define WV_MODEL_MD_H
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "wv_model.h"
+
+namespace wv {
+
+// ----------------------------------------------------------------------------
+// Above and left context arrays
+// ----------------------------------------------------------------------------
+
+struct MdContext {
+    std::vector<uint8_t> above_part;
+    std::vector<uint8_t> above_skip;
+    std::vector<uint8_t> above_mode;
+    std::vector<uint8_t> above_nz[3];
+    uint8_t left_part[8];
+    uint8_t left_skip[8];
+    uint8_t left_mode[16];
+    uint8_t left_nz[3][16];
+
+    void reset_above(const Geometry &geometry);
+    void reset_left();
+};
+
+// ----------------------------------------------------------------------------
+// Block shapes and costs
+// ----------------------------------------------------------------------------
+
+enum Partition {
+    kPartNone  = 0,
+    kPartHorz  = 1,
+    kPartVert  = 2,
+    kPartSplit = 3,
+};
+
+// Distortion is the SSE of every coded transform block of the block, luma
+// and chroma. Rate is in 1/256 bit.
+struct BlockCost {
+    uint64_t distortion = 0;
+    int64_t rate = 0;
+};
+
+// Pixel areas of the three planes, for trying alternatives of one node
+struct AreaStore {
+    int x = 0;
+    int y = 0;
+    int size = 0;
+    std::vector<uint8_t> planes[3];
+
+    void save(const Picture &picture, int luma_x, int luma_y, int luma_size);
+    void restore(Picture &picture) const;
+};
+
+// Codes one block of width x height luma pixels (4 and 8 for the sub-8x8
+// shapes inside their 8x8) at its mi position, deciding its modes, and
+// updates the contexts, the recon and the loop filter list.
+bool md_code_block(FrameState &frame, MdContext &ctx, int mi_row, int mi_col, int width,
+                   int height, Item &item, BlockCost &cost, std::string &error);
+
+// Partition item of a visited node, with its context and code
+Item md_partition_item(const FrameState &frame, const MdContext &ctx, int level, int mi_row,
+                       int mi_col, int partition);
+
+// Rate of a partition symbol, 0 where nothing is coded
+int md_partition_rate(const CostTables &costs, const Item &part);
+
+// Rates in 1/256 bit (wv_model_rate.cc)
+int64_t txb_rate(const CostTables &costs, const int16_t *level, int tx_size, int tx_type,
+                 int plane, int nz_ctx, int eob);
+int64_t block_mode_rate(const CostTables &costs, const Item &block);
+int64_t block_rate(const CostTables &costs, const Item &block);
+int64_t items_rate(const CostTables &costs, const std::vector<Item> &items);
+
+// Lambda and D + lambda x R (wv_model_search.cc)
+int64_t rd_lambda(int qindex);
+int64_t rd_cost(uint64_t distortion, int64_t rate, int64_t lambda);
+
+// Partition search of one SB (wv_model_search.cc)
+bool search_sb(FrameState &frame, MdContext &ctx, int sb_row, int sb_col,
+               std::vector<Item> &items, std::string &error);
+
+}  // namespace wv
+
+#endif
