@@ -94,3 +94,10 @@ model_dpi_FILES := dv/model/model_dpi.f
 model_dpi_TOP   := tb_model_dpi
 model_dpi_CSRC  := $(MODEL_DPI_SRCS)
 model_dpi_SEED  := 1
+
+# ============================================================================
+# Search quality against the exhaustive search, outside CI
+# ============================================================================
+.PHONY: search-quality
+search-quality: $(MODEL_BIN)
+	dv/tests/search_quality.sh $(MODEL_BIN) $(BUILD)/search_quality $(or $(JOBS),2)

@@ -48,6 +48,8 @@ struct FrameConfig {
     int dump_ie_table = 0;
     int dump_levels = 0;
     int dump_counts = 0;
+    int search_exhaustive = 0;
+    int search_report = 0;
     std::string dump_prefix;
 };
 
@@ -87,6 +89,12 @@ void store_recon_buffer(const Picture &recon, const Geometry &geometry, std::vec
 // ----------------------------------------------------------------------------
 // Intra estimation output
 // ----------------------------------------------------------------------------
+
+// One entry of the candidate table: three modes in increasing cost
+struct IeEntry {
+    int mode[3];
+    int cost[3];
+};
 
 struct BlockCandidates {
     int luma[4][3];    // one set, or one per sub-block of a BLOCK_4X4
@@ -182,18 +190,21 @@ struct ProbContext {
 // Bit-cost tables, in 1/256 bit, in the probability engine's address map
 // ----------------------------------------------------------------------------
 
-constexpr int kCostCoefBase      = 0;
-constexpr int kCostYModeBase     = 18432;
-constexpr int kCostUvModeBase    = 20032;
-constexpr int kCostPartitionBase = 20192;
-constexpr int kCostSkipBase      = 20256;
-constexpr int kCostEntries       = 20262;
+constexpr int kCostCoefBase          = 0;
+constexpr int kCostYModeBase         = 18432;
+constexpr int kCostUvModeBase        = 20032;
+constexpr int kCostPartitionBase     = 20192;
+constexpr int kCostSkipBase          = 20256;
+constexpr int kCostPartitionEdgeBase = 20288;
+constexpr int kCostEntries           = 20352;
 
 struct CostTables {
     std::vector<uint16_t> entry;
 
     void build(const ProbContext &context);
     int at(int address) const { return entry[address]; }
+    static int coef_component(const ProbContext &context, int slice, int band, int ctx,
+                              int component);
 };
 
 int bit_cost(int probability, int bit);
@@ -224,6 +235,8 @@ void gather_edge(const Plane &plane, const Geometry &geometry, int p, int x, int
 void ie_dump_sb(const FrameState &frame, int sb_row, int sb_col, FILE *file);
 bool ie_candidates(const FrameState &frame, int mi_row, int mi_col, int block_size,
                    BlockCandidates &candidates, std::string &error);
+void ie_luma_entry(const FrameState &frame, int x, int y, int size, IeEntry &entry);
+void ie_chroma_entry(const FrameState &frame, int x, int y, int luma_size, IeEntry &entry);
 bool md_encode_frame(FrameState &frame, std::string &error);
 int lf_level_from_qindex(int qindex, bool keyframe, bool &defined);
 void prob_setup_frame(FrameState &frame);

@@ -163,6 +163,32 @@ void CostTables::build(const ProbContext &context) {
             entry[kCostSkipBase + ctx * 2 + s] = static_cast<uint16_t>(bit_cost(context.skip[ctx], s));
         }
     }
+
+    // Partitions at a frame edge: one bit at node 1 or node 2
+    for (int ctx = 0; ctx < 16; ctx++) {
+        const uint8_t *p = kKfPartitionProbs[ctx];
+        entry[kCostPartitionEdgeBase + ctx * 4 + 0] = static_cast<uint16_t>(bit_cost(p[1], 0));
+        entry[kCostPartitionEdgeBase + ctx * 4 + 1] = static_cast<uint16_t>(bit_cost(p[1], 1));
+        entry[kCostPartitionEdgeBase + ctx * 4 + 2] = static_cast<uint16_t>(bit_cost(p[2], 0));
+        entry[kCostPartitionEdgeBase + ctx * 4 + 3] = static_cast<uint16_t>(bit_cost(p[2], 1));
+    }
+}
+
+// Coefficient components of one context: eob, more, zero, nonzero, one,
+// above_one, then the tails of TWO to CAT6 from node 3
+int CostTables::coef_component(const ProbContext &context, int slice, int band, int ctx,
+                               int component) {
+    const uint8_t *p = context.coef[slice >> 2][(slice >> 1) & 1][slice & 1][band][ctx];
+    switch (component) {
+    case 0: return bit_cost(p[0], 0);
+    case 1: return bit_cost(p[0], 1);
+    case 2: return bit_cost(p[1], 0);
+    case 3: return bit_cost(p[1], 1);
+    case 4: return bit_cost(p[2], 0);
+    case 5: return bit_cost(p[2], 1);
+    default:
+        return token_cost(p, component - 4, false) - bit_cost(p[1], 1) - bit_cost(p[2], 1);
+    }
 }
 
 }  // namespace wv
@@ -173,21 +199,37 @@ void CostTables::build(const ProbContext &context) {
 
 extern "C" {
 
-// Entry of the cost table built from the keyframe context (the defaults)
-int wv_model_cost_entry(int address) {
-    static wv::CostTables tables;
+static const wv::ProbContext &keyframe_context() {
+    static wv::ProbContext context;
     static bool built = false;
     if (!built) {
         wv::init_tables();
-        wv::ProbContext context;
         context.set_defaults();
-        tables.build(context);
         built = true;
     }
-    if (address < 0 || address >= wv::kCostEntries) {
-        return -1;
+    return context;
+}
+
+// Entry of the mode decision cost port of a keyframe, by its address map.
+// Coefficient addresses and unlisted ones read 0.
+int wv_model_cost_entry(int address) {
+    static wv::CostTables tables;
+    if (tables.entry.empty()) {
+        tables.build(keyframe_context());
+    }
+    if (address < wv::kCostYModeBase || address >= wv::kCostEntries) {
+        return 0;
     }
     return tables.entry[address];
+}
+
+// Coefficient component of a keyframe, as the transform unit port returns it
+int wv_model_cost_coef(int slice, int band, int ctx, int component) {
+    if (slice < 0 || slice > 15 || band < 0 || band > 5 || ctx < 0 || ctx > 5 ||
+        (band == 0 && ctx > 2) || component < 0 || component > 14) {
+        return -1;
+    }
+    return wv::CostTables::coef_component(keyframe_context(), slice, band, ctx, component);
 }
 
 }

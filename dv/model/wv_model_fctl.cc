@@ -156,6 +156,8 @@ bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, st
         {"dump_ie_table", &config.dump_ie_table},
         {"dump_levels", &config.dump_levels},
         {"dump_counts", &config.dump_counts},
+        {"search_exhaustive", &config.search_exhaustive},
+        {"search_report", &config.search_report},
     };
 
     std::string line;
@@ -449,7 +451,7 @@ int encode_files(const std::string &config_path, const std::string &input_path,
     const FrameConfig &config = configs.front();
     if (!config.dump_prefix.empty()) {
         for (const char *suffix : {".cand.txt", ".items.txt", ".sym.txt", ".ietable.txt",
-                                   ".counts.txt"}) {
+                                   ".counts.txt", ".search.txt"}) {
             std::remove((config.dump_prefix + suffix).c_str());
         }
     }

@@ -10,7 +10,14 @@
 
 namespace wv {
 
-static const int kModeRate[10] = {4, 8, 8, 16, 16, 16, 16, 16, 16, 12};
+// Mode rates in quarter bits, at the one fixed context each of stage E
+static int luma_rate(const FrameState &frame, int mode) {
+    return frame.costs.at(kCostYModeBase + mode) >> 6;
+}
+
+static int chroma_rate(const FrameState &frame, int mode) {
+    return frame.costs.at(kCostUvModeBase + mode) >> 6;
+}
 
 // ----------------------------------------------------------------------------
 // Edges from a picture, as the decoder would gather them
@@ -144,7 +151,7 @@ static void luma_candidates(const FrameState &frame, int x, int y, int size, int
     const int tx = std::min(size, 32);
     int cost[10];
     for (int m = 0; m < 10; m++) {
-        cost[m] = kModeRate[m];
+        cost[m] = luma_rate(frame, m);
     }
     for (int ty = 0; ty < size; ty += tx) {
         for (int tx0 = 0; tx0 < size; tx0 += tx) {
@@ -204,7 +211,7 @@ void ie_dump_sb(const FrameState &frame, int sb_row, int sb_col, FILE *file) {
             for (int x = 0; x < per_row; x++) {
                 int cost[10];
                 for (int m = 0; m < 10; m++) {
-                    cost[m] = kModeRate[m];
+                    cost[m] = chroma_rate(frame, m);
                 }
                 for (int p = 1; p < 3; p++) {
                     int satd[10];
@@ -220,6 +227,37 @@ void ie_dump_sb(const FrameState &frame, int sb_row, int sb_col, FILE *file) {
                              cost[cand[0]], cand[1], cost[cand[1]], cand[2], cost[cand[2]]);
             }
         }
+    }
+}
+
+// ----------------------------------------------------------------------------
+// Entries of the candidate table with their costs
+// ----------------------------------------------------------------------------
+
+void ie_luma_entry(const FrameState &frame, int x, int y, int size, IeEntry &entry) {
+    int cost[10];
+    const int extra = (size == 4 && !((x >> 2) & 1)) ? 4 : 0;
+    luma_candidates(frame, x, y, size, extra, entry.mode, cost);
+    for (int k = 0; k < 3; k++) {
+        entry.cost[k] = cost[entry.mode[k]];
+    }
+}
+
+void ie_chroma_entry(const FrameState &frame, int x, int y, int luma_size, IeEntry &entry) {
+    int cost[10];
+    for (int m = 0; m < 10; m++) {
+        cost[m] = chroma_rate(frame, m);
+    }
+    for (int p = 1; p < 3; p++) {
+        int satd[10];
+        tx_block_satd(frame, p, x / 2, y / 2, std::max(luma_size, 8) / 2, 0, satd);
+        for (int m = 0; m < 10; m++) {
+            cost[m] += satd[m];
+        }
+    }
+    pick_three(cost, entry.mode);
+    for (int k = 0; k < 3; k++) {
+        entry.cost[k] = cost[entry.mode[k]];
     }
 }
 
@@ -266,7 +304,7 @@ bool ie_candidates(const FrameState &frame, int mi_row, int mi_col, int block_si
     const int n = luma_size / 2;
     int chroma_cost[10];
     for (int m = 0; m < 10; m++) {
-        chroma_cost[m] = kModeRate[m];
+        chroma_cost[m] = chroma_rate(frame, m);
     }
     for (int p = 1; p < 3; p++) {
         int satd[10];

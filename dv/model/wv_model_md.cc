@@ -5,6 +5,7 @@
 #include "wv_model_md.h"
 
 #include <algorithm>
+#include <cstdio>
 #include <cstring>
 
 #include "wv_model_pred.h"
@@ -562,6 +563,28 @@ bool md_encode_frame(FrameState &frame, std::string &error) {
             sb.items.push_back(end);
             frame.sbs.push_back(std::move(sb));
         }
+    }
+
+    // Frame cost for the search-quality figures
+    if (frame.config.search_report && !frame.config.dump_prefix.empty()) {
+        uint64_t distortion = 0;
+        int64_t rate = 0;
+        for (const SbItems &sb : frame.sbs) {
+            for (const Item &item : sb.items) {
+                distortion += item.distortion;
+            }
+            rate += items_rate(frame.costs, sb.items);
+        }
+        FILE *file = std::fopen((frame.config.dump_prefix + ".search.txt").c_str(), "a");
+        if (!file) {
+            error = "cannot write " + frame.config.dump_prefix + ".search.txt";
+            return false;
+        }
+        std::fprintf(file, "tag=%d qindex=%d exhaustive=%d distortion=%llu rate=%lld cost=%lld\n",
+                     frame.config.tag, frame.qindex, frame.config.search_exhaustive,
+                     static_cast<unsigned long long>(distortion), static_cast<long long>(rate),
+                     static_cast<long long>(rd_cost(distortion, rate, rd_lambda(frame.qindex))));
+        std::fclose(file);
     }
     return true;
 }
