@@ -73,9 +73,11 @@ Item md_partition_item(const FrameState &frame, const MdContext &ctx, int level,
 // Rate of a partition symbol, 0 where nothing is coded
 int md_partition_rate(const CostTables &costs, const Item &part);
 
-// Rates in 1/256 bit (wv_model_rate.cc)
+// Rates in 1/256 bit (wv_model_rate.cc). The coefficient rate of a
+// transform block saturates as the transform unit's rate field does.
+constexpr int64_t kTxbRateMax = (1 << 20) - 1;
 int64_t txb_rate(const CostTables &costs, const int16_t *level, int tx_size, int tx_type,
-                 int plane, int nz_ctx, int eob);
+                 int plane, int nz_ctx, int eob, int is_inter);
 int64_t block_mode_rate(const CostTables &costs, const Item &block);
 int64_t block_rate(const CostTables &costs, const Item &block);
 int64_t items_rate(const CostTables &costs, const std::vector<Item> &items);

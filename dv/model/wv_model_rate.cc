@@ -64,10 +64,10 @@ static int level_bits_rate(int level) {
 }
 
 int64_t txb_rate(const CostTables &costs, const int16_t *level, int tx_size, int tx_type,
-                 int plane, int nz_ctx, int eob) {
+                 int plane, int nz_ctx, int eob, int is_inter) {
     const int count = 16 << (2 * tx_size);
     const ScanOrder &order = scan_order(tx_size, tx_type);
-    const int base = (tx_size * 2 + (plane ? 1 : 0)) * 2;
+    const int base = (tx_size * 2 + (plane ? 1 : 0)) * 2 + is_inter;
 
     auto context_at = [&](int c) {
         if (c == 0) {
@@ -91,7 +91,7 @@ int64_t txb_rate(const CostTables &costs, const int16_t *level, int tx_size, int
         const int ctx = (base * 6 + band_of(tx_size, eob)) * 6 + context_at(eob);
         rate += costs.at(kCostCoefBase + ctx * 32);
     }
-    return rate;
+    return std::min<int64_t>(rate, kTxbRateMax);
 }
 
 // ----------------------------------------------------------------------------
@@ -134,7 +134,7 @@ int64_t block_rate(const CostTables &costs, const Item &block) {
     int64_t rate = block_mode_rate(costs, block);
     for (const TxBlock &tb : block.tx_blocks) {
         rate += txb_rate(costs, tb.level.data(), tb.tx_size, tb.tx_type, tb.plane, tb.nz_ctx,
-                         tb.eob);
+                         tb.eob, 0);
     }
     return rate;
 }
@@ -159,8 +159,10 @@ int64_t items_rate(const CostTables &costs, const std::vector<Item> &items) {
 
 extern "C" {
 
-// Rate of one transform block under the keyframe tables, levels in raster order
-int wv_model_txb_rate(int tx_size, int tx_type, int plane, int nz_ctx, const short *levels) {
+// Rate field of the transform unit for one block under the keyframe tables,
+// levels in raster order. Returns -1 for a field out of range.
+int wv_model_txb_rate(int tx_size, int tx_type, int plane, int nz_ctx, int is_inter,
+                      const short *levels) {
     static wv::CostTables tables;
     static bool built = false;
     if (!built) {
@@ -170,7 +172,8 @@ int wv_model_txb_rate(int tx_size, int tx_type, int plane, int nz_ctx, const sho
         tables.build(context);
         built = true;
     }
-    if (tx_size < 0 || tx_size > 3 || tx_type < 0 || tx_type > 3 || nz_ctx < 0 || nz_ctx > 2) {
+    if (tx_size < 0 || tx_size > 3 || tx_type < 0 || tx_type > 3 || nz_ctx < 0 || nz_ctx > 2 ||
+        is_inter < 0 || is_inter > 1) {
         return -1;
     }
     const int count = 16 << (2 * tx_size);
@@ -183,7 +186,7 @@ int wv_model_txb_rate(int tx_size, int tx_type, int plane, int nz_ctx, const sho
         }
     }
     return static_cast<int>(wv::txb_rate(tables, reinterpret_cast<const int16_t *>(levels),
-                                         tx_size, tx_type, plane, nz_ctx, eob));
+                                         tx_size, tx_type, plane, nz_ctx, eob, is_inter));
 }
 
 }
