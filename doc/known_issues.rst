@@ -103,7 +103,9 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - Each lane takes its level from the filter entry that the decoder reads, which matches the decoder
        while all blocks share one level. Per-block levels are not tested.
    * - Intra estimation rate
-     - The per-mode rate is a fixed table, not derived from probabilities.
+     - The per-mode rate comes from the frame's cost tables at one fixed context (DC_PRED above and to
+       the left, uv after DC_PRED), because stage E runs ahead of the final modes. Its scale (quarter
+       bits) does not follow qindex.
    * - Intra estimation storage
      - Two 16x64 luma column stores are flop arrays.
    * - Independence of unit references

@@ -372,11 +372,17 @@ ie_reset     tb_ie       A reset in the middle of the first SB, with every
                          random frame started in the first cycle after it.
 ===========  ==========  =====================================================
 
+In every test the cost port is served by a model of two cycles of latency
+whose twenty entries are random (0 now and then, up to 14,336), and every
+other address reads 0. The testbench checks that each frame start makes
+exactly twenty reads, and the reference takes the rates from the entries.
+
 The bound checkers (wv_intra_pred_chk, wv_ie_chk, wv_ie_cost_chk) check the
 request and beat handshakes, the beats per block of the predictor, the source
 bank reads and releases, the lockstep of the five predictor and SATD units,
 the alignment of source and prediction beats, the selection slot of the
-64x64 block and the number of table writes.
+64x64 block, the number of table writes, the twenty rate reads after a frame
+start and that no cost is formed while they run.
 
 8. Known limitations
 ====================

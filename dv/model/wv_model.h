@@ -48,6 +48,8 @@ struct FrameConfig {
     int dump_ie_table = 0;
     int dump_levels = 0;
     int dump_counts = 0;
+    int search_exhaustive = 0;
+    int search_report = 0;
     std::string dump_prefix;
 };
 
@@ -88,6 +90,12 @@ void store_recon_buffer(const Picture &recon, const Geometry &geometry, std::vec
 // Intra estimation output
 // ----------------------------------------------------------------------------
 
+// One entry of the candidate table: three modes in increasing cost
+struct IeEntry {
+    int mode[3];
+    int cost[3];
+};
+
 struct BlockCandidates {
     int luma[4][3];    // one set, or one per sub-block of a BLOCK_4X4
     int chroma[3];
@@ -120,7 +128,9 @@ struct Item {
     // Block
     int mi_row = 0;
     int mi_col = 0;
-    int block_size = 0;    // 64, 32, 16, 8 or 4 for BLOCK_4X4
+    int block_size = 0;    // larger side, 4 for the sub-8x8 shapes
+    int width = 0;         // luma pixels, 4 or 8 inside the 8x8 of a sub-8x8 shape
+    int height = 0;
     int tx_size = 0;
     int uv_tx_size = 0;
     int skip = 0;
@@ -129,6 +139,7 @@ struct Item {
     int above_mode[4] = {0, 0, 0, 0};
     int left_mode[4] = {0, 0, 0, 0};
     int uv_mode = 0;
+    uint64_t distortion = 0;   // SSE of the coded transform blocks, all planes
     std::vector<TxBlock> tx_blocks;
 };
 
@@ -175,6 +186,32 @@ struct ProbContext {
     void set_defaults();
 };
 
+// ----------------------------------------------------------------------------
+// Bit-cost tables, in 1/256 bit, in the probability engine's address map
+// ----------------------------------------------------------------------------
+
+constexpr int kCostCoefBase          = 0;
+constexpr int kCostYModeBase         = 18432;
+constexpr int kCostUvModeBase        = 20032;
+constexpr int kCostPartitionBase     = 20192;
+constexpr int kCostSkipBase          = 20256;
+constexpr int kCostPartitionEdgeBase = 20288;
+constexpr int kCostEntries           = 20352;
+
+struct CostTables {
+    std::vector<uint16_t> entry;
+
+    void build(const ProbContext &context);
+    int at(int address) const { return entry[address]; }
+    static int coef_component(const ProbContext &context, int slice, int band, int ctx,
+                              int component);
+};
+
+int bit_cost(int probability, int bit);
+int intra_mode_cost(int mode, const uint8_t *probs);
+int token_cost(const uint8_t *p, int token, bool with_more);
+int token_of_level(int level);
+
 struct FrameState {
     FrameConfig config;
     Geometry geometry;
@@ -188,6 +225,7 @@ struct FrameState {
     std::vector<std::vector<SymRecord>> tile_records;
     std::vector<uint8_t> frame_bytes;
     ProbContext context;
+    CostTables costs;
     FILE *dump_candidates = nullptr;
     FILE *dump_ie_table = nullptr;
 };
@@ -197,6 +235,8 @@ void gather_edge(const Plane &plane, const Geometry &geometry, int p, int x, int
 void ie_dump_sb(const FrameState &frame, int sb_row, int sb_col, FILE *file);
 bool ie_candidates(const FrameState &frame, int mi_row, int mi_col, int block_size,
                    BlockCandidates &candidates, std::string &error);
+void ie_luma_entry(const FrameState &frame, int x, int y, int size, IeEntry &entry);
+void ie_chroma_entry(const FrameState &frame, int x, int y, int luma_size, IeEntry &entry);
 bool md_encode_frame(FrameState &frame, std::string &error);
 int lf_level_from_qindex(int qindex, bool keyframe, bool &defined);
 void prob_setup_frame(FrameState &frame);

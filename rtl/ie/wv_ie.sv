@@ -28,7 +28,11 @@ module wv_ie
     input  logic                                       md_ie_cand_done_i,
     input  logic          [           CAND_ADDR_W-1:0] md_ie_cand_addr_i,
     input  logic                                       md_ie_cand_en_i,
-    output wv_ie_cand_t                                ie_md_cand_data_o
+    output wv_ie_cand_t                                ie_md_cand_data_o,
+    // cost tables
+    output logic                                       ie_prob_cost_en_o,
+    output logic          [                      15:0] ie_prob_cost_addr_o,
+    input  logic          [                      15:0] prob_ie_cost_i
 );
 
   localparam int unsigned LOAD_WORDS = SRC_BANK_WORDS;
@@ -526,15 +530,19 @@ module wv_ie
   wv_ie_cand_t                    table_data;
 
   wv_ie_cost u_cost (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear),
-      .satd_valid_i(&satd_valid),
-      .satd_i      (satd),
-      .satd_tag_i  (satd_tag[0]),
-      .wr_en_o     (table_we),
-      .wr_entry_o  (table_entry),
-      .wr_data_o   (table_data)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (clear),
+      .start_i            (fctl_ie_pipe_start_i),
+      .ie_prob_cost_en_o  (ie_prob_cost_en_o),
+      .ie_prob_cost_addr_o(ie_prob_cost_addr_o),
+      .prob_ie_cost_i     (prob_ie_cost_i),
+      .satd_valid_i       (&satd_valid),
+      .satd_i             (satd),
+      .satd_tag_i         (satd_tag[0]),
+      .wr_en_o            (table_we),
+      .wr_entry_o         (table_entry),
+      .wr_data_o          (table_data)
   );
 
   // ===========================================================================

@@ -316,11 +316,11 @@ module wv_venc_top
   logic                   [                      15:0]                  md_prob_cost_addr;
   /* verilator lint_off UNUSEDSIGNAL */  // read once mode decision has its cost port
   logic                   [                      15:0]                  prob_md_cost;
-  logic                   [                      15:0]                  prob_ie_cost;
   logic                   [           BAND_COST_W-1:0]                  prob_tq_cost;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                                 ie_prob_cost_en;
   logic                   [                      15:0]                  ie_prob_cost_addr;
+  logic                   [                      15:0]                  prob_ie_cost;
   logic                                                                 tq_prob_cost_en;
   logic                   [                       6:0]                  tq_prob_cost_addr;
 
@@ -479,7 +479,10 @@ module wv_venc_top
       .md_ie_cand_done_i   (md_ie_cand_done),
       .md_ie_cand_addr_i   (md_ie_cand_addr),
       .md_ie_cand_en_i     (md_ie_cand_en),
-      .ie_md_cand_data_o   (ie_md_cand_data)
+      .ie_md_cand_data_o   (ie_md_cand_data),
+      .ie_prob_cost_en_o   (ie_prob_cost_en),
+      .ie_prob_cost_addr_o (ie_prob_cost_addr),
+      .prob_ie_cost_i      (prob_ie_cost)
   );
 
   // ===========================================================================
@@ -612,8 +615,6 @@ module wv_venc_top
   assign md_prob_cost_addr = '0;
   assign tq_prob_cost_en   = 1'b0;
   assign tq_prob_cost_addr = '0;
-  assign ie_prob_cost_en   = 1'b0;
-  assign ie_prob_cost_addr = '0;
 
   // Counts are read by backward adaptation, which is not built yet
   assign prob_tok_cnt_en   = 1'b0;
