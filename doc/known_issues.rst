@@ -22,7 +22,7 @@ The following table lists the failing tests and the targets that the block misse
      - Reason
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction before predicting the next,
-       so the transform unit's 20-cycle short path sets the pace: 10,980 cycles per SB in
+       so the transform unit's 23-cycle short path sets the pace: 11,940 cycles per SB in
        ``md_tq_p4_128x128`` against the stage's 8,000 mean. Larger fixed sizes are within budget.
    * - Clock of 600 MHz (1,667 ps) in trial synthesis, first attempt
      - ``make synth`` misses the period register to register in wv_md with wv_tq (-283 ps, forward
@@ -58,9 +58,9 @@ The following features of the requirements are not built yet.
    * - Partition search, HORZ and VERT, the budget guard
      - Mode decision codes the descriptor's fixed partition only. The guard's deterministic allowance
        rule is in the microarchitecture document.
-   * - Cost tables and coefficient rate
-     - The probability engine defines the read port only. The transform unit's rate field is zero and
-       no decision uses it.
+   * - Mode decision cost reads
+     - The cost tables and the coefficient rate are built, but mode decision has no cost read port
+       yet, so the probability engine's md port is idle at the top and no decision uses the rate.
    * - Backward adaptation and compressed-header updates
      - Counts are kept by the tokenizer and not read. Frames must use refresh_frame_context 0 or
        frame_parallel_decoding_mode 1.
@@ -115,6 +115,17 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Formal depths
      - The command queue order proof is bounded at 32 cycles and does not reach a full queue. The
        shadow port proof covers one frame. The AXI progress bound is combined from two proofs.
+   * - Coefficient rate size and timing
+     - The rate unit holds about 36,000 flops (four scan-ordered token stores and two slices of
+       components) and sums up to fourteen extra-bit costs a lane in one stage. It has not been
+       synthesized.
+   * - Coefficient rate slices
+     - Two slices of components are held. A block whose slice is not held waits nine cycles for a
+       load, so a stream that changes among three or more slices block by block runs below the unit's
+       throughput. Fixed partitions use two slices.
+   * - Cost table memory
+     - The coefficient components take 96 words of 1,188 bits (about 14 KB) in macros, above the share
+       the memory inventory of the architecture left for cost tables.
    * - Scan tables held twice
      - The transform unit and the tokenizer each carry their own generated copy of the VP9 scan tables.
        One shared package would serve both.

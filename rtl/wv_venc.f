@@ -14,6 +14,7 @@ rtl/tok/wv_tok_scan_pkg.sv
 rtl/prob/wv_prob_pkg.sv
 rtl/prob/wv_prob_cost_pkg.sv
 rtl/prob/wv_prob_bitcost_pkg.sv
+rtl/tq/wv_tq_rate_pkg.sv
 rtl/bsw/wv_bsw_pkg.sv
 rtl/bsw/wv_bsw_rom_pkg.sv
 rtl/ctrl/wv_fctl_geom.sv
@@ -63,6 +64,10 @@ rtl/tq/wv_tq_short_fwd.sv
 rtl/tq/wv_tq_short_inv.sv
 rtl/tq/wv_tq_short.sv
 rtl/tq/wv_tq_order.sv
+rtl/tq/wv_tq_rate_store.sv
+rtl/tq/wv_tq_rate_scan.sv
+rtl/tq/wv_tq_rate_sum.sv
+rtl/tq/wv_tq_rate.sv
 rtl/tq/wv_tq.sv
 rtl/lf/wv_lf_lane.sv
 rtl/lf/wv_lf_mask.sv

@@ -436,9 +436,27 @@ byte on every eighth frame, word 0 otherwise). The test passes in the
 simulator and in Verilator. wv_prob_chk asserts that the saved contexts
 change only in a commit cycle, that a commit has a pending context with the
 same rules, and that a capture never writes a slot a saved context points
-at. dv/formal/prob proves without a bound (abc pdr) that the saved contexts
+at.
+
+prob_cost (dv/units/prob) drives wv_prob_cost alone with eight contexts of
+random probabilities (1, 128 and 255 made common), alternating intra and
+inter frames, and a stop in the middle of the third build followed by the
+same load. After each build it reads every address from 18000 to 20400 back
+to back and 2,000 random addresses through the md port, the twenty intra
+estimation entries and 40 other addresses through the ie port, and all 96
+band words through the tq port, and compares them with a reference written
+from section 7 (dv/units/prob/prob_cost_ref.cc, which computes the bit cost
+from the logarithm rather than from the table, but takes the keyframe and
+Pareto tables from the same typed-in source as the RTL). It also checks that the
+build takes 709 cycles from the end of the load. prob_ctx checks that setup
+takes 839 cycles. wv_prob_cost_chk asserts that no port is read during a
+build, that every build runs 703 jobs and that a build starts only after the
+last one ended.
+
+dv/formal/prob proves without a bound (abc pdr) that the saved contexts
 change only in the cycle after a commit and that no pool write reaches a
-slot a saved or pending context holds. It passes on this version.
+slot a saved or pending context holds. The proof was not run again after
+the cost tables were added.
 
 9 Work not built
 ================

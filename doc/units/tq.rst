@@ -100,24 +100,35 @@ not shown before the last recon beat of its block is on offer.
 -------------
 
 The rate of section 6.1 is computed by wv_tq_rate from the level beats as the
-consumer takes them, so it needs no copy of the levels. A first pass runs in
-raster order, one beat a cycle. It forms every position's token and energy,
-its context from the energies of its own beat and of the beat before, and the
-sign and extra-bit costs, which depend on the level alone. Token and context
-are written into a store in scan order, whose wiring is fixed for each size
-and scan, because the more-coefficients rule and the end of block need the
-whole block. A second pass reads the store 32 scan positions a cycle, looks
-up each position's components by context among the six contexts of its band,
-and sums the terms of section 6.1. The store is double-buffered, so one block
-runs its second pass while the next runs its first.
+two paths deliver them in request order. The beats then wait for the
+consumer in a RAM FIFO of 64 beats of their own, so a consumer that takes
+levels block by block never holds up the rate of a later block. A raster pass takes
+one beat a cycle. It forms every position's token and energy, its context
+from the energies of its own beat and of the last row of the beat before, and
+the sign and extra-bit costs, which depend on the level alone. Token and
+context are written into a store in scan order, whose wiring is fixed for
+each size and scan, and the end of block is found in the same stage. The
+more-coefficients rule and the end of block need the whole block, so a scan
+pass then reads the store 32 scan positions a cycle, up to the chunk that
+holds the end of block, looks up each position's components among the six
+contexts of its band, and sums the terms of section 6.1.
 
-The components of the request's slice are held in a register of 33 contexts,
-loaded from the probability engine six contexts a read (one band). Two
-slices are kept. A block whose slice is in neither waits for a load of eight
-cycles, which happens only when the slice changes, and it is hidden when the
-request arrives eight cycles or more ahead of its levels. The rate joins the
-result in request order, and the result of a block is offered only once its
-rate is ready, which needs its level beats taken.
+The store has four buffers of 7 bits a position. Three hold any block and the
+fourth holds blocks of 4x4 and 8x8 only. A block takes the lowest free buffer
+that fits at its first beat and frees it when its last chunk is read, so a
+4x4 block holds a buffer for four cycles and the raster pass keeps one block
+a cycle.
+
+The components of two slices are held in registers of 36 contexts each, and
+both are dropped at every frame start (``fctl_tq_frame_start_i``), because a
+new frame has new tables. A block is given a held slice before its scan
+pass. A block whose slice is not
+held waits for a load of the slot no waiting block uses, six band reads of the
+probability engine, which takes nine cycles. The load is started as soon as
+the request is taken, so it is hidden when the request runs far enough ahead
+of its levels. The rate joins the result in request order. The paths' level
+output is held while no buffer is free or the FIFO is full, and the result of
+a block is offered only once its rate is ready.
 
 2. Interface
 ============
@@ -131,6 +142,7 @@ Port                     Dir  Type              Meaning
 clk_i                    in   logic             clock
 rst_ni                   in   logic             asynchronous reset, active low
 fctl_tq_stop_i           in   logic             drop every block in flight
+fctl_tq_frame_start_i    in   logic             new cost tables, drop the held slices
 md_tq_req_valid_i        in   logic             request valid
 tq_md_req_ready_o        out  logic             request accepted
 md_tq_req_i              in   wv_tq_req_t       size, type, qindex, chroma, nz_ctx,
@@ -388,6 +400,11 @@ The rate is computed for every block, whatever final_pass holds. A block
 that mode decision codes as skipped costs none of it, and the skip flag's
 own cost is read from the tables.
 
+The unit testbench builds the cost tables of the default context in a
+wv_prob_cost beside the unit and checks the rate of every result against the
+encoder model's rate of the same levels, with random chroma, nz_ctx and
+is_inter on every block outside tq_perf.
+
 7. Performance
 ==============
 
@@ -403,13 +420,15 @@ The following table gives the measured figures.
 =========  ===============  ===========================
 Size       Latency, cycles  Throughput, samples a cycle
 =========  ===============  ===========================
-4x4        20               16.0
+4x4        23               16.0
 8x8        30               32.0
 16x16      85               32.0
 32x32      205              32.0
 =========  ===============  ===========================
 
-A 4x4 block fills only half a beat, so 16 samples a cycle is its bound. In a
+The measurement runs every block on one slice of the cost tables. The result
+of a 4x4 block waits three cycles for its rate, which sets its latency. A
+4x4 block fills only half a beat, so 16 samples a cycle is its bound. In a
 mixed stream a 4x4 block behind an 8x8 block waits for the gap of section
 1.2, and its result then follows the result of the 8x8 block closely.
 
@@ -424,9 +443,12 @@ Fixed size  Cycles per SB
 64x64       6,613
 32x32       3,236
 16x16       4,260
-8x8         5,540
-4x4         10,980
+8x8         5,732
+4x4         11,940
 ==========  ================
 
 The 4x4 partition still misses the mean budget, because each of the four
-sub-blocks of a BLOCK_4X4 waits for the reconstruction of the one before.
+sub-blocks of a BLOCK_4X4 waits for the reconstruction of the one before. The
+wait for the rate adds three cycles to every 4x4 result, which is most of
+the difference from the figures without the rate (10,980 for 4x4 and 5,540
+for 8x8).

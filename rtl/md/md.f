@@ -1,4 +1,5 @@
 rtl/common/wv_pkg.sv
+rtl/prob/wv_prob_cost_pkg.sv
 rtl/common/wv_ram_sp.sv
 rtl/common/wv_ram_1r1w.sv
 rtl/common/wv_fifo.sv

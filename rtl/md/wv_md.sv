@@ -5,6 +5,7 @@
 module wv_md
   import wv_pkg::*;
   import wv_md_pkg::*;
+  import wv_prob_cost_pkg::BAND_W;
 (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
@@ -46,7 +47,11 @@ module wv_md
     output wv_lf_mi_t                                   md_lf_mi_data_o,
     input  logic          [              SRC_WADDR_W:0] lf_md_rec_addr_i,
     input  logic                                        lf_md_rec_en_i,
-    output logic          [                      127:0] md_lf_rec_data_o
+    output logic          [                      127:0] md_lf_rec_data_o,
+    // cost tables, read by the transform unit
+    output logic                                        tq_prob_cost_en_o,
+    output logic          [                        6:0] tq_prob_cost_addr_o,
+    input  logic          [                 BAND_W-1:0] prob_tq_cost_i
 );
 
   // ===========================================================================
@@ -301,25 +306,29 @@ module wv_md
   );
 
   wv_tq u_tq (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .fctl_tq_stop_i    (fctl_md_stop_i),
-      .md_tq_req_valid_i (tq_req_valid),
-      .tq_md_req_ready_o (tq_req_ready),
-      .md_tq_req_i       (tq_req),
-      .md_tq_beat_valid_i(tq_beat_valid),
-      .tq_md_beat_ready_o(tq_beat_ready),
-      .md_tq_src_i       (tq_src),
-      .md_tq_pred_i      (tq_pred),
-      .tq_md_rec_valid_o (tq_rec_valid),
-      .md_tq_rec_ready_i (tq_rec_ready),
-      .tq_md_rec_o       (tq_rec),
-      .tq_md_coef_valid_o(tq_coef_valid),
-      .md_tq_coef_ready_i(tq_coef_ready),
-      .tq_md_coef_o      (tq_coef),
-      .tq_md_rsp_valid_o (tq_rsp_valid),
-      .md_tq_rsp_ready_i (tq_rsp_ready),
-      .tq_md_rsp_o       (tq_rsp)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .fctl_tq_stop_i       (fctl_md_stop_i),
+      .fctl_tq_frame_start_i(fctl_md_pipe_start_i),
+      .md_tq_req_valid_i    (tq_req_valid),
+      .tq_md_req_ready_o    (tq_req_ready),
+      .md_tq_req_i          (tq_req),
+      .md_tq_beat_valid_i   (tq_beat_valid),
+      .tq_md_beat_ready_o   (tq_beat_ready),
+      .md_tq_src_i          (tq_src),
+      .md_tq_pred_i         (tq_pred),
+      .tq_md_rec_valid_o    (tq_rec_valid),
+      .md_tq_rec_ready_i    (tq_rec_ready),
+      .tq_md_rec_o          (tq_rec),
+      .tq_md_coef_valid_o   (tq_coef_valid),
+      .md_tq_coef_ready_i   (tq_coef_ready),
+      .tq_md_coef_o         (tq_coef),
+      .tq_md_rsp_valid_o    (tq_rsp_valid),
+      .md_tq_rsp_ready_i    (tq_rsp_ready),
+      .tq_md_rsp_o          (tq_rsp),
+      .tq_prob_cost_en_o    (tq_prob_cost_en_o),
+      .tq_prob_cost_addr_o  (tq_prob_cost_addr_o),
+      .prob_tq_cost_i       (prob_tq_cost_i)
   );
 
   // ===========================================================================

@@ -5,35 +5,35 @@
 module wv_prob
   import wv_pkg::*;
   import wv_prob_pkg::*;
-  import wv_prob_cost_pkg::BAND_COST_W;
+  import wv_prob_cost_pkg::BAND_W;
 (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
-    input  logic                                             fctl_prob_stop_i,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        fctl_prob_stop_i,
     // Encode phase
-    input  logic                                             fctl_prob_setup_i,
-    input  wv_frame_cfg_t                                    fctl_prob_enc_cfg_i,
-    output logic                                             prob_fctl_setup_done_o,
-    input  logic                                             fctl_prob_end_i,
-    output logic                                             prob_fctl_end_done_o,
+    input  logic                                        fctl_prob_setup_i,
+    input  wv_frame_cfg_t                               fctl_prob_enc_cfg_i,
+    output logic                                        prob_fctl_setup_done_o,
+    input  logic                                        fctl_prob_end_i,
+    output logic                                        prob_fctl_end_done_o,
     // Commit and discard
-    input  logic                                             fctl_prob_commit_i,
-    input  wv_frame_cfg_t                                    fctl_prob_commit_cfg_i,
-    input  logic                                             fctl_prob_discard_i,
+    input  logic                                        fctl_prob_commit_i,
+    input  wv_frame_cfg_t                               fctl_prob_commit_cfg_i,
+    input  logic                                        fctl_prob_discard_i,
     // Writer read ports, write-phase working set
-    input  logic          [            1:0]                  bsw_prob_rd_en_i,
-    input  logic          [            1:0][PROB_ADDR_W-1:0] bsw_prob_rd_addr_i,
-    output logic          [            1:0][            7:0] prob_bsw_rd_data_o,
+    input  logic          [       1:0]                  bsw_prob_rd_en_i,
+    input  logic          [       1:0][PROB_ADDR_W-1:0] bsw_prob_rd_addr_i,
+    output logic          [       1:0][            7:0] prob_bsw_rd_data_o,
     // Cost table reads, encode-phase frame
-    input  logic                                             md_prob_cost_en_i,
-    input  logic          [           15:0]                  md_prob_cost_addr_i,
-    output logic          [           15:0]                  prob_md_cost_o,
-    input  logic                                             ie_prob_cost_en_i,
-    input  logic          [           15:0]                  ie_prob_cost_addr_i,
-    output logic          [           15:0]                  prob_ie_cost_o,
-    input  logic                                             tq_prob_cost_en_i,
-    input  logic          [            6:0]                  tq_prob_cost_addr_i,
-    output logic          [BAND_COST_W-1:0]                  prob_tq_cost_o
+    input  logic                                        md_prob_cost_en_i,
+    input  logic          [      15:0]                  md_prob_cost_addr_i,
+    output logic          [      15:0]                  prob_md_cost_o,
+    input  logic                                        ie_prob_cost_en_i,
+    input  logic          [      15:0]                  ie_prob_cost_addr_i,
+    output logic          [      15:0]                  prob_ie_cost_o,
+    input  logic                                        tq_prob_cost_en_i,
+    input  logic          [       6:0]                  tq_prob_cost_addr_i,
+    output logic          [BAND_W-1:0]                  prob_tq_cost_o
 );
 
   localparam int unsigned WORK_ADDR_W = CTX_WADDR_W + 1;

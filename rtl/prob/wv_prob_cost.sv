@@ -29,7 +29,7 @@ module wv_prob_cost
     // Transform unit
     input  logic                   tq_cost_en_i,
     input  logic [BAND_ADDR_W-1:0] tq_cost_addr_i,
-    output logic [BAND_COST_W-1:0] tq_cost_o
+    output logic [BAND_W-1:0] tq_cost_o
 );
 
   localparam int unsigned COEF_WORDS = COEF_SLICES * COEF_BANDS;
@@ -323,7 +323,7 @@ module wv_prob_cost
   mode_word_t                       mode_wdata;
   logic                             coef_we;
   wv_coef_cost_t [   COEF_CTXS-2:0] band_q;
-  logic          [ BAND_COST_W-1:0] band_wdata;
+  logic          [ BAND_W-1:0] band_wdata;
   mode_word_t                       ie_y_q;
   mode_word_t                       ie_uv_q;
 
@@ -491,11 +491,11 @@ module wv_prob_cost
   // Transform unit port
   // ===========================================================================
   logic                   tq_rd_q;
-  logic [BAND_COST_W-1:0] tq_rdata;
-  logic [BAND_COST_W-1:0] tq_cost_q;
+  logic [BAND_W-1:0] tq_rdata;
+  logic [BAND_W-1:0] tq_cost_q;
 
   wv_ram_1r1w #(
-      .WIDTH(BAND_COST_W),
+      .WIDTH(BAND_W),
       .DEPTH(COEF_WORDS)
   ) u_coef_ram (
       .clk_i  (clk_i),

@@ -31,7 +31,7 @@ package wv_prob_cost_pkg;
   } wv_coef_cost_t;
 
   localparam int unsigned COEF_COST_W = $bits(wv_coef_cost_t);  // 198
-  localparam int unsigned BAND_COST_W = COEF_CTXS * COEF_COST_W;  // 1188
+  localparam int unsigned BAND_W = COEF_CTXS * COEF_COST_W;  // 1188, one band read
 
   // ===========================================================================
   // Mode region

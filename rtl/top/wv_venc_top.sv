@@ -4,7 +4,7 @@
 
 module wv_venc_top
   import wv_pkg::*;
-  import wv_prob_cost_pkg::BAND_COST_W;
+  import wv_prob_cost_pkg::BAND_W;
 #(
     parameter bit TLAYER_EN = 1'b1,
     parameter bit ROI_EN    = 1'b1
@@ -316,8 +316,8 @@ module wv_venc_top
   logic                   [                      15:0]                  md_prob_cost_addr;
   /* verilator lint_off UNUSEDSIGNAL */  // read once mode decision has its cost port
   logic                   [                      15:0]                  prob_md_cost;
-  logic                   [           BAND_COST_W-1:0]                  prob_tq_cost;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                   [                BAND_W-1:0]                  prob_tq_cost;
   logic                                                                 ie_prob_cost_en;
   logic                   [                      15:0]                  ie_prob_cost_addr;
   logic                   [                      15:0]                  prob_ie_cost;
@@ -524,7 +524,10 @@ module wv_venc_top
       .md_lf_mi_data_o     (md_lf_mi_data),
       .lf_md_rec_addr_i    (lf_md_rec_addr),
       .lf_md_rec_en_i      (lf_md_rec_en),
-      .md_lf_rec_data_o    (md_lf_rec_data)
+      .md_lf_rec_data_o    (md_lf_rec_data),
+      .tq_prob_cost_en_o   (tq_prob_cost_en),
+      .tq_prob_cost_addr_o (tq_prob_cost_addr),
+      .prob_tq_cost_i      (prob_tq_cost)
   );
 
   // ===========================================================================
@@ -609,12 +612,10 @@ module wv_venc_top
       .prob_tq_cost_o        (prob_tq_cost)
   );
 
-  // Mode decision and its transform unit have no cost read port yet. These
-  // reads stay idle until those ports are connected here.
+  // Mode decision has no cost read port yet. Its reads stay idle until that
+  // port is connected here.
   assign md_prob_cost_en   = 1'b0;
   assign md_prob_cost_addr = '0;
-  assign tq_prob_cost_en   = 1'b0;
-  assign tq_prob_cost_addr = '0;
 
   // Counts are read by backward adaptation, which is not built yet
   assign prob_tok_cnt_en   = 1'b0;

@@ -5,10 +5,12 @@
 module wv_tq
   import wv_pkg::*;
   import wv_tq_pkg::*;
+  import wv_prob_cost_pkg::BAND_W;
 (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
     input  logic                                  fctl_tq_stop_i,
+    input  logic                                  fctl_tq_frame_start_i,
     // Requests and beats
     input  logic                                  md_tq_req_valid_i,
     output logic                                  tq_md_req_ready_o,
@@ -28,7 +30,11 @@ module wv_tq
     // Result
     output logic                                  tq_md_rsp_valid_o,
     input  logic                                  md_tq_rsp_ready_i,
-    output wv_tq_rsp_t                            tq_md_rsp_o
+    output wv_tq_rsp_t                            tq_md_rsp_o,
+    // Cost tables
+    output logic                                  tq_prob_cost_en_o,
+    output logic       [         6:0]             tq_prob_cost_addr_o,
+    input  logic       [  BAND_W-1:0]             prob_tq_cost_i
 );
 
   localparam int unsigned REQ_DEPTH = 4;
@@ -59,6 +65,16 @@ module wv_tq
   end
 
   assign tq_md_req_ready_o = req_push_ready && order_push_ready && active_q;
+
+  // Ordered outputs ahead of the rate join
+  wv_tq_lanes_t                   order_coef;
+  logic                           order_coef_valid;
+  logic                           order_coef_ready;
+  logic                           order_rsp_valid;
+  logic                           order_rsp_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // its rate field is replaced by the rate unit's
+  wv_tq_rsp_t                     order_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Outputs of the large path, put in order at the ports
   logic                           large_coef_valid;
@@ -543,15 +559,69 @@ module wv_tq
       .short_rsp_valid_i (short_rsp_valid),
       .short_rsp_ready_o (short_rsp_ready),
       .short_rsp_i       (short_rsp),
-      .coef_valid_o      (tq_md_coef_valid_o),
-      .coef_ready_i      (md_tq_coef_ready_i),
-      .coef_o            (tq_md_coef_o),
+      .coef_valid_o      (order_coef_valid),
+      .coef_ready_i      (order_coef_ready),
+      .coef_o            (order_coef),
       .rec_valid_o       (tq_md_rec_valid_o),
       .rec_ready_i       (md_tq_rec_ready_i),
       .rec_o             (tq_md_rec_o),
-      .rsp_valid_o       (tq_md_rsp_valid_o),
-      .rsp_ready_i       (md_tq_rsp_ready_i),
-      .rsp_o             (tq_md_rsp_o)
+      .rsp_valid_o       (order_rsp_valid),
+      .rsp_ready_i       (order_rsp_ready),
+      .rsp_o             (order_rsp)
+  );
+
+  // ===========================================================================
+  // Coefficient rate
+  // ===========================================================================
+  // The rate unit takes the level beats as soon as the paths deliver them and
+  // passes them on through a queue of their own, so that a consumer that
+  // takes levels block by block does not hold up the rate of later blocks.
+  // Each result waits for the rate of its block.
+  logic                              rate_coef_ready;
+  logic                              copy_push_ready;
+  logic                              rate_valid;
+  logic [wv_tq_rate_pkg::RATE_W-1:0] rate;
+
+  assign order_coef_ready  = copy_push_ready && rate_coef_ready;
+  assign tq_md_rsp_valid_o = order_rsp_valid && rate_valid;
+  assign order_rsp_ready   = md_tq_rsp_ready_i && rate_valid;
+
+  always_comb begin
+    tq_md_rsp_o      = order_rsp;
+    tq_md_rsp_o.rate = rate;
+  end
+
+  wv_tq_ram_fifo #(
+      .WIDTH($bits(wv_tq_lanes_t)),
+      .DEPTH(COEF_DEPTH)
+  ) u_level_copy_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear),
+      .push_valid_i(order_coef_valid && order_coef_ready),
+      .push_ready_o(copy_push_ready),
+      .push_data_i (order_coef),
+      .pop_valid_o (tq_md_coef_valid_o),
+      .pop_ready_i (md_tq_coef_ready_i),
+      .pop_data_o  (tq_md_coef_o)
+  );
+
+  wv_tq_rate u_rate (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (clear),
+      .frame_start_i      (fctl_tq_frame_start_i),
+      .req_take_i         (md_tq_req_valid_i && tq_md_req_ready_o),
+      .req_i              (md_tq_req_i),
+      .coef_ready_o       (rate_coef_ready),
+      .coef_take_i        (order_coef_valid && order_coef_ready),
+      .coef_i             (order_coef),
+      .rate_valid_o       (rate_valid),
+      .rate_o             (rate),
+      .rate_take_i        (tq_md_rsp_valid_o && md_tq_rsp_ready_i),
+      .tq_prob_cost_en_o  (tq_prob_cost_en_o),
+      .tq_prob_cost_addr_o(tq_prob_cost_addr_o),
+      .prob_tq_cost_i     (prob_tq_cost_i)
   );
 
 endmodule : wv_tq

@@ -147,7 +147,10 @@ module tb_md;
       .md_lf_mi_data_o     (mi_data),
       .lf_md_rec_addr_i    (rec_addr),
       .lf_md_rec_en_i      (rec_en),
-      .md_lf_rec_data_o    (rec_data)
+      .md_lf_rec_data_o    (rec_data),
+      .tq_prob_cost_en_o   (),
+      .tq_prob_cost_addr_o (),
+      .prob_tq_cost_i      ('0)
   );
 
   // ===========================================================================

@@ -8,26 +8,38 @@
 module wv_tq
   import wv_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    fctl_tq_stop_i,
-    input  logic                    md_tq_req_valid_i,
-    output logic                    tq_md_req_ready_o,
-    input  wv_tq_req_t              md_tq_req_i,
-    input  logic                    md_tq_beat_valid_i,
-    output logic                    tq_md_beat_ready_o,
-    input  logic       [31:0][ 7:0] md_tq_src_i,
-    input  logic       [31:0][ 7:0] md_tq_pred_i,
-    output logic                    tq_md_rec_valid_o,
-    input  logic                    md_tq_rec_ready_i,
-    output logic       [31:0][ 7:0] tq_md_rec_o,
-    output logic                    tq_md_coef_valid_o,
-    input  logic                    md_tq_coef_ready_i,
-    output logic       [31:0][15:0] tq_md_coef_o,
-    output logic                    tq_md_rsp_valid_o,
-    input  logic                    md_tq_rsp_ready_i,
-    output wv_tq_rsp_t              tq_md_rsp_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      fctl_tq_stop_i,
+    input  logic                      md_tq_req_valid_i,
+    output logic                      tq_md_req_ready_o,
+    input  wv_tq_req_t                md_tq_req_i,
+    input  logic                      md_tq_beat_valid_i,
+    output logic                      tq_md_beat_ready_o,
+    input  logic       [  31:0][ 7:0] md_tq_src_i,
+    input  logic       [  31:0][ 7:0] md_tq_pred_i,
+    output logic                      tq_md_rec_valid_o,
+    input  logic                      md_tq_rec_ready_i,
+    output logic       [  31:0][ 7:0] tq_md_rec_o,
+    output logic                      tq_md_coef_valid_o,
+    input  logic                      md_tq_coef_ready_i,
+    output logic       [  31:0][15:0] tq_md_coef_o,
+    output logic                      tq_md_rsp_valid_o,
+    input  logic                      md_tq_rsp_ready_i,
+    output wv_tq_rsp_t                tq_md_rsp_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                      fctl_tq_frame_start_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                      tq_prob_cost_en_o,
+    output logic       [   6:0]       tq_prob_cost_addr_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       [1187:0]       prob_tq_cost_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  // The stand-in forms no rate, so it reads no costs
+  assign tq_prob_cost_en_o   = 1'b0;
+  assign tq_prob_cost_addr_o = '0;
 
   typedef struct {
     wv_tq_req_t  req;

@@ -43,7 +43,7 @@ module tb_prob_cost;
   logic        [     COST_W-1:0] ie_cost;
   logic                          tq_en;
   logic        [BAND_ADDR_W-1:0] tq_addr;
-  logic        [BAND_COST_W-1:0] tq_cost;
+  logic        [BAND_W-1:0] tq_cost;
   int unsigned                   cycles;
   int unsigned                   errors;
   int unsigned                   checks;

@@ -46,6 +46,16 @@ module tb_tq;
     input int n
   );
 
+  // Rate of a block under the default context, from the encoder model
+  import "DPI-C" function int wv_model_txb_rate(
+    input int      tx_size,
+    input int      tx_type,
+    input int      plane,
+    input int      nz_ctx,
+    input int      is_inter,
+    input shortint levels  [1024]
+  );
+
   localparam int unsigned WATCHDOG_CYCLES = 400000;
 
   typedef struct {
@@ -59,6 +69,10 @@ module tb_tq;
     int     recon[1024];
     int     eob;
     longint sse;
+    int     chroma;
+    int     nz_ctx;
+    int     is_inter;
+    int     rate;
     int     dut_level[1024];
     int     dut_recon[1024];
   } block_t;
@@ -85,31 +99,107 @@ module tb_tq;
   logic                                  rsp_valid;
   logic                                  rsp_ready;
   wv_tq_rsp_t                            rsp;
+  logic                                  cost_en;
+  logic       [         6:0]             cost_addr;
+  logic       [      1187:0]             cost_data;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
 
   wv_tq u_dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .fctl_tq_stop_i    (stop),
-      .md_tq_req_valid_i (req_valid),
-      .tq_md_req_ready_o (req_ready),
-      .md_tq_req_i       (req),
-      .md_tq_beat_valid_i(beat_valid),
-      .tq_md_beat_ready_o(beat_ready),
-      .md_tq_src_i       (src),
-      .md_tq_pred_i      (pred),
-      .tq_md_rec_valid_o (rec_valid),
-      .md_tq_rec_ready_i (rec_ready),
-      .tq_md_rec_o       (rec),
-      .tq_md_coef_valid_o(coef_valid),
-      .md_tq_coef_ready_i(coef_ready),
-      .tq_md_coef_o      (coef),
-      .tq_md_rsp_valid_o (rsp_valid),
-      .md_tq_rsp_ready_i (rsp_ready),
-      .tq_md_rsp_o       (rsp)
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .fctl_tq_stop_i       (stop),
+      .fctl_tq_frame_start_i(1'b0),
+      .md_tq_req_valid_i    (req_valid),
+      .tq_md_req_ready_o    (req_ready),
+      .md_tq_req_i          (req),
+      .md_tq_beat_valid_i   (beat_valid),
+      .tq_md_beat_ready_o   (beat_ready),
+      .md_tq_src_i          (src),
+      .md_tq_pred_i         (pred),
+      .tq_md_rec_valid_o    (rec_valid),
+      .md_tq_rec_ready_i    (rec_ready),
+      .tq_md_rec_o          (rec),
+      .tq_md_coef_valid_o   (coef_valid),
+      .md_tq_coef_ready_i   (coef_ready),
+      .tq_md_coef_o         (coef),
+      .tq_md_rsp_valid_o    (rsp_valid),
+      .md_tq_rsp_ready_i    (rsp_ready),
+      .tq_md_rsp_o          (rsp),
+      .tq_prob_cost_en_o    (cost_en),
+      .tq_prob_cost_addr_o  (cost_addr),
+      .prob_tq_cost_i       (cost_data)
   );
+
+  // ===========================================================================
+  // Cost tables of the default context
+  // ===========================================================================
+  // The tables keep their own reset, so a reset of the unit leaves them built.
+  logic         cost_rst_n;
+  logic         rom_en;
+  logic [  6:0] rom_addr;
+  logic [127:0] rom_data;
+  logic         load_we;
+  logic [  6:0] load_word;
+  logic         load_done;
+  logic         build_done;
+  logic         tables_built;
+
+  wv_prob_default_rom u_rom (
+      .clk_i (clk),
+      .en_i  (rom_en),
+      .addr_i(rom_addr),
+      .data_o(rom_data)
+  );
+
+  wv_prob_cost u_cost (
+      .clk_i         (clk),
+      .rst_ni        (cost_rst_n),
+      .stop_i        (1'b0),
+      .setup_i       (1'b0),
+      .frame_intra_i (1'b1),
+      .load_we_i     (load_we),
+      .load_word_i   (load_word),
+      .load_data_i   (rom_data),
+      .load_done_i   (load_done),
+      .build_done_o  (build_done),
+      .md_cost_en_i  (1'b0),
+      .md_cost_addr_i('0),
+      .md_cost_o     (),
+      .ie_cost_en_i  (1'b0),
+      .ie_cost_addr_i('0),
+      .ie_cost_o     (),
+      .tq_cost_en_i  (cost_en),
+      .tq_cost_addr_i(cost_addr),
+      .tq_cost_o     (cost_data)
+  );
+
+  task automatic build_tables();
+    cost_rst_n = 1'b0;
+    rom_en     = 1'b0;
+    load_we    = 1'b0;
+    load_done  = 1'b0;
+    rom_addr   = '0;
+    load_word  = '0;
+    repeat (2) @(posedge clk);
+    cost_rst_n <= 1'b1;
+    @(posedge clk);
+    for (int word = 0; word <= 128; word++) begin
+      rom_en    <= (word < 128);
+      rom_addr  <= 7'(word);
+      load_we   <= (word > 0);
+      load_word <= 7'(word - 1);
+      @(posedge clk);
+    end
+    rom_en    <= 1'b0;
+    load_we   <= 1'b0;
+    load_done <= 1'b1;
+    @(posedge clk);
+    load_done <= 1'b0;
+    while (!build_done) @(posedge clk);
+    tables_built = 1'b1;
+  endtask
 
   // ===========================================================================
   // Test state
@@ -130,6 +220,9 @@ module tb_tq;
   longint req_cycle     [$];
   longint rsp_cycle     [$];
   bit     checking;
+  int     rates_checked;
+  int     rates_nonzero;
+  bit     fixed_slice;
 
   function automatic int beats_of(int size);
     return size == 0 ? 1 : size == 1 ? 2 : size == 2 ? 8 : 32;
@@ -206,6 +299,17 @@ module tb_tq;
     end
     block.eob = tq_ref_eob();
     block.sse = tq_ref_sse();
+    begin
+      shortint levels[1024];
+      for (int i = 0; i < 1024; i++)
+      levels[i] = (i < n_pts * n_pts) ? shortint'(block.level[i]) : 0;
+      block.chroma = fixed_slice ? 0 : $urandom_range(1);
+      block.nz_ctx = $urandom_range(2);
+      block.is_inter = fixed_slice ? 0 : $urandom_range(1);
+      block.rate =
+          wv_model_txb_rate(size, kind, block.chroma, block.nz_ctx, block.is_inter, levels);
+      if (block.rate < 0) fail("model refused the block");
+    end
     blocks.push_back(block);
   endfunction
 
@@ -223,7 +327,9 @@ module tb_tq;
           req_valid      <= 1'b1;
           req.tx_size    <= wv_tx_size_e'(blocks[req_index].size);
           req.tx_type    <= wv_tx_type_e'(blocks[req_index].kind);
-          req.chroma     <= 1'b0;
+          req.chroma     <= 1'(blocks[req_index].chroma);
+          req.nz_ctx     <= 2'(blocks[req_index].nz_ctx);
+          req.is_inter   <= 1'(blocks[req_index].is_inter);
           req.qindex     <= 8'(blocks[req_index].qindex);
           req.final_pass <= 1'b0;
           req.tag        <= 8'(blocks[req_index].tag);
@@ -363,17 +469,25 @@ module tb_tq;
           if (checking && (int'(rsp.tag) != blocks[rsp_block].tag ||
                            int'(rsp.eob) != blocks[rsp_block].eob ||
                            longint'(rsp.sse) != blocks[rsp_block].sse ||
-                           rsp.rate != '0)) begin
+                           int'(rsp.rate) != blocks[rsp_block].rate)) begin
             fail($sformatf(
-                 "block %0d result tag %0d eob %0d sse %0d, expected %0d %0d %0d",
+                 "block %0d size %0d type %0d result tag %0d eob %0d sse %0d rate %0d, expected %0d %0d %0d %0d",
                  rsp_block,
+                 blocks[rsp_block].size,
+                 blocks[rsp_block].kind,
                  rsp.tag,
                  rsp.eob,
                  rsp.sse,
+                 rsp.rate,
                  blocks[rsp_block].tag,
                  blocks[rsp_block].eob,
-                 blocks[rsp_block].sse
+                 blocks[rsp_block].sse,
+                 blocks[rsp_block].rate
                  ));
+          end
+          if (checking) begin
+            rates_checked++;
+            if (blocks[rsp_block].rate != 0) rates_nonzero++;
           end
           rsp_block++;
         end
@@ -488,6 +602,8 @@ module tb_tq;
     reset_counters();
     valid_percent = 100;
     ready_percent = 100;
+    // One slice, as the blocks of one size and plane of a frame use
+    fixed_slice   = 1'b1;
     make_block(size, 0, 100, 1);
     wait_done(longint'(WATCHDOG_CYCLES));
     latency = rsp_cycle[0] - req_cycle[0];
@@ -513,7 +629,12 @@ module tb_tq;
     req_valid     = 1'b0;
     beat_valid    = 1'b0;
     reset_counters();
+    rates_checked = 0;
+    rates_nonzero = 0;
+    fixed_slice   = 1'b0;
+    tables_built  = 1'b0;
     if (!$value$plusargs("case=%s", test_case)) test_case = "random";
+    build_tables();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -601,8 +722,9 @@ module tb_tq;
     endcase
 
     if (test_case != "perf" && test_case != "tables") round_trip_check();
-    $display("case %s: %0d blocks, %0d results, %0d cycles", test_case, blocks.size(), rsp_block,
-             cycle);
+    $display("case %s: %0d blocks, %0d results, %0d cycles, %0d rates checked (%0d nonzero)",
+             test_case, blocks.size(), rsp_block, cycle, rates_checked, rates_nonzero);
+    if (test_case != "tables" && rates_checked == 0) fail("no rate checked");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
