@@ -61,10 +61,6 @@ The following features of the requirements are not built yet.
        specification) but not built. Mode decision codes the descriptor's fixed partition only, and a
        descriptor with fixed_part 0 is coded as fixed 4x4 blocks. The chain scheduler and the sub-8x8
        lanes of section 18.1 are not built either.
-   * - Cost tables and coefficient rate
-     - Mode decision chooses modes by distortion plus lambda times rate and has its cost port, but the
-       top level ties that port to zero until the probability engine's cost tables are wired, and the
-       transform unit's rate field is zero, so today's decisions are by distortion alone.
    * - Backward adaptation and compressed-header updates
      - Counts are kept by the tokenizer and not read. Frames must use refresh_frame_context 0 or
        frame_parallel_decoding_mode 1.
@@ -112,7 +108,9 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - Each lane takes its level from the filter entry that the decoder reads, which matches the decoder
        while all blocks share one level. Per-block levels are not tested.
    * - Intra estimation rate
-     - The per-mode rate is a fixed table, not derived from probabilities.
+     - The per-mode rate comes from the frame's cost tables at one fixed context (DC_PRED above and to
+       the left, uv after DC_PRED), because stage E runs ahead of the final modes. Its scale (quarter
+       bits) does not follow qindex.
    * - Intra estimation storage
      - Two 16x64 luma column stores are flop arrays.
    * - Independence of unit references
@@ -122,6 +120,17 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Formal depths
      - The command queue order proof is bounded at 32 cycles and does not reach a full queue. The
        shadow port proof covers one frame. The AXI progress bound is combined from two proofs.
+   * - Coefficient rate size and timing
+     - The rate unit holds about 36,000 flops (four scan-ordered token stores and two slices of
+       components) and sums up to fourteen extra-bit costs a lane in one stage. It has not been
+       synthesized.
+   * - Coefficient rate slices
+     - Two slices of components are held. A block whose slice is not held waits nine cycles for a
+       load, so a stream that changes among three or more slices block by block runs below the unit's
+       throughput. Fixed partitions use two slices.
+   * - Cost table memory
+     - The coefficient components take 96 words of 1,188 bits (about 14 KB) in macros, above the share
+       the memory inventory of the architecture left for cost tables.
    * - Scan tables held twice
      - The transform unit and the tokenizer each carry their own generated copy of the VP9 scan tables.
        One shared package would serve both.

@@ -12,6 +12,9 @@ rtl/lf/wv_lf_pkg.sv
 rtl/tok/wv_tok_pkg.sv
 rtl/tok/wv_tok_scan_pkg.sv
 rtl/prob/wv_prob_pkg.sv
+rtl/prob/wv_prob_cost_pkg.sv
+rtl/prob/wv_prob_bitcost_pkg.sv
+rtl/tq/wv_tq_rate_pkg.sv
 rtl/bsw/wv_bsw_pkg.sv
 rtl/bsw/wv_bsw_rom_pkg.sv
 rtl/ctrl/wv_fctl_geom.sv
@@ -64,6 +67,10 @@ rtl/tq/wv_tq_short_fwd.sv
 rtl/tq/wv_tq_short_inv.sv
 rtl/tq/wv_tq_short.sv
 rtl/tq/wv_tq_order.sv
+rtl/tq/wv_tq_rate_store.sv
+rtl/tq/wv_tq_rate_scan.sv
+rtl/tq/wv_tq_rate_sum.sv
+rtl/tq/wv_tq_rate.sv
 rtl/tq/wv_tq.sv
 rtl/lf/wv_lf_lane.sv
 rtl/lf/wv_lf_mask.sv
@@ -75,6 +82,8 @@ rtl/tok/wv_tok_wr.sv
 rtl/tok/wv_tok.sv
 rtl/prob/wv_prob_default_rom.sv
 rtl/prob/wv_prob_ctx_rule.sv
+rtl/prob/wv_prob_cost_tree.sv
+rtl/prob/wv_prob_cost.sv
 rtl/prob/wv_prob.sv
 rtl/bsw/wv_bool_enc.sv
 rtl/bsw/wv_bsw_pack.sv

@@ -4,6 +4,7 @@
 
 module wv_venc_top
   import wv_pkg::*;
+  import wv_prob_cost_pkg::BAND_W;
 #(
     parameter bit TLAYER_EN = 1'b1,
     parameter bit ROI_EN    = 1'b1
@@ -310,6 +311,17 @@ module wv_venc_top
   logic                   [                       1:0][PROB_ADDR_W-1:0] bsw_prob_rd_addr;
   logic                   [                       1:0][            7:0] prob_bsw_rd_data;
 
+  // cost tables
+  logic                                                                 md_prob_cost_en;
+  logic                   [                      15:0]                  md_prob_cost_addr;
+  logic                   [                      15:0]                  prob_md_cost;
+  logic                   [                BAND_W-1:0]                  prob_tq_cost;
+  logic                                                                 ie_prob_cost_en;
+  logic                   [                      15:0]                  ie_prob_cost_addr;
+  logic                   [                      15:0]                  prob_ie_cost;
+  logic                                                                 tq_prob_cost_en;
+  logic                   [                       6:0]                  tq_prob_cost_addr;
+
   // ===========================================================================
   // Memory engine (stage F source fetch, recon write, DMA clients)
   // ===========================================================================
@@ -465,7 +477,10 @@ module wv_venc_top
       .md_ie_cand_done_i   (md_ie_cand_done),
       .md_ie_cand_addr_i   (md_ie_cand_addr),
       .md_ie_cand_en_i     (md_ie_cand_en),
-      .ie_md_cand_data_o   (ie_md_cand_data)
+      .ie_md_cand_data_o   (ie_md_cand_data),
+      .ie_prob_cost_en_o   (ie_prob_cost_en),
+      .ie_prob_cost_addr_o (ie_prob_cost_addr),
+      .prob_ie_cost_i      (prob_ie_cost)
   );
 
   // ===========================================================================
@@ -490,9 +505,9 @@ module wv_venc_top
       .md_ie_cand_addr_o   (md_ie_cand_addr),
       .md_ie_cand_en_o     (md_ie_cand_en),
       .ie_md_cand_data_i   (ie_md_cand_data),
-      .md_prob_cost_en_o   (),
-      .md_prob_cost_addr_o (),
-      .prob_md_cost_i      ('0),
+      .md_prob_cost_en_o   (md_prob_cost_en),
+      .md_prob_cost_addr_o (md_prob_cost_addr),
+      .prob_md_cost_i      (prob_md_cost),
       .md_tok_bank_valid_o (md_tok_bank_valid),
       .md_tok_bank_o       (md_tok_bank),
       .tok_md_bank_done_i  (tok_md_bank_done),
@@ -510,7 +525,10 @@ module wv_venc_top
       .md_lf_mi_data_o     (md_lf_mi_data),
       .lf_md_rec_addr_i    (lf_md_rec_addr),
       .lf_md_rec_en_i      (lf_md_rec_en),
-      .md_lf_rec_data_o    (md_lf_rec_data)
+      .md_lf_rec_data_o    (md_lf_rec_data),
+      .tq_prob_cost_en_o   (tq_prob_cost_en),
+      .tq_prob_cost_addr_o (tq_prob_cost_addr),
+      .prob_tq_cost_i      (prob_tq_cost)
   );
 
   // ===========================================================================
@@ -583,8 +601,18 @@ module wv_venc_top
       .fctl_prob_discard_i   (fctl_discard),
       .bsw_prob_rd_en_i      (bsw_prob_rd_en),
       .bsw_prob_rd_addr_i    (bsw_prob_rd_addr),
-      .prob_bsw_rd_data_o    (prob_bsw_rd_data)
+      .prob_bsw_rd_data_o    (prob_bsw_rd_data),
+      .md_prob_cost_en_i     (md_prob_cost_en),
+      .md_prob_cost_addr_i   (md_prob_cost_addr),
+      .prob_md_cost_o        (prob_md_cost),
+      .ie_prob_cost_en_i     (ie_prob_cost_en),
+      .ie_prob_cost_addr_i   (ie_prob_cost_addr),
+      .prob_ie_cost_o        (prob_ie_cost),
+      .tq_prob_cost_en_i     (tq_prob_cost_en),
+      .tq_prob_cost_addr_i   (tq_prob_cost_addr),
+      .prob_tq_cost_o        (prob_tq_cost)
   );
+
 
   // Counts are read by backward adaptation, which is not built yet
   assign prob_tok_cnt_en   = 1'b0;

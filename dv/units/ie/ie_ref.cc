@@ -347,7 +347,9 @@ struct Entry {
 
 Entry g_table[512];
 
-const int kRate[10] = {4, 8, 8, 16, 16, 16, 16, 16, 16, 12};
+// Mode rates in quarter bits: the cost table entry of the fixed context,
+// shifted right by six (luma row 0, chroma row 1)
+int g_rate[2][10] = {{4, 8, 8, 16, 16, 16, 16, 16, 16, 12}, {4, 8, 8, 16, 16, 16, 16, 16, 16, 12}};
 
 uint32_t g_lcg = 1;
 int NextRandom() {
@@ -443,12 +445,12 @@ void BlockSatd(int plane_index, int sb_col, int sb_row, int x0, int y0, int tx, 
   }
 }
 
-void Select(int entry, const int* satd_sum) {
+void Select(int entry, const int* satd_sum, int chroma) {
   int order[10];
   int cost[10];
   for (int m = 0; m < 10; m++) {
     order[m] = m;
-    cost[m] = satd_sum[m] + kRate[m];
+    cost[m] = satd_sum[m] + g_rate[chroma][m];
   }
   std::stable_sort(order, order + 10, [&](int a, int b) { return cost[a] < cost[b]; });
   g_table[entry].written = true;
@@ -463,6 +465,10 @@ void Select(int entry, const int* satd_sum) {
 // ============================================================================
 // DPI entry points
 // ============================================================================
+extern "C" void ie_ref_rate_dpi(int chroma, int mode, int entry) {
+  g_rate[chroma ? 1 : 0][mode] = entry >> 6;
+}
+
 extern "C" void ie_ref_frame_dpi(int width, int height, int kind, int seed, int tile_log2) {
   g_lcg = static_cast<uint32_t>(seed) * 2654435761u + 1u;
   g_frame.mi_cols = (width + 7) / 8;
@@ -533,13 +539,13 @@ extern "C" void ie_ref_sb_dpi(int sb_col, int sb_row) {
       for (int bx = 0; bx < per_row; bx++) {
         int satd[10];
         BlockSatd(0, sb_col, sb_row, bx * size, by * size, tx, satd);
-        Select(luma_base[tx] + by * per_row + bx, satd);
+        Select(luma_base[tx] + by * per_row + bx, satd, 0);
         if (tx == 3)
           for (int m = 0; m < 10; m++) sum64[m] += satd[m];
       }
     }
   }
-  Select(340, sum64);
+  Select(340, sum64, 0);
   for (int tx = 0; tx < 4; tx++) {
     const int size = 4 << tx;
     const int per_row = 32 / size;
@@ -551,7 +557,7 @@ extern "C" void ie_ref_sb_dpi(int sb_col, int sb_row) {
         BlockSatd(1, sb_col, sb_row, bx * size, by * size, tx, satd_u);
         BlockSatd(2, sb_col, sb_row, bx * size, by * size, tx, satd_v);
         for (int m = 0; m < 10; m++) total[m] = satd_u[m] + satd_v[m];
-        Select(chroma_base[tx] + by * per_row + bx, total);
+        Select(chroma_base[tx] + by * per_row + bx, total, 1);
       }
     }
   }

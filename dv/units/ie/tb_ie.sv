@@ -23,6 +23,11 @@ module tb_ie;
     input int sb_col,
     input int sb_row
   );
+  import "DPI-C" function void ie_ref_rate_dpi(
+    input int chroma,
+    input int mode,
+    input int entry
+  );
   import "DPI-C" function int ie_ref_entry_written_dpi(input int entry);
   import "DPI-C" function int ie_ref_entry_mode_dpi(
     input int entry,
@@ -54,6 +59,9 @@ module tb_ie;
   logic          [           CAND_ADDR_W-1:0] cand_addr;
   logic                                       cand_en;
   wv_ie_cand_t                                cand_data;
+  logic                                       cost_en;
+  logic          [                      15:0] cost_addr;
+  logic          [                      15:0] cost_data;
 
   wv_ie u_dut (
       .clk_i               (clk),
@@ -73,8 +81,45 @@ module tb_ie;
       .md_ie_cand_done_i   (cand_done),
       .md_ie_cand_addr_i   (cand_addr),
       .md_ie_cand_en_i     (cand_en),
-      .ie_md_cand_data_o   (cand_data)
+      .ie_md_cand_data_o   (cand_data),
+      .ie_prob_cost_en_o   (cost_en),
+      .ie_prob_cost_addr_o (cost_addr),
+      .prob_ie_cost_i      (cost_data)
   );
+
+  // ===========================================================================
+  // Cost table model, two cycles of latency
+  // ===========================================================================
+  // Only the twenty entries of the fixed context hold costs, so a read of any
+  // other address gives 0 and shows up as a wrong rate.
+  int unsigned        cost_table   [int];
+  logic        [15:0] cost_stage;
+  int                 cost_reads;
+  int                 frame_starts;
+
+  always @(posedge clk) begin
+    if (cost_en) begin
+      cost_stage <= cost_table.exists(int'(cost_addr)) ? 16'(cost_table[int'(cost_addr)]) : '0;
+      cost_reads <= cost_reads + 1;
+    end
+    cost_data <= cost_stage;
+    if (pipe_start) begin
+      frame_starts <= frame_starts + 1;
+    end
+  end
+
+  // Entries up to the largest a seven-node path can cost, 0 now and then
+  task automatic set_costs();
+    int entry;
+    cost_table.delete();
+    for (int chroma = 0; chroma < 2; chroma++) begin
+      for (int mode = 0; mode < INTRA_MODES; mode++) begin
+        entry = ($urandom_range(0, 9) == 0) ? 0 : $urandom_range(1, 14336);
+        cost_table[(chroma?20032 : 18432)+mode] = entry;
+        ie_ref_rate_dpi(chroma, mode, entry);
+      end
+    end
+  endtask
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -205,6 +250,7 @@ module tb_ie;
     cfg.sb_cols        = (SB_COL_W + 1)'(sb_cols);
     cfg.sb_rows        = (SB_ROW_W + 1)'(sb_rows);
     cfg.tile_cols_log2 = TILE_LOG2_W'(tile_log2);
+    set_costs();
   endtask
 
   task automatic run_frame();
@@ -228,6 +274,10 @@ module tb_ie;
     done_pulses     = 0;
     stop            = 1'b0;
     pipe_start      = 1'b0;
+    cost_reads      = 0;
+    frame_starts    = 0;
+    cost_stage      = '0;
+    cost_data       = '0;
     src_valid       = 1'b0;
     src_bank        = '0;
     cand_done       = 1'b0;
@@ -288,6 +338,10 @@ module tb_ie;
 
     $display("cycles per SB %0d over %0d SBs", frame_cycles / (sb_cols * sb_rows),
              sb_cols * sb_rows);
+    if (cost_reads != 2 * INTRA_MODES * frame_starts) begin
+      errors++;
+      $display("%0d cost reads for %0d frame starts", cost_reads, frame_starts);
+    end
     if (errors == 0 && sbs_checked == sb_cols * sb_rows && done_pulses == 1 &&
         entries_checked == sbs_checked * int'(CAND_ENTRIES)) begin
       $display("TEST PASSED");
