@@ -140,6 +140,7 @@ struct Item {
     int left_mode[4] = {0, 0, 0, 0};
     int uv_mode = 0;
     uint64_t distortion = 0;   // SSE of the coded transform blocks, all planes
+    int64_t rate = 0;          // modes, skip and, unless skipped, coefficients
     std::vector<TxBlock> tx_blocks;
 };
 

@@ -162,6 +162,56 @@ static void block_tx_list(const Geometry &geometry, int mi_row, int mi_col, int 
 }
 
 // ----------------------------------------------------------------------------
+// Nonzero flags
+// ----------------------------------------------------------------------------
+
+static int nz_context(const MdContext &ctx, const Geometry &geometry, const TxPos &pos) {
+    const int p = pos.plane;
+    const int count = 1 << pos.tx_size;
+    const int c0 = pos.x / 4;
+    const int r0abs = pos.y / 4;
+    const int r0 = r0abs & (p ? 7 : 15);
+    const int cols = p ? geometry.mi_cols : geometry.mi_cols * 2;
+    const int rows = p ? geometry.mi_rows : geometry.mi_rows * 2;
+    int above = 0;
+    int left = 0;
+    for (int i = 0; i < count; i++) {
+        if (c0 + i < cols) {
+            above |= ctx.above_nz[p][c0 + i];
+        }
+        if (r0abs + i < rows) {
+            left |= ctx.left_nz[p][r0 + i];
+        }
+    }
+    return above + left;
+}
+
+static void nz_set(MdContext &ctx, const Geometry &geometry, const TxPos &pos, int eob) {
+    const int p = pos.plane;
+    const int count = 1 << pos.tx_size;
+    const int c0 = pos.x / 4;
+    const int r0abs = pos.y / 4;
+    const int r0 = r0abs & (p ? 7 : 15);
+    const int cols = p ? geometry.mi_cols : geometry.mi_cols * 2;
+    const int rows = p ? geometry.mi_rows : geometry.mi_rows * 2;
+    for (int i = 0; i < count; i++) {
+        if (c0 + i < cols) {
+            ctx.above_nz[p][c0 + i] = eob > 0;
+        }
+        if (r0abs + i < rows) {
+            ctx.left_nz[p][r0 + i] = eob > 0;
+        }
+    }
+}
+
+static void nz_copy(MdContext &ctx, const MdContext &from) {
+    for (int p = 0; p < 3; p++) {
+        ctx.above_nz[p] = from.above_nz[p];
+    }
+    std::memcpy(ctx.left_nz, from.left_nz, sizeof(ctx.left_nz));
+}
+
+// ----------------------------------------------------------------------------
 // One transform block through predictor and transform unit
 // ----------------------------------------------------------------------------
 
@@ -172,12 +222,16 @@ struct TxTrial {
     int tx_size;
     int tx_type;
     int eob;
+    int nz_ctx;
+    int64_t rate;
+    uint64_t sse;
     std::vector<int16_t> level;
 };
 
-// Predicts from the recon plane, runs the unit and writes the recon back
-static uint64_t run_tx_block(FrameState &frame, const TxPos &pos, int mode, int qindex,
-                             TxTrial &trial) {
+// Predicts from the recon plane, runs the unit with the transform block's
+// nonzero context and writes the recon back
+static void run_tx_block(FrameState &frame, const TxPos &pos, int mode, int nz_ctx,
+                         TxTrial &trial) {
     const int p = pos.plane;
     const int n = 4 << pos.tx_size;
     Plane &recon = frame.recon.planes[p];
@@ -197,7 +251,7 @@ static uint64_t run_tx_block(FrameState &frame, const TxPos &pos, int mode, int 
 
     const int tx_type = (p == 0 && pos.tx_size < kTx32x32) ? kLumaTxType[mode] : kDctDct;
     static TqResult result;
-    tq_block(src, pred, pos.tx_size, tx_type, qindex, result);
+    tq_block(src, pred, pos.tx_size, tx_type, frame.qindex, result);
 
     for (int r = 0; r < n; r++) {
         for (int c = 0; c < n; c++) {
@@ -211,8 +265,31 @@ static uint64_t run_tx_block(FrameState &frame, const TxPos &pos, int mode, int 
     trial.tx_size = pos.tx_size;
     trial.tx_type = tx_type;
     trial.eob = result.eob;
+    trial.nz_ctx = nz_ctx;
+    trial.sse = result.sse;
+    trial.rate = txb_rate(frame.costs, result.level, pos.tx_size, tx_type, p, nz_ctx, result.eob, 0);
     trial.level.assign(result.level, result.level + n * n);
-    return result.sse;
+}
+
+// Runs a list of transform blocks in order, luma with the mode of each
+// block's position and chroma with mode[0], setting the nonzero flags as
+// each block completes. Returns the summed SSE and coefficient rate.
+static void run_pass(FrameState &frame, MdContext &ctx, const std::vector<TxPos> &list,
+                     const int mode[4], std::vector<TxTrial> *trials, uint64_t &distortion,
+                     int64_t &rate) {
+    distortion = 0;
+    rate = 0;
+    for (const TxPos &pos : list) {
+        TxTrial trial;
+        run_tx_block(frame, pos, mode[pos.plane ? 0 : pos.sub], nz_context(ctx, frame.geometry, pos),
+                     trial);
+        nz_set(ctx, frame.geometry, pos, trial.eob);
+        distortion += trial.sse;
+        rate += trial.rate;
+        if (trials) {
+            trials->push_back(std::move(trial));
+        }
+    }
 }
 
 // Saves or restores the pixels of a list of transform blocks
@@ -238,41 +315,291 @@ static void copy_tx_area(Picture &picture, const std::vector<TxPos> &list,
 }
 
 // ----------------------------------------------------------------------------
-// Block decision
+// Rates and costs
 // ----------------------------------------------------------------------------
 
-// Tries the three candidates on a list of transform blocks and returns the
-// index of the one of least SSE, earlier candidate on a tie
-static int best_of_three(FrameState &frame, const std::vector<TxPos> &list, const int cand[3]) {
-    std::vector<uint8_t> saved;
-    copy_tx_area(frame.recon, list, saved, true);
-    uint64_t best = 0;
-    int best_k = -1;
-    for (int k = 0; k < 3; k++) {
-        uint64_t d = 0;
-        for (const TxPos &pos : list) {
-            TxTrial trial;
-            d += run_tx_block(frame, pos, cand[k], frame.qindex, trial);
+int64_t rd_multiplier(int qindex) {
+    const int64_t dcq = kDcQLookup[qindex];
+    return (dcq * dcq * 59) >> 4;
+}
+
+int64_t rd_satd_lambda(int qindex) {
+    const int64_t dcq = kDcQLookup[qindex];
+    return ((dcq * 11) >> 10) + 2;
+}
+
+int64_t rd_cost(uint64_t distortion, int64_t rate, int64_t rdmult) {
+    return ((rate * rdmult + 128) >> 8) + (static_cast<int64_t>(distortion) << 7);
+}
+
+// Mode contexts of position s, with y_mode holding the earlier winners
+static void mode_context(const MdContext &ctx, int mi_row, int mi_col, int s,
+                         const int y_mode[4], int &above, int &left) {
+    const int col4 = mi_col * 2;
+    const int row4 = (mi_row & 7) * 2;
+    switch (s) {
+    case 0: above = ctx.above_mode[col4]; left = ctx.left_mode[row4]; break;
+    case 1: above = ctx.above_mode[col4 + 1]; left = y_mode[0]; break;
+    case 2: above = y_mode[0]; left = ctx.left_mode[row4 + 1]; break;
+    default: above = y_mode[1]; left = y_mode[2]; break;
+    }
+}
+
+static int y_mode_rate(const FrameState &frame, const MdContext &ctx, int mi_row, int mi_col,
+                       int s, const int y_mode[4], int mode) {
+    int above = 0;
+    int left = 0;
+    mode_context(ctx, mi_row, mi_col, s, y_mode, above, left);
+    return frame.costs.at(kCostYModeBase + (above * 10 + left) * 16 + mode);
+}
+
+static int uv_mode_rate(const FrameState &frame, int y_mode, int uv_mode) {
+    return frame.costs.at(kCostUvModeBase + y_mode * 16 + uv_mode);
+}
+
+// Positions coded with their own mode, in coding order
+static int coded_positions(int width, int height, int out[4]) {
+    if (width >= 8 && height >= 8) {
+        out[0] = 0;
+        return 1;
+    }
+    int count = 0;
+    for (int s = 0; s < 4; s++) {
+        if ((width == 8 && (s & 1)) || (height == 8 && (s & 2))) {
+            continue;
         }
-        copy_tx_area(frame.recon, list, saved, false);
-        if (best_k < 0 || d < best) {
-            best = d;
-            best_k = k;
+        out[count++] = s;
+    }
+    return count;
+}
+
+// Gives every position the mode of the coded position that covers it
+static void spread_mode(int width, int height, int s, int mode, int y_mode[4]) {
+    for (int t = 0; t < 4; t++) {
+        const int tx = width == 8 ? 0 : (t & 1);
+        const int ty = height == 8 ? 0 : (t >> 1);
+        if ((width >= 8 && height >= 8) || ty * 2 + tx == s) {
+            y_mode[t] = mode;
         }
     }
-    return best_k;
 }
+
+// ----------------------------------------------------------------------------
+// Fixed-partition mode: second tier over every candidate
+// ----------------------------------------------------------------------------
+
+static void decide_fixed(FrameState &frame, MdContext &ctx, int mi_row, int mi_col, int width,
+                         int height, const BlockCandidates &cand, const std::vector<TxPos> &luma,
+                         const std::vector<TxPos> &chroma, Item &item) {
+    const int64_t rdmult = rd_multiplier(frame.qindex);
+    const MdContext start = ctx;
+    std::vector<uint8_t> saved;
+
+    // Luma, each coded position's candidates in turn, winners committed
+    int positions[4];
+    const int count = coded_positions(width, height, positions);
+    for (int i = 0; i < count; i++) {
+        const int s = positions[i];
+        std::vector<TxPos> part;
+        for (const TxPos &pos : luma) {
+            int covering[4] = {0, 1, 2, 3};
+            spread_mode(width, height, s, -1, covering);
+            if (count == 1 || covering[pos.sub] == -1) {
+                part.push_back(pos);
+            }
+        }
+        const MdContext before = ctx;
+        copy_tx_area(frame.recon, part, saved, true);
+        int64_t best = 0;
+        int best_mode = -1;
+        for (int k = 0; k < 3; k++) {
+            const int mode = cand.luma[s][k];
+            int trial_mode[4] = {mode, mode, mode, mode};
+            uint64_t distortion = 0;
+            int64_t rate = 0;
+            run_pass(frame, ctx, part, trial_mode, nullptr, distortion, rate);
+            rate += y_mode_rate(frame, before, mi_row, mi_col, s, item.y_mode, mode);
+            const int64_t cost = rd_cost(distortion, rate, rdmult);
+            copy_tx_area(frame.recon, part, saved, false);
+            nz_copy(ctx, before);
+            if (best_mode < 0 || cost < best) {
+                best = cost;
+                best_mode = mode;
+            }
+        }
+        spread_mode(width, height, s, best_mode, item.y_mode);
+        if (i + 1 < count) {
+            uint64_t distortion = 0;
+            int64_t rate = 0;
+            run_pass(frame, ctx, part, item.y_mode, nullptr, distortion, rate);
+        }
+    }
+    nz_copy(ctx, start);
+
+    // Chroma, U then V of each candidate, after the luma winner
+    copy_tx_area(frame.recon, chroma, saved, true);
+    int64_t best = 0;
+    int best_mode = -1;
+    for (int k = 0; k < 3; k++) {
+        const int mode = cand.chroma[k];
+        const int trial_mode[4] = {mode, mode, mode, mode};
+        uint64_t distortion = 0;
+        int64_t rate = 0;
+        run_pass(frame, ctx, chroma, trial_mode, nullptr, distortion, rate);
+        rate += uv_mode_rate(frame, item.y_mode[3], mode);
+        const int64_t cost = rd_cost(distortion, rate, rdmult);
+        copy_tx_area(frame.recon, chroma, saved, false);
+        nz_copy(ctx, start);
+        if (best_mode < 0 || cost < best) {
+            best = cost;
+            best_mode = mode;
+        }
+    }
+    item.uv_mode = best_mode;
+}
+
+// ----------------------------------------------------------------------------
+// Search mode: first tier on the intra estimation entries
+// ----------------------------------------------------------------------------
+
+// Entries of the SB's candidate table, computed once each
+struct EntryCache {
+    int sb_row = -1;
+    int sb_col = -1;
+    bool valid[512];
+    IeEntry entry[512];
+};
+static EntryCache g_entry_cache;
+
+static const IeEntry &table_entry(const FrameState &frame, bool chroma, int x, int y, int size) {
+    const int sb_row = y >> 6;
+    const int sb_col = x >> 6;
+    if (g_entry_cache.sb_row != sb_row || g_entry_cache.sb_col != sb_col) {
+        g_entry_cache.sb_row = sb_row;
+        g_entry_cache.sb_col = sb_col;
+        std::memset(g_entry_cache.valid, 0, sizeof(g_entry_cache.valid));
+    }
+    static const int kLumaBase[5] = {0, 256, 320, 336, 340};
+    static const int kChromaBase[5] = {344, 344, 408, 424, 428};
+    const int level = log2_size(size);
+    const int per_row = 64 / size;
+    const int index = (chroma ? kChromaBase[level] : kLumaBase[level]) +
+                      ((y & 63) / size) * per_row + (x & 63) / size;
+    if (!g_entry_cache.valid[index]) {
+        if (chroma) {
+            ie_chroma_entry(frame, x, y, size, g_entry_cache.entry[index]);
+        } else {
+            ie_luma_entry(frame, x, y, size, g_entry_cache.entry[index]);
+        }
+        g_entry_cache.valid[index] = true;
+    }
+    return g_entry_cache.entry[index];
+}
+
+// Ranks the merged modes of one or two entries by C1 and returns the winner
+template <typename RateOf>
+static int rank_first_tier(const IeEntry *entries[2], int count, int64_t satd_lambda,
+                           RateOf rate_of) {
+    int list[6];
+    int length = 0;
+    for (int e = 0; e < count; e++) {
+        for (int k = 0; k < 3; k++) {
+            const int mode = entries[e]->mode[k];
+            bool seen = false;
+            for (int i = 0; i < length; i++) {
+                seen = seen || list[i] == mode;
+            }
+            if (!seen) {
+                list[length++] = mode;
+            }
+        }
+    }
+    int64_t best = 0;
+    int best_mode = -1;
+    for (int i = 0; i < length; i++) {
+        const int mode = list[i];
+        int64_t estimate = 0;
+        for (int e = 0; e < count; e++) {
+            int cost = entries[e]->cost[2];
+            for (int k = 0; k < 3; k++) {
+                if (entries[e]->mode[k] == mode) {
+                    cost = entries[e]->cost[k];
+                    break;
+                }
+            }
+            estimate += cost;
+        }
+        const int64_t c1 = (estimate << 8) + satd_lambda * rate_of(mode);
+        if (best_mode < 0 || c1 < best) {
+            best = c1;
+            best_mode = mode;
+        }
+    }
+    return best_mode;
+}
+
+static void first_tier(FrameState &frame, const MdContext &ctx, int mi_row, int mi_col,
+                       int width, int height, Item &item) {
+    const int64_t satd_lambda = rd_satd_lambda(frame.qindex);
+    const int x = mi_col * 8;
+    const int y = mi_row * 8;
+    const bool sub8x8 = width < 8 || height < 8;
+
+    // Luma, coded positions in order
+    int positions[4];
+    const int count = coded_positions(width, height, positions);
+    for (int i = 0; i < count; i++) {
+        const int s = positions[i];
+        const IeEntry *entries[2];
+        int entry_count = 0;
+        if (sub8x8) {
+            for (int t = 0; t < 4; t++) {
+                int covering[4] = {0, 1, 2, 3};
+                spread_mode(width, height, s, -1, covering);
+                if (covering[t] == -1) {
+                    entries[entry_count++] = &table_entry(frame, false, x + (t & 1) * 4,
+                                                          y + (t >> 1) * 4, 4);
+                }
+            }
+        } else if (width == height) {
+            entries[entry_count++] = &table_entry(frame, false, x, y, width);
+        } else {
+            const int half = std::min(width, height);
+            entries[entry_count++] = &table_entry(frame, false, x, y, half);
+            entries[entry_count++] = width > height ? &table_entry(frame, false, x + half, y, half)
+                                                    : &table_entry(frame, false, x, y + half, half);
+        }
+        const int mode = rank_first_tier(entries, entry_count, satd_lambda, [&](int m) {
+            return y_mode_rate(frame, ctx, mi_row, mi_col, s, item.y_mode, m);
+        });
+        spread_mode(width, height, s, mode, item.y_mode);
+    }
+
+    // Chroma, with the luma winner of position 3
+    const IeEntry *entries[2];
+    int entry_count = 0;
+    if (sub8x8 || width == height) {
+        entries[entry_count++] = &table_entry(frame, true, x, y, std::max(width, 8));
+    } else {
+        const int half = std::min(width, height);
+        entries[entry_count++] = &table_entry(frame, true, x, y, half);
+        entries[entry_count++] = width > height ? &table_entry(frame, true, x + half, y, half)
+                                                : &table_entry(frame, true, x, y + half, half);
+    }
+    item.uv_mode = rank_first_tier(entries, entry_count, satd_lambda, [&](int m) {
+        return uv_mode_rate(frame, item.y_mode[3], m);
+    });
+}
+
+// ----------------------------------------------------------------------------
+// Block coding
+// ----------------------------------------------------------------------------
 
 bool md_code_block(FrameState &frame, MdContext &ctx, int mi_row, int mi_col, int width,
                    int height, Item &item, BlockCost &cost, std::string &error) {
     const Geometry &geometry = frame.geometry;
     const bool sub8x8 = width < 8 || height < 8;
     const int square = sub8x8 ? 4 : std::min(width, height);
-
-    BlockCandidates cand;
-    if (!ie_candidates(frame, mi_row, mi_col, square, cand, error)) {
-        return false;
-    }
 
     item.kind = Item::kBlock;
     item.mi_row = mi_row;
@@ -289,101 +616,73 @@ bool md_code_block(FrameState &frame, MdContext &ctx, int mi_row, int mi_col, in
     block_tx_list(geometry, mi_row, mi_col, width, height, item.tx_size, item.uv_tx_size, luma,
                   chroma);
 
-    // Luma: one decision per sub-block of a sub-8x8 shape, else one
-    if (sub8x8) {
-        const int step_x = width == 8 ? 2 : 1;
-        const int step_y = height == 8 ? 2 : 1;
-        for (int s = 0; s < 4; s++) {
-            const int sx = s & 1;
-            const int sy = s >> 1;
-            if ((sx % step_x) || (sy % step_y)) {
-                continue;
-            }
-            std::vector<TxPos> part;
-            for (const TxPos &pos : luma) {
-                const int px = pos.sub & 1;
-                const int py = pos.sub >> 1;
-                if (px - px % step_x == sx && py - py % step_y == sy) {
-                    part.push_back(pos);
-                }
-            }
-            const int k = best_of_three(frame, part, cand.luma[s]);
-            const int mode = cand.luma[s][k];
-            for (int t = 0; t < 4; t++) {
-                if (((t & 1) - (t & 1) % step_x) == sx && ((t >> 1) - (t >> 1) % step_y) == sy) {
-                    item.y_mode[t] = mode;
-                }
-            }
-            // Commit the winner before the next sub-block is tried
-            for (const TxPos &pos : part) {
-                TxTrial trial;
-                run_tx_block(frame, pos, mode, frame.qindex, trial);
-            }
+    // Modes
+    if (frame.config.fixed_part != 0) {
+        BlockCandidates cand;
+        if (!ie_candidates(frame, mi_row, mi_col, square, cand, error)) {
+            return false;
         }
+        decide_fixed(frame, ctx, mi_row, mi_col, width, height, cand, luma, chroma, item);
     } else {
-        const int k = best_of_three(frame, luma, cand.luma[0]);
-        for (int s = 0; s < 4; s++) {
-            item.y_mode[s] = cand.luma[0][k];
-        }
+        first_tier(frame, ctx, mi_row, mi_col, width, height, item);
     }
 
-    std::vector<TxTrial> luma_final;
-    for (const TxPos &pos : luma) {
-        TxTrial trial;
-        cost.distortion += run_tx_block(frame, pos, item.y_mode[pos.sub], frame.qindex, trial);
-        luma_final.push_back(trial);
-    }
+    // Final coding, luma then U then V
+    const MdContext start = ctx;
+    std::vector<TxTrial> trials;
+    uint64_t distortion = 0;
+    int64_t coef_rate = 0;
+    int64_t plane_rate = 0;
+    uint64_t plane_distortion = 0;
+    run_pass(frame, ctx, luma, item.y_mode, &trials, plane_distortion, plane_rate);
+    distortion += plane_distortion;
+    coef_rate += plane_rate;
+    const int uv_mode[4] = {item.uv_mode, item.uv_mode, item.uv_mode, item.uv_mode};
+    run_pass(frame, ctx, chroma, uv_mode, &trials, plane_distortion, plane_rate);
+    distortion += plane_distortion;
+    coef_rate += plane_rate;
 
-    // Chroma, U then V of each candidate
-    const int uv_k = best_of_three(frame, chroma, cand.chroma);
-    item.uv_mode = cand.chroma[uv_k];
-    std::vector<TxTrial> chroma_final;
-    for (const TxPos &pos : chroma) {
-        TxTrial trial;
-        cost.distortion += run_tx_block(frame, pos, item.uv_mode, frame.qindex, trial);
-        chroma_final.push_back(trial);
-    }
-
-    // Skip
     item.skip = 1;
-    for (const TxTrial &t : luma_final) {
-        if (t.eob) {
-            item.skip = 0;
-        }
-    }
-    for (const TxTrial &t : chroma_final) {
+    for (const TxTrial &t : trials) {
         if (t.eob) {
             item.skip = 0;
         }
     }
 
-    // Skip and mode contexts
+    // Mode, uv mode and skip rates against the contexts at the block's start
     const int mi_w = std::max(1, width / 8);
     const int mi_h = std::max(1, height / 8);
     const int row7 = mi_row & 7;
-    item.skip_ctx = ctx.above_skip[mi_col] + ctx.left_skip[row7];
+    item.skip_ctx = start.above_skip[mi_col] + start.left_skip[row7];
+    int positions[4];
+    const int count = coded_positions(width, height, positions);
+    int64_t rate = 0;
+    for (int i = 0; i < count; i++) {
+        const int s = positions[i];
+        mode_context(start, mi_row, mi_col, s, item.y_mode, item.above_mode[s], item.left_mode[s]);
+        rate += y_mode_rate(frame, start, mi_row, mi_col, s, item.y_mode, item.y_mode[s]);
+    }
+    rate += uv_mode_rate(frame, item.y_mode[3], item.uv_mode);
+    rate += frame.costs.at(kCostSkipBase + item.skip_ctx * 2 + item.skip);
+    if (!item.skip) {
+        rate += coef_rate;
+    }
+    cost.distortion = distortion;
+    cost.rate = rate;
+    item.distortion = distortion;
+    item.rate = rate;
 
+    // Contexts after the block
     const int col4 = mi_col * 2;
     const int row4 = (mi_row & 7) * 2;
     uint8_t *above = &ctx.above_mode[col4];
     uint8_t *left = &ctx.left_mode[row4];
     if (sub8x8) {
-        // Coded sub-blocks in order, each against its own above and left
-        item.above_mode[0] = above[0];
-        item.left_mode[0] = left[0];
-        item.above_mode[1] = above[1];
-        item.left_mode[1] = item.y_mode[0];
-        item.above_mode[2] = item.y_mode[0];
-        item.left_mode[2] = left[1];
-        item.above_mode[3] = item.y_mode[1];
-        item.left_mode[3] = item.y_mode[2];
         above[0] = static_cast<uint8_t>(item.y_mode[2]);
         above[1] = static_cast<uint8_t>(item.y_mode[3]);
         left[0] = static_cast<uint8_t>(item.y_mode[1]);
         left[1] = static_cast<uint8_t>(item.y_mode[3]);
     } else {
-        item.above_mode[0] = above[0];
-        item.left_mode[0] = left[0];
         std::memset(above, item.y_mode[0], width / 4);
         std::memset(left, item.y_mode[0], height / 4);
     }
@@ -392,9 +691,6 @@ bool md_code_block(FrameState &frame, MdContext &ctx, int mi_row, int mi_col, in
     std::memset(&ctx.above_part[mi_col], partition_value(width), mi_w);
     std::memset(&ctx.left_part[row7], partition_value(height), mi_h);
 
-    // Nonzero contexts in coding order
-    auto nz_limit_cols = [&](int p) { return p ? geometry.mi_cols : geometry.mi_cols * 2; };
-    auto nz_limit_rows = [&](int p) { return p ? geometry.mi_rows : geometry.mi_rows * 2; };
     if (item.skip) {
         for (int p = 0; p < 3; p++) {
             const int ss = p ? 1 : 0;
@@ -410,46 +706,19 @@ bool md_code_block(FrameState &frame, MdContext &ctx, int mi_row, int mi_col, in
             }
         }
     } else {
-        std::vector<TxTrial> all = luma_final;
-        all.insert(all.end(), chroma_final.begin(), chroma_final.end());
-        for (const TxTrial &t : all) {
-            const int p = t.plane;
-            const int count = 1 << t.tx_size;
-            const int c0 = t.x / 4;
-            const int r0abs = t.y / 4;
-            const int r0 = r0abs & (p ? 7 : 15);
-            int above_nz = 0;
-            int left_nz = 0;
-            for (int i = 0; i < count; i++) {
-                if (c0 + i < nz_limit_cols(p)) {
-                    above_nz |= ctx.above_nz[p][c0 + i];
-                }
-                if (r0abs + i < nz_limit_rows(p)) {
-                    left_nz |= ctx.left_nz[p][r0 + i];
-                }
-            }
+        for (TxTrial &t : trials) {
             TxBlock block;
-            block.plane = p;
+            block.plane = t.plane;
             block.x = t.x;
             block.y = t.y;
             block.tx_size = t.tx_size;
             block.tx_type = t.tx_type;
             block.eob = t.eob;
-            block.nz_ctx = above_nz + left_nz;
-            block.level = t.level;
-            item.tx_blocks.push_back(block);
-            for (int i = 0; i < count; i++) {
-                if (c0 + i < nz_limit_cols(p)) {
-                    ctx.above_nz[p][c0 + i] = t.eob > 0;
-                }
-                if (r0abs + i < nz_limit_rows(p)) {
-                    ctx.left_nz[p][r0 + i] = t.eob > 0;
-                }
-            }
+            block.nz_ctx = t.nz_ctx;
+            block.level = std::move(t.level);
+            item.tx_blocks.push_back(std::move(block));
         }
     }
-
-    item.distortion = cost.distortion;
 
     LfBlock lf;
     lf.mi_row = mi_row;
@@ -565,15 +834,24 @@ bool md_encode_frame(FrameState &frame, std::string &error) {
         }
     }
 
-    // Frame cost for the search-quality figures
+    // Frame cost for the search-quality figures, summed as the search sums it
     if (frame.config.search_report && !frame.config.dump_prefix.empty()) {
+        const int64_t rdmult = rd_multiplier(frame.qindex);
         uint64_t distortion = 0;
         int64_t rate = 0;
+        int64_t total = 0;
         for (const SbItems &sb : frame.sbs) {
             for (const Item &item : sb.items) {
-                distortion += item.distortion;
+                if (item.kind == Item::kBlock) {
+                    distortion += item.distortion;
+                    rate += item.rate;
+                    total += rd_cost(item.distortion, item.rate, rdmult);
+                } else if (item.kind == Item::kPartition) {
+                    const int part_rate = md_partition_rate(frame.costs, item);
+                    rate += part_rate;
+                    total += rd_cost(0, part_rate, rdmult);
+                }
             }
-            rate += items_rate(frame.costs, sb.items);
         }
         FILE *file = std::fopen((frame.config.dump_prefix + ".search.txt").c_str(), "a");
         if (!file) {
@@ -583,7 +861,7 @@ bool md_encode_frame(FrameState &frame, std::string &error) {
         std::fprintf(file, "tag=%d qindex=%d exhaustive=%d distortion=%llu rate=%lld cost=%lld\n",
                      frame.config.tag, frame.qindex, frame.config.search_exhaustive,
                      static_cast<unsigned long long>(distortion), static_cast<long long>(rate),
-                     static_cast<long long>(rd_cost(distortion, rate, rd_lambda(frame.qindex))));
+                     static_cast<long long>(total));
         std::fclose(file);
     }
     return true;

@@ -70,7 +70,7 @@ bool md_code_block(FrameState &frame, MdContext &ctx, int mi_row, int mi_col, in
 Item md_partition_item(const FrameState &frame, const MdContext &ctx, int level, int mi_row,
                        int mi_col, int partition);
 
-// Rate of a partition symbol, 0 where nothing is coded
+// Partition rate of a node option, 0 for every node at a frame edge
 int md_partition_rate(const CostTables &costs, const Item &part);
 
 // Rates in 1/256 bit (wv_model_rate.cc). The coefficient rate of a
@@ -78,13 +78,12 @@ int md_partition_rate(const CostTables &costs, const Item &part);
 constexpr int64_t kTxbRateMax = (1 << 20) - 1;
 int64_t txb_rate(const CostTables &costs, const int16_t *level, int tx_size, int tx_type,
                  int plane, int nz_ctx, int eob, int is_inter);
-int64_t block_mode_rate(const CostTables &costs, const Item &block);
-int64_t block_rate(const CostTables &costs, const Item &block);
-int64_t items_rate(const CostTables &costs, const std::vector<Item> &items);
 
-// Lambda and D + lambda x R (wv_model_search.cc)
-int64_t rd_lambda(int qindex);
-int64_t rd_cost(uint64_t distortion, int64_t rate, int64_t lambda);
+// Multipliers of the frame's qindex and the cost of a block,
+// ((R * rdmult + 128) >> 8) + (D << 7)
+int64_t rd_multiplier(int qindex);
+int64_t rd_satd_lambda(int qindex);
+int64_t rd_cost(uint64_t distortion, int64_t rate, int64_t rdmult);
 
 // Partition search of one SB (wv_model_search.cc)
 bool search_sb(FrameState &frame, MdContext &ctx, int sb_row, int sb_col,

@@ -98,57 +98,13 @@ int64_t txb_rate(const CostTables &costs, const int16_t *level, int tx_size, int
 // Rate of coded items
 // ----------------------------------------------------------------------------
 
+// Mode decision charges the full partition tree only, so a node at a frame
+// edge has a partition rate of 0
 int md_partition_rate(const CostTables &costs, const Item &part) {
-    const uint8_t *p = kKfPartitionProbs[part.part_ctx];
-    switch (part.part_code) {
-    case 0:
-        return costs.at(kCostPartitionBase + part.part_ctx * 4 + part.partition);
-    case 1:
-        return bit_cost(p[1], part.partition == kPartSplit);
-    case 2:
-        return bit_cost(p[2], part.partition == kPartSplit);
-    default:
+    if (part.part_code != 0) {
         return 0;
     }
-}
-
-int64_t block_mode_rate(const CostTables &costs, const Item &block) {
-    int64_t rate = costs.at(kCostSkipBase + block.skip_ctx * 2 + block.skip);
-    if (block.width < 8 || block.height < 8) {
-        for (int s = 0; s < 4; s++) {
-            if ((block.width == 8 && (s & 1)) || (block.height == 8 && (s & 2))) {
-                continue;
-            }
-            rate += costs.at(kCostYModeBase + (block.above_mode[s] * 10 + block.left_mode[s]) * 16 +
-                             block.y_mode[s]);
-        }
-    } else {
-        rate += costs.at(kCostYModeBase + (block.above_mode[0] * 10 + block.left_mode[0]) * 16 +
-                         block.y_mode[0]);
-    }
-    rate += costs.at(kCostUvModeBase + block.y_mode[3] * 16 + block.uv_mode);
-    return rate;
-}
-
-int64_t block_rate(const CostTables &costs, const Item &block) {
-    int64_t rate = block_mode_rate(costs, block);
-    for (const TxBlock &tb : block.tx_blocks) {
-        rate += txb_rate(costs, tb.level.data(), tb.tx_size, tb.tx_type, tb.plane, tb.nz_ctx,
-                         tb.eob, 0);
-    }
-    return rate;
-}
-
-int64_t items_rate(const CostTables &costs, const std::vector<Item> &items) {
-    int64_t rate = 0;
-    for (const Item &item : items) {
-        if (item.kind == Item::kPartition) {
-            rate += md_partition_rate(costs, item);
-        } else if (item.kind == Item::kBlock) {
-            rate += block_rate(costs, item);
-        }
-    }
-    return rate;
+    return costs.at(kCostPartitionBase + part.part_ctx * 4 + part.partition);
 }
 
 }  // namespace wv

@@ -9,20 +9,6 @@
 namespace wv {
 
 // ----------------------------------------------------------------------------
-// Rate-distortion cost
-// ----------------------------------------------------------------------------
-
-int64_t rd_lambda(int qindex) {
-    const int64_t step = kAcQLookup[qindex];
-    return step * step * 88 / 100;
-}
-
-// D + lambda x R with R in 1/256 bit, in units of 1/256 of squared error
-int64_t rd_cost(uint64_t distortion, int64_t rate, int64_t lambda) {
-    return static_cast<int64_t>(distortion) * 256 + lambda * rate;
-}
-
-// ----------------------------------------------------------------------------
 // Exhaustive recursion
 // ----------------------------------------------------------------------------
 
@@ -101,13 +87,13 @@ static bool code_alternative(FrameState &frame, MdContext &ctx, int level, int m
                              int mi_col, int partition, std::vector<Item> &items, int64_t &cost,
                              std::string &error) {
     const Geometry &geometry = frame.geometry;
-    const int64_t lambda = rd_lambda(frame.qindex);
+    const int64_t rdmult = rd_multiplier(frame.qindex);
     const int size = 64 >> level;
     const int hbs = 4 >> level;
 
     const Item part = md_partition_item(frame, ctx, level, mi_row, mi_col, partition);
     items.push_back(part);
-    cost = rd_cost(0, md_partition_rate(frame.costs, part), lambda);
+    cost = rd_cost(0, md_partition_rate(frame.costs, part), rdmult);
 
     auto block = [&](int r, int c, int width, int height) {
         Item item;
@@ -115,7 +101,7 @@ static bool code_alternative(FrameState &frame, MdContext &ctx, int level, int m
         if (!md_code_block(frame, ctx, r, c, width, height, item, block_cost, error)) {
             return false;
         }
-        cost += rd_cost(item.distortion, block_rate(frame.costs, item), lambda);
+        cost += rd_cost(block_cost.distortion, block_cost.rate, rdmult);
         items.push_back(item);
         return true;
     };
