@@ -100,4 +100,5 @@ model_dpi_SEED  := 1
 # ============================================================================
 .PHONY: search-quality
 search-quality: $(MODEL_BIN)
-	dv/tests/search_quality.sh $(MODEL_BIN) $(BUILD)/search_quality $(or $(JOBS),2)
+	dv/tests/search_quality.sh $(MODEL_BIN) $(BUILD)/search_quality $(or $(JOBS),2) \
+	  $(or $(SEARCH_CTRL),0x1)

@@ -41,6 +41,9 @@ struct FrameConfig {
     int lf_override     = 0;
     int roi_enable      = 0;
     int roi_count       = 0;
+    int prune_en        = 0;
+    int guard_en        = 0;
+    int guard_limit     = 0;
 
     // Model options, not descriptor fields
     int debug_candidates = 0;
@@ -229,6 +232,7 @@ struct FrameState {
     CostTables costs;
     FILE *dump_candidates = nullptr;
     FILE *dump_ie_table = nullptr;
+    FILE *search_trace = nullptr;
 };
 
 void gather_edge(const Plane &plane, const Geometry &geometry, int p, int x, int y, int n,

@@ -156,6 +156,9 @@ bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, st
         {"dump_ie_table", &config.dump_ie_table},
         {"dump_levels", &config.dump_levels},
         {"dump_counts", &config.dump_counts},
+        {"prune_en", &config.prune_en},
+        {"guard_en", &config.guard_en},
+        {"guard_limit", &config.guard_limit},
         {"search_exhaustive", &config.search_exhaustive},
         {"search_report", &config.search_report},
     };
@@ -219,6 +222,10 @@ bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, st
         } else if (key == "lf_ctrl") {
             config.lf_level = bits(value, 5, 0);
             config.lf_override = bits(value, 6, 6);
+        } else if (key == "search_ctrl") {
+            config.prune_en = bits(value, 0, 0);
+            config.guard_en = bits(value, 1, 1);
+            config.guard_limit = bits(value, 31, 16);
         } else if (key == "roi_ctrl") {
             config.roi_count = bits(value, 2, 0);
             config.roi_enable = bits(value, 3, 3);

@@ -161,6 +161,28 @@ static void block_tx_list(const Geometry &geometry, int mi_row, int mi_col, int 
     }
 }
 
+// Guard units of a block: two for its first tier and the transform unit's
+// latency of every coded transform block
+int md_block_units(const Geometry &geometry, int mi_row, int mi_col, int width, int height) {
+    static const int kLatency[4] = {20, 30, 85, 205};
+    const bool sub8x8 = width < 8 || height < 8;
+    const int square = sub8x8 ? 4 : std::min(width, height);
+    const int tx_size = std::min(log2_size(square), static_cast<int>(kTx32x32));
+    const int uv_square = std::min(std::max(width, 8), std::max(height, 8)) / 2;
+    const int uv_tx_size = std::min(tx_size, log2_size(uv_square));
+    std::vector<TxPos> luma;
+    std::vector<TxPos> chroma;
+    block_tx_list(geometry, mi_row, mi_col, width, height, tx_size, uv_tx_size, luma, chroma);
+    int units = 2;
+    for (const TxPos &pos : luma) {
+        units += kLatency[pos.tx_size];
+    }
+    for (const TxPos &pos : chroma) {
+        units += kLatency[pos.tx_size];
+    }
+    return units;
+}
+
 // ----------------------------------------------------------------------------
 // Nonzero flags
 // ----------------------------------------------------------------------------
@@ -471,7 +493,7 @@ struct EntryCache {
 };
 static EntryCache g_entry_cache;
 
-static const IeEntry &table_entry(const FrameState &frame, bool chroma, int x, int y, int size) {
+const IeEntry &md_table_entry(const FrameState &frame, bool chroma, int x, int y, int size) {
     const int sb_row = y >> 6;
     const int sb_col = x >> 6;
     if (g_entry_cache.sb_row != sb_row || g_entry_cache.sb_col != sb_col) {
@@ -557,17 +579,17 @@ static void first_tier(FrameState &frame, const MdContext &ctx, int mi_row, int 
                 int covering[4] = {0, 1, 2, 3};
                 spread_mode(width, height, s, -1, covering);
                 if (covering[t] == -1) {
-                    entries[entry_count++] = &table_entry(frame, false, x + (t & 1) * 4,
+                    entries[entry_count++] = &md_table_entry(frame, false, x + (t & 1) * 4,
                                                           y + (t >> 1) * 4, 4);
                 }
             }
         } else if (width == height) {
-            entries[entry_count++] = &table_entry(frame, false, x, y, width);
+            entries[entry_count++] = &md_table_entry(frame, false, x, y, width);
         } else {
             const int half = std::min(width, height);
-            entries[entry_count++] = &table_entry(frame, false, x, y, half);
-            entries[entry_count++] = width > height ? &table_entry(frame, false, x + half, y, half)
-                                                    : &table_entry(frame, false, x, y + half, half);
+            entries[entry_count++] = &md_table_entry(frame, false, x, y, half);
+            entries[entry_count++] = width > height ? &md_table_entry(frame, false, x + half, y, half)
+                                                    : &md_table_entry(frame, false, x, y + half, half);
         }
         const int mode = rank_first_tier(entries, entry_count, satd_lambda, [&](int m) {
             return y_mode_rate(frame, ctx, mi_row, mi_col, s, item.y_mode, m);
@@ -579,12 +601,12 @@ static void first_tier(FrameState &frame, const MdContext &ctx, int mi_row, int 
     const IeEntry *entries[2];
     int entry_count = 0;
     if (sub8x8 || width == height) {
-        entries[entry_count++] = &table_entry(frame, true, x, y, std::max(width, 8));
+        entries[entry_count++] = &md_table_entry(frame, true, x, y, std::max(width, 8));
     } else {
         const int half = std::min(width, height);
-        entries[entry_count++] = &table_entry(frame, true, x, y, half);
-        entries[entry_count++] = width > height ? &table_entry(frame, true, x + half, y, half)
-                                                : &table_entry(frame, true, x, y + half, half);
+        entries[entry_count++] = &md_table_entry(frame, true, x, y, half);
+        entries[entry_count++] = width > height ? &md_table_entry(frame, true, x + half, y, half)
+                                                : &md_table_entry(frame, true, x, y + half, half);
     }
     item.uv_mode = rank_first_tier(entries, entry_count, satd_lambda, [&](int m) {
         return uv_mode_rate(frame, item.y_mode[3], m);
@@ -805,6 +827,14 @@ bool md_encode_frame(FrameState &frame, std::string &error) {
     }
 
     frame.costs.build(frame.context);
+    int64_t search_cost = 0;
+    if (frame.config.search_report && !frame.config.dump_prefix.empty()) {
+        frame.search_trace = std::fopen((frame.config.dump_prefix + ".search.txt").c_str(), "a");
+        if (!frame.search_trace) {
+            error = "cannot write " + frame.config.dump_prefix + ".search.txt";
+            return false;
+        }
+    }
     MdContext ctx;
     ctx.reset_above(geometry);
     frame.sbs.clear();
@@ -821,9 +851,11 @@ bool md_encode_frame(FrameState &frame, std::string &error) {
             SbItems sb;
             sb.sb_row = sb_row;
             sb.sb_col = sb_col;
+            int64_t sb_cost = 0;
             const bool done = frame.config.fixed_part == 0
-                                  ? search_sb(frame, ctx, sb_row, sb_col, sb.items, error)
+                                  ? search_sb(frame, ctx, sb_row, sb_col, sb.items, sb_cost, error)
                                   : walk_node(frame, ctx, 0, sb_row * 8, sb_col * 8, sb.items, error);
+            search_cost += sb_cost;
             if (!done) {
                 return false;
             }
@@ -834,35 +866,40 @@ bool md_encode_frame(FrameState &frame, std::string &error) {
         }
     }
 
-    // Frame cost for the search-quality figures, summed as the search sums it
-    if (frame.config.search_report && !frame.config.dump_prefix.empty()) {
-        const int64_t rdmult = rd_multiplier(frame.qindex);
-        uint64_t distortion = 0;
-        int64_t rate = 0;
-        int64_t total = 0;
-        for (const SbItems &sb : frame.sbs) {
-            for (const Item &item : sb.items) {
-                if (item.kind == Item::kBlock) {
-                    distortion += item.distortion;
-                    rate += item.rate;
-                    total += rd_cost(item.distortion, item.rate, rdmult);
-                } else if (item.kind == Item::kPartition) {
-                    const int part_rate = md_partition_rate(frame.costs, item);
-                    rate += part_rate;
-                    total += rd_cost(0, part_rate, rdmult);
-                }
+    // Frame cost, summed over the items as the search sums it
+    const int64_t rdmult = rd_multiplier(frame.qindex);
+    uint64_t distortion = 0;
+    int64_t rate = 0;
+    int64_t total = 0;
+    for (const SbItems &sb : frame.sbs) {
+        for (const Item &item : sb.items) {
+            if (item.kind == Item::kBlock) {
+                distortion += item.distortion;
+                rate += item.rate;
+                total += rd_cost(item.distortion, item.rate, rdmult);
+            } else if (item.kind == Item::kPartition) {
+                const int part_rate = md_partition_rate(frame.costs, item);
+                rate += part_rate;
+                total += rd_cost(0, part_rate, rdmult);
             }
         }
-        FILE *file = std::fopen((frame.config.dump_prefix + ".search.txt").c_str(), "a");
-        if (!file) {
-            error = "cannot write " + frame.config.dump_prefix + ".search.txt";
-            return false;
-        }
-        std::fprintf(file, "tag=%d qindex=%d exhaustive=%d distortion=%llu rate=%lld cost=%lld\n",
-                     frame.config.tag, frame.qindex, frame.config.search_exhaustive,
-                     static_cast<unsigned long long>(distortion), static_cast<long long>(rate),
-                     static_cast<long long>(total));
-        std::fclose(file);
+    }
+    if (frame.config.fixed_part == 0 && total != search_cost) {
+        error = "search cost " + std::to_string(search_cost) + " differs from its items' " +
+                std::to_string(total);
+        return false;
+    }
+
+    if (frame.search_trace) {
+        std::fprintf(frame.search_trace,
+                     "tag=%d qindex=%d fixed_part=%d prune_en=%d guard_en=%d guard_limit=%d "
+                     "exhaustive=%d distortion=%llu rate=%lld cost=%lld\n",
+                     frame.config.tag, frame.qindex, frame.config.fixed_part,
+                     frame.config.prune_en, frame.config.guard_en, frame.config.guard_limit,
+                     frame.config.search_exhaustive, static_cast<unsigned long long>(distortion),
+                     static_cast<long long>(rate), static_cast<long long>(total));
+        std::fclose(frame.search_trace);
+        frame.search_trace = nullptr;
     }
     return true;
 }

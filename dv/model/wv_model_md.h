@@ -66,6 +66,13 @@ struct AreaStore {
 bool md_code_block(FrameState &frame, MdContext &ctx, int mi_row, int mi_col, int width,
                    int height, Item &item, BlockCost &cost, std::string &error);
 
+// Entry of the SB's intra estimation table, luma or the chroma of a luma
+// block, for a block of size x size luma pixels at (x, y)
+const IeEntry &md_table_entry(const FrameState &frame, bool chroma, int x, int y, int size);
+
+// Work units that the budget guard charges for a block
+int md_block_units(const Geometry &geometry, int mi_row, int mi_col, int width, int height);
+
 // Partition item of a visited node, with its context and code
 Item md_partition_item(const FrameState &frame, const MdContext &ctx, int level, int mi_row,
                        int mi_col, int partition);
@@ -85,9 +92,10 @@ int64_t rd_multiplier(int qindex);
 int64_t rd_satd_lambda(int qindex);
 int64_t rd_cost(uint64_t distortion, int64_t rate, int64_t rdmult);
 
-// Partition search of one SB (wv_model_search.cc)
+// Partition search of one SB under SEARCH_CTRL (wv_model_search.cc),
+// returning the SB's cost
 bool search_sb(FrameState &frame, MdContext &ctx, int sb_row, int sb_col,
-               std::vector<Item> &items, std::string &error);
+               std::vector<Item> &items, int64_t &cost, std::string &error);
 
 }  // namespace wv
 

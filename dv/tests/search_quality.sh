@@ -2,12 +2,13 @@
 # ============================================================================
 # search_quality.sh : pruned against exhaustive partition search
 # ============================================================================
-# usage: search_quality.sh MODEL OUTDIR [JOBS]
+# usage: search_quality.sh MODEL OUTDIR [JOBS [SEARCH_CTRL]]
 set -uo pipefail
 
 model=$1
 out=$2
 jobs=${3:-2}
+search_ctrl=${4:-0x1}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 sizes="640x360 1280x720"
 clips="testsrc2 mandelbrot smptebars noise"
@@ -42,6 +43,7 @@ run_one() {
         echo "base_qindex=$qindex"
         echo "fixed_part=0"
         echo "kf_req=1"
+        echo "search_ctrl=$SEARCH_CTRL"
         echo "search_exhaustive=$exhaustive"
         echo "search_report=1"
         echo "dump_prefix=$OUT/$tag"
@@ -52,7 +54,7 @@ run_one() {
     fi
 }
 export -f run_one
-export MODEL=$model OUT=$out
+export MODEL=$model OUT=$out SEARCH_CTRL=$search_ctrl
 
 rm -f "$out"/*.search.txt "$out"/*.error
 for size in $sizes; do
@@ -94,6 +96,7 @@ for size in $sizes; do
         done
     done
 done
+echo "SEARCH_CTRL $search_ctrl against the exhaustive search" >> "$summary"
 cat "$summary"
 [ -z "$missing" ] || fail "no cost reported for$missing"
 echo "largest excess over the exhaustive search: $worst% (limit $limit_percent%)"
