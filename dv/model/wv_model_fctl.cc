@@ -281,13 +281,16 @@ static void dump_items(const FrameState &frame, FILE *file, bool levels) {
             } else if (item.kind == Item::kBlock) {
                 std::fprintf(file,
                              "  BLOCK mi=%d,%d size=%d tx=%d uvtx=%d skip=%d skip_ctx=%d "
-                             "y=%d,%d,%d,%d above=%d,%d,%d,%d left=%d,%d,%d,%d uv=%d\n",
+                             "y=%d,%d,%d,%d above=%d,%d,%d,%d left=%d,%d,%d,%d uv=%d "
+                             "shape=%dx%d rate=%lld distortion=%llu\n",
                              item.mi_row, item.mi_col, item.block_size, item.tx_size,
                              item.uv_tx_size, item.skip, item.skip_ctx, item.y_mode[0],
                              item.y_mode[1], item.y_mode[2], item.y_mode[3], item.above_mode[0],
                              item.above_mode[1], item.above_mode[2], item.above_mode[3],
                              item.left_mode[0], item.left_mode[1], item.left_mode[2],
-                             item.left_mode[3], item.uv_mode);
+                             item.left_mode[3], item.uv_mode, item.width, item.height,
+                             static_cast<long long>(item.rate),
+                             static_cast<unsigned long long>(item.distortion));
                 for (const TxBlock &tb : item.tx_blocks) {
                     std::fprintf(file, "    TXB plane=%d x=%d y=%d tx=%d type=%d eob=%d nz_ctx=%d\n",
                                  tb.plane, tb.x, tb.y, tb.tx_size, tb.tx_type, tb.eob, tb.nz_ctx);

@@ -4,6 +4,8 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <fstream>
+#include <string>
 
 #include "wv_model_md.h"
 
@@ -300,3 +302,65 @@ bool search_sb(FrameState &frame, MdContext &ctx, int sb_row, int sb_col,
 }
 
 }  // namespace wv
+
+// ----------------------------------------------------------------------------
+// C entry point for unit testbenches
+// ----------------------------------------------------------------------------
+
+extern "C" {
+
+// Encodes the first frame of input under config and writes the items of SB
+// (sb_row, sb_col) to output, in the form of PREFIX.items.txt, followed by
+// the frame's search line of PREFIX.search.txt. Returns 0 on success, 1
+// when the model cannot code the frame or the SB is not in it, 2 on a file
+// error.
+int wv_model_search_sb(const char *config, const char *input, int sb_row, int sb_col,
+                       const char *output) {
+    const std::string prefix = std::string(output) + ".run";
+    std::ifstream in(config);
+    std::ofstream cfg(prefix + ".cfg");
+    if (!in || !cfg) {
+        return 2;
+    }
+    cfg << in.rdbuf() << "\nsearch_report=1\ndump_prefix=" << prefix << "\n";
+    cfg.close();
+
+    std::string error;
+    const int result = wv::encode_files(prefix + ".cfg", input, prefix, error);
+    if (result != 0) {
+        std::fprintf(stderr, "wv_model_search_sb: %s\n", error.c_str());
+        return result;
+    }
+
+    std::ifstream items(prefix + ".items.txt");
+    std::ifstream search(prefix + ".search.txt");
+    std::ofstream out(output);
+    if (!items || !search || !out) {
+        return 2;
+    }
+    const std::string header = "SB row=" + std::to_string(sb_row) + " col=" + std::to_string(sb_col);
+    std::string line;
+    bool inside = false;
+    bool found = false;
+    while (std::getline(items, line)) {
+        if (line.rfind("SB ", 0) == 0) {
+            if (found) {
+                break;
+            }
+            inside = line == header;
+            found = inside;
+        }
+        if (inside) {
+            out << line << "\n";
+        }
+    }
+    while (std::getline(search, line)) {
+        if (line.rfind("tag=", 0) == 0) {
+            out << line << "\n";
+            break;
+        }
+    }
+    return found ? 0 : 1;
+}
+
+}
