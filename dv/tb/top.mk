@@ -53,3 +53,42 @@ $(eval $(call top_test,regs_tlayer0,+test=regs +watchdog=200000,tb_top_tlayer0))
 $(eval $(call top_test,regs_roi0,+test=regs +watchdog=200000,tb_top_roi0))
 $(eval $(call top_test,kf_64_p1_q40_tlayer0,+test=encode +cfg=$(TOP_CFG)/kf_64_p1_q40.cfg +clip=testsrc2,tb_top_tlayer0))
 $(eval $(call top_test,kf_64_p1_q40_roi0,+test=encode +cfg=$(TOP_CFG)/kf_64_p1_q40.cfg +clip=testsrc2,tb_top_roi0))
+
+# ============================================================================
+# Partition search against the model and the decoder
+# ============================================================================
+$(eval $(call top_test,search_64_q40,+test=encode +cfg=$(TOP_CFG)/search_64_q40.cfg +clip=testsrc2 +watchdog=5000000))
+$(eval $(call top_test,search_128_q100,+test=encode +cfg=$(TOP_CFG)/search_128_q100.cfg +clip=mandelbrot +watchdog=5000000))
+$(eval $(call top_test,search_72x40_q180,+test=encode +cfg=$(TOP_CFG)/search_72x40_q180.cfg +clip=noise +watchdog=5000000))
+$(eval $(call top_test,search_642_q100,+test=encode +cfg=$(TOP_CFG)/search_642_q100.cfg +clip=mandelbrot +watchdog=20000000))
+$(eval $(call top_test,search_guard_136x80_q100,+test=encode +cfg=$(TOP_CFG)/search_guard_136x80_q100.cfg +clip=smptebars +watchdog=5000000))
+
+# One frame under two memory timings, each compared with the model's stream
+$(eval $(call top_test,search_128_lat_fast,+test=encode +cfg=$(TOP_CFG)/search_128_lat_q180.cfg +clip=noise +mem_rd_lat_min=4 +mem_rd_lat_max=8 +mem_wr_lat_min=2 +mem_wr_lat_max=8 +watchdog=5000000))
+$(eval $(call top_test,search_128_lat_slow,+test=encode +cfg=$(TOP_CFG)/search_128_lat_q180.cfg +clip=noise +mem_bp=30 +mem_apply_at_b +mem_rd_lat_min=200 +mem_rd_lat_max=600 +mem_wr_lat_min=100 +mem_wr_lat_max=400 +watchdog=10000000))
+
+# ============================================================================
+# Longer search runs, outside CI (make test-search-long)
+# ============================================================================
+SEARCH_LONG :=
+
+# $(call top_long_test,NAME,PLUSARGS)
+define top_long_test
+SEARCH_LONG += top_$(1)
+top_$(1)_FILES := $(TOP_F)
+top_$(1)_TOP   := tb_top
+top_$(1)_ARGS  := $(2)
+top_$(1)_CSRC  :=
+endef
+
+$(foreach size,640x360 1280x720,$(foreach clip,testsrc2 mandelbrot smptebars noise,$(foreach q,40 100 180,\
+  $(eval $(call top_long_test,search_long_$(size)_$(clip)_q$(q),+test=encode +cfg=$(TOP_CFG)/search_long_$(size)_q$(q).cfg +clip=$(clip) +watchdog=400000000)))))
+
+SEARCH_LONG_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(SEARCH_LONG)))
+
+.PHONY: test-search-long
+test-search-long:
+	@rm -f $(SEARCH_LONG_RESULTS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) TEST_TIMEOUT=$(or $(LONG_TIMEOUT),7200) \
+	  $(SEARCH_LONG_RESULTS) || true
+	@dv/summarize.sh "" $(SEARCH_LONG_RESULTS)
