@@ -77,7 +77,7 @@ int md_block_units(const Geometry &geometry, int mi_row, int mi_col, int width, 
 Item md_partition_item(const FrameState &frame, const MdContext &ctx, int level, int mi_row,
                        int mi_col, int partition);
 
-// Partition rate of a node option, 0 for every node at a frame edge
+// Partition rate of a node option, 0 for a node with neither rows nor columns
 int md_partition_rate(const CostTables &costs, const Item &part);
 
 // Rates in 1/256 bit (wv_model_rate.cc). The coefficient rate of a

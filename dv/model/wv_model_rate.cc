@@ -98,13 +98,21 @@ int64_t txb_rate(const CostTables &costs, const int16_t *level, int tx_size, int
 // Rate of coded items
 // ----------------------------------------------------------------------------
 
-// Mode decision charges the full partition tree only, so a node at a frame
-// edge has a partition rate of 0
+// Nodes at a frame edge take the edge entries, and a node with neither rows
+// nor columns codes nothing
 int md_partition_rate(const CostTables &costs, const Item &part) {
-    if (part.part_code != 0) {
+    switch (part.part_code) {
+    case 0:
+        return costs.at(kCostPartitionBase + part.part_ctx * 4 + part.partition);
+    case 1:
+        return costs.at(kCostPartitionEdgeBase + part.part_ctx * 4 +
+                        (part.partition == kPartSplit ? 1 : 0));
+    case 2:
+        return costs.at(kCostPartitionEdgeBase + part.part_ctx * 4 +
+                        (part.partition == kPartSplit ? 3 : 2));
+    default:
         return 0;
     }
-    return costs.at(kCostPartitionBase + part.part_ctx * 4 + part.partition);
 }
 
 }  // namespace wv
