@@ -102,3 +102,22 @@ model_dpi_SEED  := 1
 search-quality: $(MODEL_BIN)
 	dv/tests/search_quality.sh $(MODEL_BIN) $(BUILD)/search_quality $(or $(JOBS),2) \
 	  $(or $(SEARCH_CTRL),0x1)
+
+# ============================================================================
+# Partition search, exhaustive and under SEARCH_CTRL
+# ============================================================================
+TESTS_SCRIPT += model_search_mandelbrot
+model_search_mandelbrot_CMD := $(MODEL_TEST) model_search_mandelbrot mandelbrot 642x358 \
+  fixed_part=0 qindex=40,100,180
+
+TESTS_SCRIPT += model_search_odd_130x70
+model_search_odd_130x70_CMD := $(MODEL_TEST) model_search_odd_130x70 smptebars 130x70 \
+  fixed_part=0 qindex=60,200
+
+TESTS_SCRIPT += model_search_odd_18x34
+model_search_odd_18x34_CMD := $(MODEL_TEST) model_search_odd_18x34 noise 18x34 \
+  fixed_part=0 qindex=60,200
+
+TESTS_SCRIPT += model_search_ctrl
+model_search_ctrl_CMD := $(MODEL_TEST) model_search_ctrl smptebars 136x80 frames=5 \
+  descriptors=dv/tests/cases/search_ctrl.cfg expect=DONE,DONE,DONE,DONE,DONE
