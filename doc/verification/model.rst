@@ -152,7 +152,8 @@ SystemVerilog in the simulator and in Verilator.
 The model resolves the frame type and applies the descriptor checks of the
 External Interface, section 8.4, that do not concern addresses, buffer
 sizes or references. It codes keyframes with a fixed partition
-(FRAME_CTRL.fixed_part 1 to 5), constant QP, one or more tile columns, and
+(FRAME_CTRL.fixed_part 1 to 5) or a partition search under SEARCH_CTRL
+(fixed_part 0, section 5), constant QP, one or more tile columns, and
 the loop filter at the level of the selection function (Loop filter,
 section 2) or at LF_CTRL.level with level_override set. The compressed
 header codes tx_mode ALLOW_32X32 and no probability update, and the
@@ -163,8 +164,8 @@ gives.
 ----------------
 
 The following are refused with an error, so a test that needs them fails
-instead of passing on a guess: partition search (fixed_part 0), inter and
-intra-only frames, and ROI segmentation. Rate control modes other than
+instead of passing on a guess: inter and intra-only frames, and ROI
+segmentation. Rate control modes other than
 constant QP are coded at constant QP, as the External Interface, section
 3.6, states. Probability adaptation and
 the four saved contexts are not modelled, which is exact while every frame
@@ -226,3 +227,133 @@ A decoder comparison shows that the stream and the reconstruction agree,
 not that the model's decisions (candidates, modes, quantized levels, filter
 level) follow the unit documents. Only the comparison with the RTL stream
 checks those.
+
+5. Partition search and costs
+=============================
+
+5.1 Design
+----------
+
+The partition search, the bit-cost tables and the rates follow the
+Partition and Mode Decision Unit document, sections 3 to 12, the Probability
+Engine Unit document, section 7, the Transform and Reconstruction Unit
+document, section 6.1, and the Intra Estimation Unit document, section 4.3.
+Every block, whatever its shape, is coded by one function of
+wv_model_md.cc, which the fixed walk and the search share. The search keeps
+the start state of a node (the contexts and the node's pixels of all three
+planes), codes each option from it, and installs the state of the cheapest
+option, so every option sees exactly the decoder's state, as the unit
+document requires. At the end of a frame the model adds up the J of every
+coded block and partition and stops with an error when the sum differs from
+the costs the search decided on. The files are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Content
+   * - wv_model_md.cc, wv_model_md.h
+     - Block coding of every shape, first tier, fixed-partition mode
+       decision, contexts, guard units, fixed walk
+   * - wv_model_search.cc
+     - Node options, pruning, budget guard and exhaustive mode
+   * - wv_model_cost.cc
+     - Bit costs T(p) and the cost tables in the read-port address map
+   * - wv_model_rate.cc
+     - Coefficient rate of a transform block and partition rates
+
+5.2 Keys
+--------
+
+SEARCH_CTRL is given as the word ``search_ctrl`` or as its fields
+``prune_en``, ``guard_en`` and ``guard_limit``. A frame with fixed_part 0
+and SEARCH_CTRL 0 runs the exhaustive search. The model options of the
+search are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Key
+     - Effect
+   * - search_exhaustive
+     - Runs the exhaustive search whatever SEARCH_CTRL holds
+   * - search_report
+     - With dump_prefix, appends to PREFIX.search.txt one line per closed
+       node and one line per frame with its distortion, rate and total cost
+       (the sum of J of section 4.3 of the unit document over every block
+       and partition)
+
+Block lines of PREFIX.items.txt carry the block's shape, its rate and its
+distortion.
+
+5.3 Entry points for unit testbenches
+-------------------------------------
+
+The functions below are compiled with ``MODEL_DPI_SRCS`` and take keyframe
+probabilities (the defaults).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Function
+     - Result
+   * - ``int wv_model_cost_entry(address)``
+     - Entry of the mode decision and intra estimation cost ports, 0 for a
+       coefficient or unlisted address
+   * - ``int wv_model_cost_coef(slice, band, ctx, component)``
+     - Component of a coefficient context as the transform unit's port
+       returns it (0 eob, 1 more, 2 zero, 3 nonzero, 4 one, 5 above_one,
+       6 to 14 the tails of TWO to CAT6), -1 for an invalid context
+   * - ``int wv_model_txb_rate(tx_size, tx_type, plane, nz_ctx, is_inter,
+       levels)``
+     - Rate field of the transform unit for a block of levels in raster
+       order, -1 for a field out of range
+   * - ``int wv_model_search_sb(config, input, sb_row, sb_col, output)``
+     - Codes the first frame of the input and writes the items of one SB
+       (the form of PREFIX.items.txt) followed by the frame's search line.
+       Returns 0, 1 when the model cannot code the frame or the SB is not
+       in it, or 2 on a file error.
+
+In C++, ``CostTables::build`` builds the tables of any context,
+``txb_rate`` gives the rate of a block and ``search_sb`` searches one SB of
+a FrameState (wv_model_md.h).
+
+5.4 Tests and figures
+---------------------
+
+The model tests of the search run in make test and decode every stream
+with ffmpeg, as section 4 describes. They are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Entry
+     - Cases
+   * - model_search_mandelbrot
+     - 642x358, exhaustive, qindex 40, 100 and 180
+   * - model_search_odd_130x70, model_search_odd_18x34
+     - Partial SBs and odd mi rows and columns, exhaustive
+   * - model_search_ctrl
+     - Five 136x80 keyframes of dv/tests/cases/search_ctrl.cfg:
+       exhaustive, pruned, guard limits of 900 and 0 units, and pruned
+       with a guard at qindex 200
+
+``make search-quality`` (not in CI) codes one keyframe of 640x360 and
+1280x720 for testsrc2, mandelbrot, smptebars and noise at qindex 40, 100
+and 180, once under SEARCH_CTRL (``SEARCH_CTRL=`` on the make line, 0x1 by
+default, which is pruning alone) and once exhaustively, and fails when a
+frame's total cost is more than 3% above the exhaustive one or when any
+run cannot complete. It writes its table to
+build/search_quality/summary.txt.
+
+The top-level search tests ``top_search_*`` of dv/tb/top.mk run in make
+test, and ``make test-search-long`` (not in CI) runs 640x360 and 1280x720
+keyframes of the four clips at the three qindexes through the RTL, with
+pruning and a guard limit of 12,000 units. LONG_TIMEOUT sets its
+time-out per test in seconds (7,200 by default).
