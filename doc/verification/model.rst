@@ -343,6 +343,11 @@ table.
      - Five 136x80 keyframes of dv/tests/cases/search_ctrl.cfg:
        exhaustive, pruned, guard limits of 900 and 0 units, and pruned
        with a guard at qindex 200
+   * - model_rate_check
+     - The rate of every coded block and partition of six frames (search,
+       pruning, guard and fixed partitions, frame edges included) must
+       equal the summed bit costs of the symbols that the tokenizer emits
+       for them, at the probabilities the writer codes them with
 
 ``make search-quality`` (not in CI) codes one keyframe of 640x360 and
 1280x720 for testsrc2, mandelbrot, smptebars and noise at qindex 40, 100

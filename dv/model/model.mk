@@ -121,3 +121,13 @@ model_search_odd_18x34_CMD := $(MODEL_TEST) model_search_odd_18x34 noise 18x34 \
 TESTS_SCRIPT += model_search_ctrl
 model_search_ctrl_CMD := $(MODEL_TEST) model_search_ctrl smptebars 136x80 frames=5 \
   descriptors=dv/tests/cases/search_ctrl.cfg expect=DONE,DONE,DONE,DONE,DONE
+
+# Search rates against the cost of the symbols the tokenizer emits
+TESTS_SCRIPT += model_rate_check
+model_rate_check_CMD := mkdir -p $(BUILD)/model/rate_clips \
+  && for c in mandelbrot:130x70 smptebars:136x80 testsrc2:72x40; do \
+       dv/tests/cases/gen_clip.sh $${c%:*} $${c\#*:} 1 $(BUILD)/model/rate_clips/$${c%:*}_$${c\#*:}.nv12 \
+       || exit 1; done \
+  && g++ -O2 -std=c++17 -Idv/model dv/model/wv_rate_check.cc $(MODEL_DPI_SRCS) \
+       -o $(BUILD)/model/wv_rate_check \
+  && $(BUILD)/model/wv_rate_check $(BUILD)/model/rate_clips
