@@ -347,7 +347,7 @@ table.
      - The rate of every coded block and partition of six frames (search,
        pruning, guard and fixed partitions, frame edges included) must
        equal the summed bit costs of the symbols that the tokenizer emits
-       for them, at the probabilities the writer codes them with
+       for them, taken at the probabilities the cost tables are built from
 
 ``make search-quality`` (not in CI) codes one keyframe of 640x360 and
 1280x720 for testsrc2, mandelbrot, smptebars and noise at qindex 40, 100
