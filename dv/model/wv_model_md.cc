@@ -484,7 +484,8 @@ static void decide_fixed(FrameState &frame, MdContext &ctx, int mi_row, int mi_c
 // Search mode: first tier on the intra estimation entries
 // ----------------------------------------------------------------------------
 
-// Entries of the SB's candidate table, computed once each
+// Entries of the SB's candidate table, computed once each and dropped at
+// every frame start, because a one-SB frame keeps its SB position
 struct EntryCache {
     int sb_row = -1;
     int sb_col = -1;
@@ -827,6 +828,7 @@ bool md_encode_frame(FrameState &frame, std::string &error) {
     }
 
     frame.costs.build(frame.context);
+    g_entry_cache.sb_row = -1;
     int64_t search_cost = 0;
     if (frame.config.search_report && !frame.config.dump_prefix.empty()) {
         frame.search_trace = std::fopen((frame.config.dump_prefix + ".search.txt").c_str(), "a");
