@@ -313,10 +313,11 @@ probabilities (the defaults).
      - Rate field of the transform unit for a block of levels in raster
        order, -1 for a field out of range
    * - ``int wv_model_search_sb(config, input, sb_row, sb_col, output)``
-     - Codes the first frame of the input and writes the items of one SB
-       (the form of PREFIX.items.txt) followed by the frame's search line.
-       Returns 0, 1 when the model cannot code the frame or the SB is not
-       in it, or 2 on a file error.
+     - Codes the input and writes the items of one SB of its first frame
+       (the form of PREFIX.items.txt) followed by that frame's search line.
+       The configuration must not set dump_prefix. Returns 0, 1 when the
+       model cannot code the frame or the SB is not in it, or 2 on a file
+       error.
 
 In C++, ``CostTables::build`` builds the tables of any context,
 ``txb_rate`` gives the rate of a block and ``search_sb`` searches one SB of

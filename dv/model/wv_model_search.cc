@@ -309,11 +309,11 @@ bool search_sb(FrameState &frame, MdContext &ctx, int sb_row, int sb_col,
 
 extern "C" {
 
-// Encodes the first frame of input under config and writes the items of SB
-// (sb_row, sb_col) to output, in the form of PREFIX.items.txt, followed by
-// the frame's search line of PREFIX.search.txt. Returns 0 on success, 1
-// when the model cannot code the frame or the SB is not in it, 2 on a file
-// error.
+// Encodes input under config, which sets no dump_prefix, and writes the
+// items of SB (sb_row, sb_col) of the first frame to output, in the form of
+// PREFIX.items.txt, followed by that frame's line of PREFIX.search.txt.
+// Returns 0 on success, 1 when the model cannot code the frame or the SB is
+// not in it, 2 on a file error.
 int wv_model_search_sb(const char *config, const char *input, int sb_row, int sb_col,
                        const char *output) {
     const std::string prefix = std::string(output) + ".run";
@@ -322,7 +322,8 @@ int wv_model_search_sb(const char *config, const char *input, int sb_row, int sb
     if (!in || !cfg) {
         return 2;
     }
-    cfg << in.rdbuf() << "\nsearch_report=1\ndump_prefix=" << prefix << "\n";
+    // Options first, so that every descriptor of the file copies them
+    cfg << "search_report=1\ndump_prefix=" << prefix << "\n" << in.rdbuf() << "\n";
     cfg.close();
 
     std::string error;
