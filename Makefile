@@ -91,10 +91,12 @@ $(BUILD)/test/%.result: FORCE
 	fi
 
 # Same testbenches in Verilator, one build per file list and top
-# The key names the C sources too, so two tests share a build only when every input matches
+# The key carries a checksum of the C source names, so two tests share a build only when every input
+# matches, and a long source list still gives a folder name within the file system's limit
 empty :=
 space := $(empty) $(empty)
-vl_key = $(subst $(space),,$($(1)_TOP)__$(basename $(notdir $($(1)_FILES)))$(foreach c,$($(1)_CSRC),__$(basename $(notdir $(c)))))
+vl_csrc_key = $(if $(1),__$(firstword $(shell printf '%s' '$(strip $(1))' | cksum)))
+vl_key = $(subst $(space),,$($(1)_TOP)__$(basename $(notdir $($(1)_FILES))))$(call vl_csrc_key,$($(1)_CSRC))
 VL_RESULTS := $(addprefix $(BUILD)/vl/,$(addsuffix .result,$(TESTS)))
 
 test-verilator:
