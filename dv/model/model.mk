@@ -131,3 +131,10 @@ model_rate_check_CMD := mkdir -p $(BUILD)/model/rate_clips \
   && g++ -O2 -std=c++17 -Idv/model dv/model/wv_rate_check.cc $(MODEL_DPI_SRCS) \
        -o $(BUILD)/model/wv_rate_check \
   && $(BUILD)/model/wv_rate_check $(BUILD)/model/rate_clips
+
+# Cost and rate entry points through DPI
+TESTS += model_cost_dpi
+model_cost_dpi_FILES := dv/model/model_cost_dpi.f
+model_cost_dpi_TOP   := tb_model_cost_dpi
+model_cost_dpi_CSRC  := $(MODEL_DPI_SRCS)
+model_cost_dpi_SEED  := 1
