@@ -319,6 +319,8 @@ probabilities (the defaults).
        model cannot code the frame or the SB is not in it, or 2 on a file
        error.
 
+model_cost_dpi (tb_model_cost_dpi) calls the first three from SystemVerilog
+and checks them against the bit-cost formula and the default probabilities.
 In C++, ``CostTables::build`` builds the tables of any context,
 ``txb_rate`` gives the rate of a block and ``search_sb`` searches one SB of
 a FrameState (wv_model_md.h).
