@@ -40,11 +40,6 @@ The following table lists the failing tests and the targets that the block misse
    * - Top-level partition search tests (``top_search_*``)
      - The RTL codes the fixed partition only, and the top-level testbench has no key for SEARCH_CTRL
        (descriptor word 44), so each test stops at its description. The model side runs.
-   * - Search quality against the exhaustive search
-     - ``make search-quality`` (SEARCH_CTRL prune_en 1) measures the pruned search of the model up to
-       1,030% above the exhaustive search (smptebars 1280x720, qindex 40), against the specification's
-       3%. Only the noise clip stays near the target. The SPLIT pruning rule on the intra estimation
-       costs causes most of it, because those costs do not see what smaller transforms gain.
    * - Boolean coder proof, cover task
      - The proof in which a decoder in the harness recovers every bin passes at depth 12, but 12 cycles
        do not reach a carry through a run of 0xFF bytes, so its cover fails. The carry itself is proved

@@ -258,7 +258,8 @@ table.
      - Block coding of every shape, first tier, fixed-partition mode
        decision, contexts, guard units, fixed walk
    * - wv_model_search.cc
-     - Node options, pruning, budget guard and exhaustive mode
+     - Order of the node options, pruning on the results of NONE and SPLIT,
+       budget guard and exhaustive mode
    * - wv_model_cost.cc
      - Bit costs T(p) and the cost tables in the read-port address map
    * - wv_model_rate.cc
@@ -354,8 +355,9 @@ table.
 
 ``make search-quality`` (not in CI) codes one keyframe of 640x360 and
 1280x720 for testsrc2, mandelbrot, smptebars and noise at qindex 40, 100
-and 180, once under SEARCH_CTRL (``SEARCH_CTRL=`` on the make line, 0x1 by
-default, which is pruning alone) and once exhaustively, and fails when a
+and 180, once under SEARCH_CTRL (``SEARCH_CTRL=`` on the make line, by
+default the production setting 0x4E200003, which is pruning with a guard
+limit of 20,000 units) and once exhaustively, and fails when a
 frame's total cost is more than 3% above the exhaustive one or when any
 run cannot complete. It writes its table to
 build/search_quality/summary.txt.
@@ -363,5 +365,5 @@ build/search_quality/summary.txt.
 The top-level search tests ``top_search_*`` of dv/tb/top.mk run in make
 test, and ``make test-search-long`` (not in CI) runs 640x360 and 1280x720
 keyframes of the four clips at the three qindexes through the RTL, with
-pruning and a guard limit of 12,000 units. LONG_TIMEOUT sets its
+the production SEARCH_CTRL. LONG_TIMEOUT sets its
 time-out per test in seconds (7,200 by default).

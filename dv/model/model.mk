@@ -101,7 +101,7 @@ model_dpi_SEED  := 1
 .PHONY: search-quality
 search-quality: $(MODEL_BIN)
 	dv/tests/search_quality.sh $(MODEL_BIN) $(BUILD)/search_quality $(or $(JOBS),2) \
-	  $(or $(SEARCH_CTRL),0x1)
+	  $(or $(SEARCH_CTRL),0x4E200003)
 
 # ============================================================================
 # Partition search, exhaustive and under SEARCH_CTRL

@@ -92,29 +92,6 @@ static int64_t option_units(const Geometry &geometry, int level, int mi_row, int
 }
 
 // ----------------------------------------------------------------------------
-// Pruning on the intra estimation costs
-// ----------------------------------------------------------------------------
-
-static void prune_options(const FrameState &frame, int level, int mi_row, int mi_col,
-                          bool &keep_rect, bool &keep_split) {
-    const int size = 64 >> level;
-    const int half = size / 2;
-    const int x = mi_col * 8;
-    const int y = mi_row * 8;
-    const int64_t c0 = md_table_entry(frame, false, x, y, size).cost[0];
-    int64_t cs = 0;
-    for (int q = 0; q < 4; q++) {
-        cs += md_table_entry(frame, false, x + (q & 1) * half, y + (q >> 1) * half, half).cost[0];
-    }
-    const int64_t npix = 4096 >> (2 * level);
-    const int64_t threshold = npix * kDcQLookup[frame.qindex];
-    const bool flat = (c0 << 4) < threshold;
-    const int64_t gain = c0 - cs;
-    keep_rect = !(flat || gain * 32 < threshold);
-    keep_split = !(flat || gain * 64 < threshold);
-}
-
-// ----------------------------------------------------------------------------
 // One option of a node
 // ----------------------------------------------------------------------------
 
@@ -190,54 +167,39 @@ static bool search_node(FrameState &frame, MdContext &ctx, const SearchControl &
     const int hbs = 4 >> level;
     const bool has_rows = mi_row + hbs < geometry.mi_rows;
     const bool has_cols = mi_col + hbs < geometry.mi_cols;
+    const bool full = has_rows && has_cols;
 
-    // Legal options, then pruning at nodes with the full tree
-    std::vector<int> options;
-    if (has_rows && has_cols) {
-        bool keep_rect = true;
-        bool keep_split = true;
-        if (control.prune) {
-            prune_options(frame, level, mi_row, mi_col, keep_rect, keep_split);
+    // The cheapest legal partition first, then SPLIT, HORZ and VERT
+    const int first = full       ? kPartNone
+                      : has_cols ? kPartHorz
+                      : has_rows ? kPartVert
+                                 : kPartSplit;
+    std::vector<int> order = {first};
+    for (int option : {kPartSplit, kPartHorz, kPartVert}) {
+        const bool legal = full || option == kPartSplit || (option == kPartHorz && has_cols) ||
+                           (option == kPartVert && has_rows);
+        if (legal && option != first) {
+            order.push_back(option);
         }
-        options.push_back(kPartNone);
-        if (keep_rect) {
-            options.push_back(kPartHorz);
-            options.push_back(kPartVert);
-        }
-        if (keep_split) {
-            options.push_back(kPartSplit);
-        }
-    } else if (has_cols) {
-        options = {kPartHorz, kPartSplit};
-    } else if (has_rows) {
-        options = {kPartVert, kPartSplit};
-    } else {
-        options = {kPartSplit};
     }
+    auto leaf = [&](int option) { return option != kPartSplit || level == 3; };
+    auto units_of = [&](int option) {
+        return leaf(option) ? option_units(geometry, level, mi_row, mi_col, option) : 0;
+    };
 
-    // Guard: a closed node takes its cheapest legal partition only
+    // Guard: a closed node takes its first option only
     bool closed = closed_above;
-    int64_t leaf_units = 0;
     if (control.guard && !closed) {
-        for (int option : options) {
-            if (option != kPartSplit || level == 3) {
-                leaf_units += option_units(geometry, level, mi_row, mi_col, option);
-            }
-        }
-        closed = allowance < leaf_units;
+        closed = allowance < units_of(first);
     }
     if (closed) {
-        const int cheapest = has_rows && has_cols ? kPartNone
-                             : has_cols           ? kPartHorz
-                             : has_rows           ? kPartVert
-                                                  : kPartSplit;
-        options = {cheapest};
+        order.resize(1);
         if (frame.search_trace) {
             std::fprintf(frame.search_trace, "closed level=%d mi=%d,%d allowance=%lld partition=%d\n",
-                         level, mi_row, mi_col, static_cast<long long>(allowance), cheapest);
+                         level, mi_row, mi_col, static_cast<long long>(allowance), first);
         }
     }
-    const int64_t split_allowance = control.guard && !closed ? allowance - leaf_units : 0;
+    const bool prune = control.prune && full && !closed;
 
     NodeState start;
     start.ctx = ctx;
@@ -248,34 +210,68 @@ static bool search_node(FrameState &frame, MdContext &ctx, const SearchControl &
     std::vector<Item> best_items;
     std::vector<LfBlock> best_lf;
     int64_t best_cost = -1;
-    size_t best_index = 0;
-    for (size_t i = 0; i < options.size(); i++) {
-        if (i > 0) {
+    int best_option = -1;
+    bool best_is_current = false;
+    bool none_skipped = false;
+    int64_t none_cost = -1;
+    int64_t split_cost = -1;
+    int64_t spent = 0;
+    bool tried = false;
+    for (int option : order) {
+        // Pruning on the results of NONE and SPLIT
+        if (prune && option != kPartNone) {
+            if (none_skipped) {
+                break;
+            }
+            if ((option == kPartHorz || option == kPartVert) && split_cost >= 0 &&
+                (none_cost << 4) < 14 * split_cost) {
+                continue;
+            }
+        }
+        // Later leaf options need what the node has left
+        if (control.guard && !closed && option != first && leaf(option) &&
+            allowance - spent < units_of(option)) {
+            continue;
+        }
+
+        if (tried) {
             ctx = start.ctx;
             start.area.restore(frame.recon);
             frame.lf_blocks.resize(start.lf_count);
         }
+        tried = true;
+        const int64_t split_allowance = control.guard ? std::max<int64_t>(allowance - spent, 0) : 0;
         std::vector<Item> alt;
         NodeResult alt_result;
-        if (!code_option(frame, ctx, control, level, mi_row, mi_col, options[i], split_allowance,
+        if (!code_option(frame, ctx, control, level, mi_row, mi_col, option, split_allowance,
                          closed, alt, alt_result, error)) {
             return false;
         }
+        spent += alt_result.units;
         result.units += alt_result.units;
-        if (best_cost < 0 || alt_result.cost < best_cost) {
+        if (option == kPartNone) {
+            none_cost = alt_result.cost;
+            none_skipped = alt[1].skip != 0;
+        } else if (option == kPartSplit) {
+            split_cost = alt_result.cost;
+        }
+
+        // Least cost, a tie to the earlier of NONE, HORZ, VERT, SPLIT
+        best_is_current = false;
+        if (best_cost < 0 || alt_result.cost < best_cost ||
+            (alt_result.cost == best_cost && option < best_option)) {
             best_cost = alt_result.cost;
-            if (i + 1 < options.size()) {
-                best.ctx = ctx;
-                best.area.save(frame.recon, mi_col * 8, mi_row * 8, 64 >> level);
-                best_lf.assign(frame.lf_blocks.begin() + start.lf_count, frame.lf_blocks.end());
-            }
+            best_option = option;
+            best.ctx = ctx;
+            best.area.save(frame.recon, mi_col * 8, mi_row * 8, 64 >> level);
+            best_lf.assign(frame.lf_blocks.begin() + start.lf_count, frame.lf_blocks.end());
             best_items.swap(alt);
-            best_index = i;
+            best_is_current = true;
         }
     }
 
     // The winner's state, unless it was the last option tried
-    if (best_index + 1 < options.size()) {
+    if (!best_is_current) {
         ctx = best.ctx;
         best.area.restore(frame.recon);
         frame.lf_blocks.resize(start.lf_count);

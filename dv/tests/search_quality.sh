@@ -8,7 +8,7 @@ set -uo pipefail
 model=$1
 out=$2
 jobs=${3:-2}
-search_ctrl=${4:-0x1}
+search_ctrl=${4:-0x4E200003}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 sizes="640x360 1280x720"
 clips="testsrc2 mandelbrot smptebars noise"
