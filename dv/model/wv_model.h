@@ -41,6 +41,9 @@ struct FrameConfig {
     int lf_override     = 0;
     int roi_enable      = 0;
     int roi_count       = 0;
+    int prune_en        = 0;
+    int guard_en        = 0;
+    int guard_limit     = 0;
 
     // Model options, not descriptor fields
     int debug_candidates = 0;
@@ -140,6 +143,7 @@ struct Item {
     int left_mode[4] = {0, 0, 0, 0};
     int uv_mode = 0;
     uint64_t distortion = 0;   // SSE of the coded transform blocks, all planes
+    int64_t rate = 0;          // modes, skip and, unless skipped, coefficients
     std::vector<TxBlock> tx_blocks;
 };
 
@@ -228,6 +232,7 @@ struct FrameState {
     CostTables costs;
     FILE *dump_candidates = nullptr;
     FILE *dump_ie_table = nullptr;
+    FILE *search_trace = nullptr;
 };
 
 void gather_edge(const Plane &plane, const Geometry &geometry, int p, int x, int y, int n,
