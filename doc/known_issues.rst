@@ -21,10 +21,10 @@ The following table lists the failing tests and the targets that the block misse
    * - Item
      - Reason
    * - Stage M throughput with fixed 4x4 blocks
-     - Mode decision waits for each 4x4 transform block's reconstruction before predicting the next,
-       so the transform unit's 20-cycle short path sets the pace, and each sub-block adds its rate and
-       distortion choice (five cycles): 12,133 cycles per SB in ``md_tq_p4_128x128`` against the
-       stage's 8,000 mean and 12,000 bound. Larger fixed sizes are within budget.
+     - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
+       next, so the transform unit's short path (23 cycles) sets the pace, and each sub-block adds its
+       rate and distortion choice (five cycles): 13,093 cycles per SB in ``md_tq_p4_128x128`` against
+       the stage's 8,000 mean and 12,000 bound. Larger fixed sizes are within budget.
    * - Clock of 600 MHz (1,667 ps) in trial synthesis, first attempt
      - ``make synth`` misses the period register to register in wv_md with wv_tq (-283 ps, forward
        column pass product to partial sum), wv_lf (-197 ps, filter lane), wv_ie (-164 ps, SATD adder

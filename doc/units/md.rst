@@ -717,16 +717,15 @@ Fixed size  Transform stand-in, mean per SB        wv_tq, mean per SB
 64x64       2,233                                  6,626
 32x32       2,163                                  3,253
 16x16       2,130                                  4,325
-8x8         4,081                                  5,797
-4x4         8,275                                  12,133
+8x8         4,081                                  5,989
+4x4         8,275                                  13,093
 ==========  =====================================  =====================================
 
 The fixed partition of 4x4 misses both the mean budget and the 12,000 cycle
 bound, because each of the four sub-blocks of a BLOCK_4X4 waits for the
-reconstruction of the one before, and each waits for its Y choice of section
-10 (five cycles from its last result to the winner). The UV choice runs
-while the final round issues the Y winner. The wv_tq figures are those of
-the transform unit without its rate path, which returns a rate of 0.
+reconstruction and the rate of the one before, and for its Y choice of
+section 10 (five cycles from its last result to the winner). The UV choice
+runs while the final round issues the Y winner.
 
 19. Verification
 ================
@@ -741,7 +740,9 @@ returns a fixed hash of the address, which the reference reads too. The
 transform stand-in (wv_tq_standin.sv) quantizes each residual sample with a
 power-of-two step and returns a rate made up from its levels and nz_ctx,
 and is modelled exactly by the reference. The wv_tq variants check against
-the transform unit's own reference (tq_ref.cc), whose rate is 0. The
+the transform unit's own reference (tq_ref.cc). Their transform unit reads
+coefficient costs of 0, so its rate is that of the signs and the extra bits
+of the CAT tokens, which the reference computes. The
 testbench also checks the nz_ctx of every request of a 64x64 block against
 the reference, and that every final request carries the nz_ctx of its item.
 The reference was written by the unit's designer, and only the fixed

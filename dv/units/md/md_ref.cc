@@ -6,15 +6,17 @@
 // levels, filter information and reconstruction of every SB of a small
 // keyframe. The transform is either the behavioural stand-in of the
 // testbench, a per-sample quantizer with step 2 ** (1 + qindex / 64) and a
-// made-up rate, or the transform unit's own reference (tq_ref.cc), whose
-// rate is zero, when that file is linked and the case asks for it. Mode
-// costs come from md_ref_cost, which the testbench's cost table also reads.
+// made-up rate, or the transform unit's own reference (tq_ref.cc) with the
+// rate that the unit gives when its coefficient costs read 0, when that file
+// is linked and the case asks for it. Mode costs come from md_ref_cost,
+// which the testbench's cost table also reads.
 
 #include <cstdint>
 #include <cstdlib>
 #include <cstring>
 #include <vector>
 #include <cstdio>
+#include <cmath>
 
 extern "C" {
 void tq_ref_set(int index, int src, int pred) __attribute__((weak));
@@ -246,6 +248,37 @@ struct TxbResult {
   int levels[1024];
 };
 
+// Rate of the transform unit when every coefficient cost of the tables is 0,
+// as the md_tq cases tie the unit's cost port: the signs and the extra bits
+// of the CAT tokens, which are coded at fixed probabilities.
+int bit_cost(int prob) { return (int)std::lround(256.0 * (8.0 - std::log2((double)prob))); }
+
+int coef_rate_zero_costs(const int *levels, int count) {
+  static const int kBase[6] = {5, 7, 11, 19, 35, 67};
+  static const int kBits[6] = {1, 2, 3, 4, 5, 14};
+  static const int kProbs[6][14] = {{159},
+                                    {165, 145},
+                                    {173, 148, 140},
+                                    {176, 155, 140, 135},
+                                    {180, 157, 141, 134, 130},
+                                    {254, 254, 254, 252, 249, 243, 230, 196, 177, 153, 140, 133, 130, 129}};
+  long rate = 0;
+  for (int i = 0; i < count; i++) {
+    int a = levels[i] < 0 ? -levels[i] : levels[i];
+    if (a == 0) continue;
+    rate += 256;
+    if (a < 5) continue;
+    int cat = a >= 67 ? 5 : a >= 35 ? 4 : a >= 19 ? 3 : a >= 11 ? 2 : a >= 7 ? 1 : 0;
+    int value = a - kBase[cat];
+    for (int b = 0; b < kBits[cat]; b++) {
+      int bit = (value >> (kBits[cat] - 1 - b)) & 1;
+      int p = kProbs[cat][b];
+      rate += bit ? bit_cost(256 - p) : bit_cost(p);
+    }
+  }
+  return rate > (1 << 20) - 1 ? (1 << 20) - 1 : (int)rate;
+}
+
 // Plane coordinates are frame coordinates of the plane
 TxbResult run_txb(int plane, int size, int x, int y, int mode, bool above_right, int tx_type, int nz_ctx) {
   Frame &f = frame;
@@ -286,6 +319,7 @@ TxbResult run_txb(int plane, int size, int x, int y, int mode, bool above_right,
     }
     result.eob = tq_ref_eob();
     result.sse = (long)tq_ref_sse();
+    result.rate = coef_rate_zero_costs(result.levels, size * size);
     return result;
   }
   int shift = 1 + (f.qindex >> 6);

@@ -33,9 +33,10 @@ What the RTL does now:
 
 - Keyframes of 16x16 to 4096x2304 (even sizes), coded with a fixed partition chosen in the descriptor
   (64x64, 32x32, 16x16, 8x8 or 4x4 blocks), all ten intra modes chosen closed loop from three intra
-  estimation candidates per block by distortion plus lambda times rate, forward DCT and ADST with a rounding-deadzone quantizer, the
-  decoder's exact inverse, the VP9 loop filter, tokens with their contexts, and one to eight tile columns
-  coded on two boolean coders.
+  estimation candidates per block by distortion plus lambda times rate (mode, skip and coefficient
+  rates from bit-cost tables built from the frame's probabilities), forward DCT and ADST with a
+  rounding-deadzone quantizer, the decoder's exact inverse, the VP9 loop filter, tokens with their
+  contexts, and one to eight tile columns coded on two boolean coders.
 - Frame control: an eight-descriptor queue, shadowed configuration, two frames in flight, ten recon
   buffers, committed reference and context state, abort, flush, keyframe requests, bus-error halt,
   configuration checks, a status FIFO and an interrupt.
@@ -81,15 +82,15 @@ are divided by the frame's superblocks. Figures come from `make test` (the top-l
 
 | Test | Frame | Partition, qindex | Cycles per SB | PSNR (dB) |
 |---|---|---|---|---|
-| top_kf_642_p2_q180 | 642x358 testsrc2, 66 SBs | 32x32, 180 | 4,653 | 33.7 |
-| top_kf_642_p3_q100 | 642x358 mandelbrot, 66 SBs | 16x16, 100 | 6,551 | 43.1 |
-| top_kf_642_tiles_p4_q40 | 642x358 smptebars, two tile columns | 8x8, 40 | 5,540 | 63.7 |
-| top_kf_128_p5_q100 | 128x128 mandelbrot, 4 SBs | 4x4, 100 | 21,735 | 40.7 |
+| top_kf_642_p2_q180 | 642x358 testsrc2, 66 SBs | 32x32, 180 | 4,639 | 33.6 |
+| top_kf_642_p3_q100 | 642x358 mandelbrot, 66 SBs | 16x16, 100 | 6,438 | 42.6 |
+| top_kf_642_tiles_p4_q40 | 642x358 smptebars, two tile columns | 8x8, 40 | 5,690 | 60.5 |
+| top_kf_128_p5_q100 | 128x128 mandelbrot, 4 SBs | 4x4, 100 | 21,935 | 39.4 |
 
 The requirement's throughput target (a mean of at most 9,000 cycles per SB and none above 12,000) is met
-by the 642x358 runs, whose longest interval between source fetches of consecutive SBs was 7,730 cycles.
+by the 642x358 runs, whose longest interval between source fetches of consecutive SBs was 7,922 cycles.
 The 128x128 frames have too few SBs to hide the frame setup and write phase, so they are not held to it.
-Mode decision alone measures 12,133 cycles per SB with fixed 4x4 blocks (`md_tq_p4_128x128`), above the
+Mode decision alone measures 13,093 cycles per SB with fixed 4x4 blocks (`md_tq_p4_128x128`), above the
 stage's 8,000 mean and its 12,000 bound. Search quality and rate control cannot be measured yet, because
 partition search and the bucket modes are not built.
 
