@@ -88,6 +88,9 @@ ie_md_cand_data_i          in   [83:0]                     candidate entry (wv_i
 md_prob_cost_en_o          out  logic                      cost table read enable
 md_prob_cost_addr_o        out  [15:0]                     cost table entry
 prob_md_cost_i             in   [15:0]                     cost in 1/256 bit, two cycles after the enable
+tq_prob_cost_en_o          out  logic                      coefficient cost read of the transform unit
+tq_prob_cost_addr_o        out  [6:0]                      its slice and band
+prob_tq_cost_i             in   [BAND_W-1:0]               its components, as the transform unit document gives
 md_tok_bank_valid_o        out  logic                      an output bank is ready for the tokenizer
 md_tok_bank_o              out  logic                      that bank
 tok_md_bank_done_i         in   logic                      release by the tokenizer
