@@ -765,6 +765,7 @@ md_p4_16x16                   the smallest frame
 md_p16_24x200                 a frame one SB column wide
 md_p<size>_128x128_q200       smooth content at qindex 200, sizes 64, 16 and 4
 md_p<size>_642x358            both frame edges with odd mi counts, every fixed size
+md_p<size>_640x360            a partial last SB row, every fixed size
 ============================  =========================================================
 
 Assertions in wv_md_seq_chk, wv_md_ctrl_chk, wv_md_rd_chk, wv_md_txb_chk

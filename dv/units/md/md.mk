@@ -74,3 +74,6 @@ $(foreach size,64 16 4,$(eval $(call md_case,$(size),128x128_q200,+width=128 +he
 
 # Both frame edges with odd mi counts (81 x 45), every fixed size
 $(foreach size,$(MD_SIZES),$(eval $(call md_case,$(size),642x358,+width=642 +height=358 +seed=9,9)))
+
+# 640x360, whose last SB row holds 5 of its 8 mi rows
+$(foreach size,$(MD_SIZES),$(eval $(call md_case,$(size),640x360,+width=640 +height=360 +seed=10,10)))
