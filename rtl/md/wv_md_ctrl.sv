@@ -296,11 +296,6 @@ module wv_md_ctrl
   // ===========================================================================
   // Items
   // ===========================================================================
-  logic [ITEM_W-1:0] part_word;
-  logic [ITEM_W-1:0] block_word;
-  logic [ITEM_W-1:0] txb_word;
-  logic [ITEM_W-1:0] end_word;
-
   wv_md_item u_item (
       .node_r_i     (node_r),
       .node_c_i     (node_c),
@@ -325,41 +320,16 @@ module wv_md_ctrl
       .txb_tx_type_i(res_txb.tx_type),
       .txb_nz_ctx_i (nz_ctx),
       .txb_eob_i    (res_eob_i),
-      .part_word_o  (part_word),
-      .block_word_o (block_word),
-      .txb_word_o   (txb_word),
-      .end_word_o   (end_word)
+      .part_wr_i    ((state_q == ST_NODE) && node_inside),
+      .block_wr_i   (state_q == ST_BLOCK_END),
+      .txb_wr_i     (nz_write),
+      .end_wr_i     (state_q == ST_END),
+      .item_ptr_i   (item_ptr_q),
+      .block_item_i (block_item_q),
+      .item_wr_o    (item_wr_o),
+      .item_addr_o  (item_addr_o),
+      .item_data_o  (item_data_o)
   );
-
-  always_comb begin
-    item_wr_o   = 1'b0;
-    item_addr_o = item_ptr_q;
-    item_data_o = '0;
-    unique case (state_q)
-      ST_NODE: begin
-        item_wr_o   = node_inside;
-        item_data_o = part_word;
-      end
-      ST_WAIT_RES: begin
-        item_wr_o   = res_valid_i && (pass_q == 2'd3);
-        item_data_o = txb_word;
-      end
-      ST_ROUND: begin
-        item_wr_o   = res_valid_i && round_final_q;
-        item_data_o = txb_word;
-      end
-      ST_BLOCK_END: begin
-        item_wr_o   = 1'b1;
-        item_addr_o = block_item_q;
-        item_data_o = block_word;
-      end
-      ST_END: begin
-        item_wr_o   = 1'b1;
-        item_data_o = end_word;
-      end
-      default: ;
-    endcase
-  end
 
   // ===========================================================================
   // Candidate reads

@@ -1,5 +1,5 @@
 // =============================================================================
-// wv_md_item.sv : item words of the output bank
+// wv_md_item.sv : item words and their writes
 // =============================================================================
 
 module wv_md_item
@@ -7,36 +7,41 @@ module wv_md_item
   import wv_md_pkg::*;
 (
     // node
-    input  logic          [       2:0]      node_r_i,
-    input  logic          [       2:0]      node_c_i,
-    input  logic          [       1:0]      level_i,
-    input  wv_partition_e                   partition_i,
-    input  logic                            has_rows_i,
-    input  logic                            has_cols_i,
-    input  logic                            above_bit_i,
-    input  logic                            left_bit_i,
+    input  logic          [            2:0]      node_r_i,
+    input  logic          [            2:0]      node_c_i,
+    input  logic          [            1:0]      level_i,
+    input  wv_partition_e                        partition_i,
+    input  logic                                 has_rows_i,
+    input  logic                                 has_cols_i,
+    input  logic                                 above_bit_i,
+    input  logic                                 left_bit_i,
     // block
-    input  wv_bsize_e                       bsize_i,
-    input  logic                            skip_i,
-    input  logic          [       1:0]      skip_ctx_i,
-    input  wv_tx_size_e                     tx_size_i,
-    input  logic          [       3:0]      uv_mode_i,
-    input  logic          [       3:0][3:0] sub_mode_i,
-    input  logic          [       3:0][3:0] above_modes_i,
-    input  logic          [       3:0][3:0] left_modes_i,
+    input  wv_bsize_e                            bsize_i,
+    input  logic                                 skip_i,
+    input  logic          [            1:0]      skip_ctx_i,
+    input  wv_tx_size_e                          tx_size_i,
+    input  logic          [            3:0]      uv_mode_i,
+    input  logic          [            3:0][3:0] sub_mode_i,
+    input  logic          [            3:0][3:0] above_modes_i,
+    input  logic          [            3:0][3:0] left_modes_i,
     // transform block result
-    input  logic          [       3:0]      txb_row4_i,
-    input  logic          [       3:0]      txb_col4_i,
-    input  wv_plane_e                       txb_plane_i,
-    input  wv_tx_size_e                     txb_tx_size_i,
-    input  wv_tx_type_e                     txb_tx_type_i,
-    input  logic          [       1:0]      txb_nz_ctx_i,
-    input  logic          [ EOB_W-1:0]      txb_eob_i,
-    // words
-    output logic          [ITEM_W-1:0]      part_word_o,
-    output logic          [ITEM_W-1:0]      block_word_o,
-    output logic          [ITEM_W-1:0]      txb_word_o,
-    output logic          [ITEM_W-1:0]      end_word_o
+    input  logic          [            3:0]      txb_row4_i,
+    input  logic          [            3:0]      txb_col4_i,
+    input  wv_plane_e                            txb_plane_i,
+    input  wv_tx_size_e                          txb_tx_size_i,
+    input  wv_tx_type_e                          txb_tx_type_i,
+    input  logic          [            1:0]      txb_nz_ctx_i,
+    input  logic          [      EOB_W-1:0]      txb_eob_i,
+    // writes
+    input  logic                                 part_wr_i,
+    input  logic                                 block_wr_i,
+    input  logic                                 txb_wr_i,
+    input  logic                                 end_wr_i,
+    input  logic          [ITEM_ADDR_W-1:0]      item_ptr_i,
+    input  logic          [ITEM_ADDR_W-1:0]      block_item_i,
+    output logic                                 item_wr_o,
+    output logic          [ITEM_ADDR_W-1:0]      item_addr_o,
+    output logic          [     ITEM_W-1:0]      item_data_o
 );
 
   wv_item_part_t  part_item;
@@ -94,9 +99,18 @@ module wv_md_item
     end_item.kind    = ITEM_SB_END;
   end
 
-  assign part_word_o  = ITEM_W'(part_item);
-  assign block_word_o = ITEM_W'(block_item);
-  assign txb_word_o   = ITEM_W'(txb_item);
-  assign end_word_o   = ITEM_W'(end_item);
+  // The block item takes the place kept for it ahead of its transform blocks
+  assign item_wr_o   = part_wr_i || block_wr_i || txb_wr_i || end_wr_i;
+  assign item_addr_o = block_wr_i ? block_item_i : item_ptr_i;
+
+  always_comb begin
+    unique case (1'b1)
+      part_wr_i:  item_data_o = ITEM_W'(part_item);
+      block_wr_i: item_data_o = ITEM_W'(block_item);
+      txb_wr_i:   item_data_o = ITEM_W'(txb_item);
+      end_wr_i:   item_data_o = ITEM_W'(end_item);
+      default:    item_data_o = '0;
+    endcase
+  end
 
 endmodule : wv_md_item
