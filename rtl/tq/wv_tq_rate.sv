@@ -531,6 +531,15 @@ module wv_tq_rate
   // ===========================================================================
   // Rates in block order
   // ===========================================================================
+  // A rate that finds the queue empty is offered in the cycle it is formed.
+  logic              rate_fifo_valid;
+  logic [RATE_W-1:0] rate_fifo_head;
+  logic              rate_bypass;
+
+  assign rate_bypass  = rate_push && !rate_fifo_valid && rate_take_i;
+  assign rate_valid_o = rate_fifo_valid || rate_push;
+  assign rate_o       = rate_fifo_valid ? rate_fifo_head : rate_push_data;
+
   wv_fifo #(
       .WIDTH(RATE_W),
       .DEPTH(RATE_DEPTH)
@@ -538,12 +547,12 @@ module wv_tq_rate
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (clear_i),
-      .push_valid_i(rate_push),
+      .push_valid_i(rate_push && !rate_bypass),
       .push_ready_o(rate_push_ready),
       .push_data_i (rate_push_data),
-      .pop_valid_o (rate_valid_o),
-      .pop_ready_i (rate_take_i),
-      .pop_data_o  (rate_o),
+      .pop_valid_o (rate_fifo_valid),
+      .pop_ready_i (rate_take_i && rate_fifo_valid),
+      .pop_data_o  (rate_fifo_head),
       .level_o     (rate_level)
   );
 

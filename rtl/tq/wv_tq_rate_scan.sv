@@ -37,34 +37,23 @@ module wv_tq_rate_scan
   typedef logic [SUM_W-1:0] sum_t;
 
   // ===========================================================================
-  // A0: beat register
+  // A0: the beat as it is taken
   // ===========================================================================
-  logic                                       a0_valid_q;
-  logic          [RATE_LANES-1:0][COEF_W-1:0] a0_level_q;
-  wv_rate_info_t                              a0_info_q;
-  logic          [   CHUNK_W-1:0]             a0_beat_q;
-  logic                                       a0_last_q;
-  logic          [           1:0]             a0_buf_q;
+  // The beat comes straight from the ordered output queues, so its tokens and
+  // scan positions are formed in the cycle it is taken.
+  logic                                       a0_valid;
+  logic          [RATE_LANES-1:0][COEF_W-1:0] a0_level;
+  wv_rate_info_t                              a0_info;
+  logic          [   CHUNK_W-1:0]             a0_beat;
+  logic                                       a0_last;
+  logic          [           1:0]             a0_buf;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a0_valid_q <= 1'b0;
-    end else if (clear_i) begin
-      a0_valid_q <= 1'b0;
-    end else begin
-      a0_valid_q <= beat_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (beat_valid_i) begin
-      a0_level_q <= beat_level_i;
-      a0_info_q  <= beat_info_i;
-      a0_beat_q  <= beat_index_i;
-      a0_last_q  <= beat_last_i;
-      a0_buf_q   <= beat_buf_i;
-    end
-  end
+  assign a0_valid = beat_valid_i;
+  assign a0_level = beat_level_i;
+  assign a0_info  = beat_info_i;
+  assign a0_beat  = beat_index_i;
+  assign a0_last  = beat_last_i;
+  assign a0_buf   = beat_buf_i;
 
   // ===========================================================================
   // A1: tokens, energies and scan positions
@@ -86,28 +75,28 @@ module wv_tq_rate_scan
     end else if (clear_i) begin
       a1_valid_q <= 1'b0;
     end else begin
-      a1_valid_q <= a0_valid_q;
+      a1_valid_q <= a0_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (a0_valid_q) begin
-      a1_info_q <= a0_info_q;
-      a1_beat_q <= a0_beat_q;
-      a1_last_q <= a0_last_q;
-      a1_buf_q  <= a0_buf_q;
+    if (a0_valid) begin
+      a1_info_q <= a0_info;
+      a1_beat_q <= a0_beat;
+      a1_last_q <= a0_last;
+      a1_buf_q  <= a0_buf;
       for (int lane = 0; lane < RATE_LANES; lane++) begin
         logic      [COEF_W-1:0] level;
         logic      [      14:0] magnitude;
         wv_token_e              token;
-        level     = a0_level_q[lane];
+        level     = a0_level[lane];
         magnitude = level[COEF_W-1] ? 15'(-level) : 15'(level);
         token     = token_of(magnitude);
         a1_token_q[lane] <= token;
         a1_extra_q[lane] <= 14'(magnitude - cat_base(token));
-        a1_scan_q[lane]  <= scan_pos(a0_info_q.tx_size, a0_info_q.tx_type, {a0_beat_q, 5'(lane)});
+        a1_scan_q[lane]  <= scan_pos(a0_info.tx_size, a0_info.tx_type, {a0_beat, 5'(lane)});
         // Lanes past a 4x4 block carry no level
-        if ((a0_info_q.tx_size == TX_4X4) && (lane >= 16)) begin
+        if ((a0_info.tx_size == TX_4X4) && (lane >= 16)) begin
           a1_token_q[lane] <= TOKEN_ZERO;
         end
       end

@@ -39,6 +39,9 @@ What the RTL does now:
 - Frame control: an eight-descriptor queue, shadowed configuration, two frames in flight, ten recon
   buffers, committed reference and context state, abort, flush, keyframe requests, bus-error halt,
   configuration checks, a status FIFO and an interrupt.
+- Bit-cost tables built from the frame's probabilities at setup. Intra estimation ranks its modes with
+  rates from them, and the transform unit returns the coefficient rate of every block, which no
+  decision uses yet.
 - Constant-QP rate control.
 
 Not built yet: inter frames and motion estimation, partition search and the budget guard, backward
@@ -81,15 +84,15 @@ are divided by the frame's superblocks. Figures come from `make test` (the top-l
 
 | Test | Frame | Partition, qindex | Cycles per SB | PSNR (dB) |
 |---|---|---|---|---|
-| top_kf_642_p2_q180 | 642x358 testsrc2, 66 SBs | 32x32, 180 | 4,654 | 33.7 |
-| top_kf_642_p3_q100 | 642x358 mandelbrot, 66 SBs | 16x16, 100 | 6,504 | 43.1 |
-| top_kf_642_tiles_p4_q40 | 642x358 smptebars, two tile columns | 8x8, 40 | 5,345 | 63.7 |
-| top_kf_128_p5_q100 | 128x128 mandelbrot, 4 SBs | 4x4, 100 | 20,583 | 40.7 |
+| top_kf_642_p2_q180 | 642x358 testsrc2, 66 SBs | 32x32, 180 | 4,670 | 33.7 |
+| top_kf_642_p3_q100 | 642x358 mandelbrot, 66 SBs | 16x16, 100 | 6,517 | 43.1 |
+| top_kf_642_tiles_p4_q40 | 642x358 smptebars, two tile columns | 8x8, 40 | 5,404 | 63.7 |
+| top_kf_128_p5_q100 | 128x128 mandelbrot, 4 SBs | 4x4, 100 | 21,043 | 40.7 |
 
 The requirement's throughput target (a mean of at most 9,000 cycles per SB and none above 12,000) is met
-by the 642x358 runs, whose longest interval between source fetches of consecutive SBs was 7,473 cycles.
+by the 642x358 runs, whose longest interval between source fetches of consecutive SBs was 7,537 cycles.
 The 128x128 frames have too few SBs to hide the frame setup and write phase, so they are not held to it.
-Mode decision alone measures 10,980 cycles per SB with fixed 4x4 blocks (`md_tq_p4_128x128`), above the
+Mode decision alone measures 11,300 cycles per SB with fixed 4x4 blocks (`md_tq_p4_128x128`), above the
 stage's 8,000 mean. Search quality and rate control cannot be measured yet, because partition search and
 the bucket modes are not built.
 
