@@ -455,8 +455,9 @@ last one ended.
 
 dv/formal/prob proves without a bound (abc pdr) that the saved contexts
 change only in the cycle after a commit and that no pool write reaches a
-slot a saved or pending context holds. The proof was not run again after
-the cost tables were added.
+slot a saved or pending context holds. It reads the cost tables too, with
+their RAM data cut free, and passes on this version (make target formal,
+entry prob).
 
 9 Work not built
 ================

@@ -17,7 +17,7 @@ module wv_tq_rate
     /* verilator lint_off UNUSEDSIGNAL */  // qindex, pass and tag are not needed
     input  wv_tq_req_t                               req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Level beats as the consumer takes them
+    // Level beats as the paths deliver them
     output logic                                     coef_ready_o,
     input  logic                                     coef_take_i,
     input  logic       [   TQ_LANES-1:0][COEF_W-1:0] coef_i,
@@ -37,7 +37,7 @@ module wv_tq_rate
   localparam int unsigned LOCK_W = 6;
 
   // ===========================================================================
-  // Request fields, one queue for pass A and one for the slice loader
+  // Request fields, one queue for the raster pass and one for the loader
   // ===========================================================================
   // Queue levels and readies no logic needs: the queues cannot overflow
   /* verilator lint_off UNUSEDSIGNAL */
@@ -230,7 +230,7 @@ module wv_tq_rate
   );
 
   // ===========================================================================
-  // Pass A: raster beats into the store
+  // Raster pass: beats into the store
   // ===========================================================================
   // A block takes the lowest free buffer that holds its size at its first
   // beat. Buffers go back in block order through the ready queue.
@@ -380,7 +380,7 @@ module wv_tq_rate
   );
 
   // ===========================================================================
-  // Pass B: scan chunks of the oldest written block
+  // Scan pass: chunks of the oldest written block
   // ===========================================================================
   logic                            chunk_busy_q;
   logic         [     CHUNK_W-1:0] chunk_q;

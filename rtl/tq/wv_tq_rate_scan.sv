@@ -10,7 +10,7 @@ module wv_tq_rate_scan
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
     input  logic                                       clear_i,
-    // Level beats as the consumer takes them
+    // Level beats as the paths deliver them
     input  logic                                       beat_valid_i,
     input  logic          [RATE_LANES-1:0][COEF_W-1:0] beat_level_i,
     input  wv_rate_info_t                              beat_info_i,

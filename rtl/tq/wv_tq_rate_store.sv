@@ -7,14 +7,14 @@ module wv_tq_rate_store
   import wv_tq_rate_pkg::*;
 (
     input  logic                           clk_i,
-    // Raster beat of pass A
+    // Raster beat
     input  logic                           wr_en_i,
     input  logic          [           1:0] wr_buf_i,
     input  wv_tx_size_e                    wr_size_i,
     input  wv_scan_kind_e                  wr_kind_i,
     input  logic          [   CHUNK_W-1:0] wr_beat_i,
     input  wv_rate_pos_t  [RATE_LANES-1:0] wr_data_i,
-    // Scan chunk of pass B
+    // Scan chunk
     input  logic          [           1:0] rd_buf_i,
     input  logic          [   CHUNK_W-1:0] rd_chunk_i,
     output wv_rate_pos_t  [RATE_LANES-1:0] rd_data_o

@@ -9,10 +9,10 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DFORMAL --top wv_prob_formal fakeregfile_128x64.sv fakeregfile_64x64.sv wv_pkg.sv wv_prob_pkg.sv wv_ram_1r1w.sv wv_prob_default_rom.sv wv_prob_ctx_rule.sv wv_prob.sv wv_prob_formal.sv
+read_slang -DFORMAL --top wv_prob_formal fakeregfile_128x64.sv fakeregfile_64x64.sv wv_pkg.sv wv_bsw_rom_pkg.sv wv_prob_pkg.sv wv_prob_cost_pkg.sv wv_prob_bitcost_pkg.sv wv_ram_1r1w.sv wv_prob_default_rom.sv wv_prob_ctx_rule.sv wv_prob_cost_tree.sv wv_prob_cost.sv wv_prob.sv wv_prob_formal.sv
 prep -top wv_prob_formal
 flatten
-cutpoint w:u_dut.pool_rdata w:u_dut.enc_rdata w:u_dut.rom_data
+cutpoint w:u_dut.pool_rdata w:u_dut.enc_rdata w:u_dut.rom_data w:u_dut.u_cost.even_rdata w:u_dut.u_cost.odd_rdata w:u_dut.u_cost.md_rdata w:u_dut.u_cost.tq_rdata
 setundef -anyseq
 opt_clean
 
@@ -20,9 +20,14 @@ opt_clean
 ../../../rtl/common/macros/fakeregfile_128x64.sv
 ../../../rtl/common/macros/fakeregfile_64x64.sv
 ../../../rtl/common/wv_pkg.sv
+../../../rtl/bsw/wv_bsw_rom_pkg.sv
 ../../../rtl/prob/wv_prob_pkg.sv
+../../../rtl/prob/wv_prob_cost_pkg.sv
+../../../rtl/prob/wv_prob_bitcost_pkg.sv
 ../../../rtl/common/wv_ram_1r1w.sv
 ../../../rtl/prob/wv_prob_default_rom.sv
 ../../../rtl/prob/wv_prob_ctx_rule.sv
+../../../rtl/prob/wv_prob_cost_tree.sv
+../../../rtl/prob/wv_prob_cost.sv
 ../../../rtl/prob/wv_prob.sv
 wv_prob_formal.sv

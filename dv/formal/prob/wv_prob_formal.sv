@@ -69,7 +69,16 @@ module wv_prob_formal
       .fctl_prob_discard_i   (discard_i),
       .bsw_prob_rd_en_i      (rd_en_i),
       .bsw_prob_rd_addr_i    (rd_addr_i),
-      .prob_bsw_rd_data_o    ()
+      .prob_bsw_rd_data_o    (),
+      .md_prob_cost_en_i     (1'b0),
+      .md_prob_cost_addr_i   ('0),
+      .prob_md_cost_o        (),
+      .ie_prob_cost_en_i     (1'b0),
+      .ie_prob_cost_addr_i   ('0),
+      .prob_ie_cost_o        (),
+      .tq_prob_cost_en_i     (1'b0),
+      .tq_prob_cost_addr_i   ('0),
+      .prob_tq_cost_o        ()
   );
 
 endmodule : wv_prob_formal
