@@ -135,11 +135,11 @@ module wv_tq_rate_scan
       column      = lane & (width - 1);
       row_in_beat = lane >> size_log2;
       first_row   = (row_in_beat == 0) && (a1_beat_q == '0);
-      left        = (column != 0) ? energy[(lane+RATE_LANES-1)%RATE_LANES] : '0;
+      left        = (column != 0) ? energy[5'(lane+RATE_LANES-1)] : '0;
       if (row_in_beat != 0) begin
-        above = energy[(lane+RATE_LANES-width)%RATE_LANES];
+        above = energy[5'(lane+RATE_LANES-width)];
       end else begin
-        above = prev_energy_q[(lane+RATE_LANES-width)%RATE_LANES];
+        above = prev_energy_q[5'(lane+RATE_LANES-width)];
       end
       if ((lane == 0) && (a1_beat_q == '0)) begin
         token_ctx[lane] = TOKEN_CTX_W'(a1_info_q.nz_ctx);
