@@ -145,25 +145,47 @@ package wv_tq_rate_pkg;
     return probs[bit_index];
   endfunction
 
-  // Cost of the extra bits of one category for the value past its base
-  function automatic logic [LANE_COST_W-1:0] extra_cost(input wv_token_e token,
-                                                        input logic [13:0] value);
+  // Cost of the extra bits of one category for the value past its base. Each
+  // category sums its own bits at constant probabilities, so every bit cost
+  // folds to one of two constants, and the token only selects the sum.
+  function automatic logic [LANE_COST_W-1:0] cat_cost(input wv_token_e token,
+                                                      input logic [13:0] value);
     logic        [LANE_COST_W-1:0] total;
     int unsigned                   bits;
     logic        [            7:0] prob;
     total = '0;
     bits  = cat_bits(token);
-    for (int bit_index = 0; bit_index < CAT6_BITS; bit_index++) begin
-      if (bit_index < bits) begin
-        prob = cat_prob(token, bit_index);
-        if (value[bits-1-bit_index]) begin
-          total = total + LANE_COST_W'(bit_cost(8'(9'd256 - 9'(prob))));
-        end else begin
-          total = total + LANE_COST_W'(bit_cost(prob));
-        end
+    for (int bit_index = 0; bit_index < bits; bit_index++) begin
+      prob = cat_prob(token, bit_index);
+      if (value[bits-1-bit_index]) begin
+        total = total + LANE_COST_W'(bit_cost(8'(9'd256 - 9'(prob))));
+      end else begin
+        total = total + LANE_COST_W'(bit_cost(prob));
       end
     end
     return total;
+  endfunction
+
+  function automatic logic [LANE_COST_W-1:0] extra_cost(input wv_token_e token,
+                                                        input logic [13:0] value);
+    unique case (token)
+      TOKEN_CAT1: return cat_cost(TOKEN_CAT1, value);
+      TOKEN_CAT2: return cat_cost(TOKEN_CAT2, value);
+      TOKEN_CAT3: return cat_cost(TOKEN_CAT3, value);
+      TOKEN_CAT4: return cat_cost(TOKEN_CAT4, value);
+      TOKEN_CAT5: return cat_cost(TOKEN_CAT5, value);
+      TOKEN_CAT6: return cat_cost(TOKEN_CAT6, value);
+      default:    return '0;
+    endcase
+  endfunction
+
+  // Sum of eight lane costs as a balanced tree
+  function automatic logic [SUM_W-1:0] sum8(input logic [7:0][LANE_COST_W-1:0] cost);
+    logic [3:0][SUM_W-1:0] pair;
+    for (int index = 0; index < 4; index++) begin
+      pair[index] = SUM_W'(cost[2*index]) + SUM_W'(cost[2*index+1]);
+    end
+    return (pair[0] + pair[1]) + (pair[2] + pair[3]);
   endfunction
 
   // ===========================================================================

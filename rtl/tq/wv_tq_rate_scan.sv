@@ -182,13 +182,19 @@ module wv_tq_rate_scan
   eob_t block_eob_q;
   eob_t block_eob_next;
 
+  // A tree of pairwise maxima, five levels deep
   always_comb begin
-    beat_eob = '0;
+    eob_t candidate[RATE_LANES];
     for (int lane = 0; lane < RATE_LANES; lane++) begin
-      if ((a1_token_q[lane] != TOKEN_ZERO) && (eob_t'(a1_scan_q[lane]) + 1'b1 > beat_eob)) begin
-        beat_eob = eob_t'(a1_scan_q[lane]) + 1'b1;
+      candidate[lane] = (a1_token_q[lane] != TOKEN_ZERO) ? eob_t'(a1_scan_q[lane]) + 1'b1 : '0;
+    end
+    for (int width = RATE_LANES / 2; width >= 1; width = width / 2) begin
+      for (int index = 0; index < width; index++) begin
+        candidate[index] = (candidate[2*index] > candidate[2*index+1]) ? candidate[2*index] :
+            candidate[2*index+1];
       end
     end
+    beat_eob       = candidate[0];
     block_eob_next = ((a1_beat_q == '0) || (beat_eob > block_eob_q)) ? beat_eob : block_eob_q;
   end
 
@@ -261,12 +267,7 @@ module wv_tq_rate_scan
       a3_last_q  <= a2_last_q;
       a3_first_q <= a2_first_q;
       for (int group = 0; group < GROUPS; group++) begin
-        sum_t partial;
-        partial = '0;
-        for (int lane = group * GROUP_LANES; lane < (group + 1) * GROUP_LANES; lane++) begin
-          partial = partial + sum_t'(a2_cost_q[lane]);
-        end
-        a3_sum_q[group] <= partial;
+        a3_sum_q[group] <= sum8(a2_cost_q[group*GROUP_LANES+:GROUP_LANES]);
       end
     end
   end

@@ -111,7 +111,9 @@ module wv_tq_rate_sum
         cost_t                    lane_cost;
         position = (SCAN_W + 1)'({b0_chunk_q, 5'(lane)});
         band     = (b0_chunk_q == '0) ? first_chunk_band(b0_size_q == TX_4X4, lane) : 3'd5;
-        comp     = slice_i[b0_slot_q][band][b0_pos_q[lane].ctx];
+        // Contexts above 5 and tokens past CAT6 never occur. The clamps keep
+        // every index inside its array.
+        comp     = slice_i[b0_slot_q][band][(b0_pos_q[lane].ctx>3'd5)?3'd5 : b0_pos_q[lane].ctx];
         below    = (position < b0_eob_q);
         at_eob   = (position == b0_eob_q) && (position < entries);
         more     = (lane == 0) ? b0_carry_q : (b0_pos_q[lane-1].token != TOKEN_ZERO);
@@ -120,7 +122,8 @@ module wv_tq_rate_sum
           TOKEN_ONE:  token_cost = cost_t'(comp.nonzero) + cost_t'(comp.one);
           default: begin
             token_cost = cost_t'(comp.nonzero) + cost_t'(comp.above_one) +
-                cost_t'(comp.tail[b0_pos_q[lane].token-TOKEN_TWO]);
+                cost_t'(comp.tail[(b0_pos_q[lane].token > TOKEN_CAT6) ?
+                4'd8 : 4'(b0_pos_q[lane].token - TOKEN_TWO)]);
           end
         endcase
         lane_cost = '0;
@@ -158,12 +161,7 @@ module wv_tq_rate_sum
       b2_first_q <= b1_first_q;
       b2_last_q  <= b1_last_q;
       for (int group = 0; group < GROUPS; group++) begin
-        sum_t partial;
-        partial = '0;
-        for (int lane = group * GROUP_LANES; lane < (group + 1) * GROUP_LANES; lane++) begin
-          partial = partial + sum_t'(b1_cost_q[lane]);
-        end
-        b2_sum_q[group] <= partial;
+        b2_sum_q[group] <= sum8(b1_cost_q[group*GROUP_LANES+:GROUP_LANES]);
       end
     end
   end
