@@ -720,8 +720,8 @@ Fixed size  Transform stand-in, mean per SB        wv_tq, mean per SB
 64x64       2,233                                  6,626
 32x32       2,163                                  3,253
 16x16       2,130                                  4,325
-8x8         4,081                                  5,989
-4x4         8,275                                  13,093
+8x8         4,081                                  5,861
+4x4         8,275                                  12,453
 ==========  =====================================  =====================================
 
 The fixed partition of 4x4 misses both the mean budget and the 12,000 cycle

@@ -17,7 +17,7 @@ module wv_tq_rate
     /* verilator lint_off UNUSEDSIGNAL */  // qindex, pass and tag are not needed
     input  wv_tq_req_t                               req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Level beats as the consumer takes them
+    // Level beats as the paths deliver them
     output logic                                     coef_ready_o,
     input  logic                                     coef_take_i,
     input  logic       [   TQ_LANES-1:0][COEF_W-1:0] coef_i,
@@ -37,7 +37,7 @@ module wv_tq_rate
   localparam int unsigned LOCK_W = 6;
 
   // ===========================================================================
-  // Request fields, one queue for pass A and one for the slice loader
+  // Request fields, one queue for the raster pass and one for the loader
   // ===========================================================================
   // Queue levels and readies no logic needs: the queues cannot overflow
   /* verilator lint_off UNUSEDSIGNAL */
@@ -230,7 +230,7 @@ module wv_tq_rate
   );
 
   // ===========================================================================
-  // Pass A: raster beats into the store
+  // Raster pass: beats into the store
   // ===========================================================================
   // A block takes the lowest free buffer that holds its size at its first
   // beat. Buffers go back in block order through the ready queue.
@@ -380,7 +380,7 @@ module wv_tq_rate
   );
 
   // ===========================================================================
-  // Pass B: scan chunks of the oldest written block
+  // Scan pass: chunks of the oldest written block
   // ===========================================================================
   logic                            chunk_busy_q;
   logic         [     CHUNK_W-1:0] chunk_q;
@@ -531,6 +531,15 @@ module wv_tq_rate
   // ===========================================================================
   // Rates in block order
   // ===========================================================================
+  // A rate that finds the queue empty is offered in the cycle it is formed.
+  logic              rate_fifo_valid;
+  logic [RATE_W-1:0] rate_fifo_head;
+  logic              rate_bypass;
+
+  assign rate_bypass  = rate_push && !rate_fifo_valid && rate_take_i;
+  assign rate_valid_o = rate_fifo_valid || rate_push;
+  assign rate_o       = rate_fifo_valid ? rate_fifo_head : rate_push_data;
+
   wv_fifo #(
       .WIDTH(RATE_W),
       .DEPTH(RATE_DEPTH)
@@ -538,12 +547,12 @@ module wv_tq_rate
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (clear_i),
-      .push_valid_i(rate_push),
+      .push_valid_i(rate_push && !rate_bypass),
       .push_ready_o(rate_push_ready),
       .push_data_i (rate_push_data),
-      .pop_valid_o (rate_valid_o),
-      .pop_ready_i (rate_take_i),
-      .pop_data_o  (rate_o),
+      .pop_valid_o (rate_fifo_valid),
+      .pop_ready_i (rate_take_i && rate_fifo_valid),
+      .pop_data_o  (rate_fifo_head),
       .level_o     (rate_level)
   );
 

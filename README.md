@@ -40,6 +40,9 @@ What the RTL does now:
 - Frame control: an eight-descriptor queue, shadowed configuration, two frames in flight, ten recon
   buffers, committed reference and context state, abort, flush, keyframe requests, bus-error halt,
   configuration checks, a status FIFO and an interrupt.
+- Bit-cost tables built from the frame's probabilities at setup. Intra estimation ranks its modes with
+  rates from them, and the transform unit returns the coefficient rate of every block, which no
+  decision uses yet.
 - Constant-QP rate control.
 
 Not built yet: inter frames and motion estimation, partition search and the budget guard, backward
@@ -84,13 +87,13 @@ are divided by the frame's superblocks. Figures come from `make test` (the top-l
 |---|---|---|---|---|
 | top_kf_642_p2_q180 | 642x358 testsrc2, 66 SBs | 32x32, 180 | 4,639 | 33.6 |
 | top_kf_642_p3_q100 | 642x358 mandelbrot, 66 SBs | 16x16, 100 | 6,438 | 42.6 |
-| top_kf_642_tiles_p4_q40 | 642x358 smptebars, two tile columns | 8x8, 40 | 5,690 | 60.5 |
-| top_kf_128_p5_q100 | 128x128 mandelbrot, 4 SBs | 4x4, 100 | 21,935 | 39.4 |
+| top_kf_642_tiles_p4_q40 | 642x358 smptebars, two tile columns | 8x8, 40 | 5,590 | 60.5 |
+| top_kf_128_p5_q100 | 128x128 mandelbrot, 4 SBs | 4x4, 100 | 21,293 | 39.4 |
 
 The requirement's throughput target (a mean of at most 9,000 cycles per SB and none above 12,000) is met
-by the 642x358 runs, whose longest interval between source fetches of consecutive SBs was 7,922 cycles.
+by the 642x358 runs, whose longest interval between source fetches of consecutive SBs was 7,794 cycles.
 The 128x128 frames have too few SBs to hide the frame setup and write phase, so they are not held to it.
-Mode decision alone measures 13,093 cycles per SB with fixed 4x4 blocks (`md_tq_p4_128x128`), above the
+Mode decision alone measures 12,453 cycles per SB with fixed 4x4 blocks (`md_tq_p4_128x128`), above the
 stage's 8,000 mean and its 12,000 bound. Search quality and rate control cannot be measured yet, because
 partition search and the bucket modes are not built.
 
