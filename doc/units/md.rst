@@ -22,7 +22,9 @@ distortion plus lambda times rate (section 4) in two tiers. The first tier
 ranks the candidate modes of a block by the intra estimation cost plus
 the table rate, and only the best one of each block goes through the
 transform unit. Pruning and a budget guard, both controlled by
-SEARCH_CTRL, bound the work.
+SEARCH_CTRL, bound the work. The search is specified here but not built in
+this revision, and the RTL codes a descriptor with fixed_part 0 as fixed 4x4
+blocks.
 
 The unit is built from the modules in the following table.
 
