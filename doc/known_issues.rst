@@ -36,6 +36,10 @@ The following table lists the failing tests and the targets that the block misse
      - The run of ``wv_venc_top`` has given no result. It was stopped after 18 minutes at about 13 GB,
        because the shared build machine ran short of memory (synthesis document, section 3.3). wv_md
        alone took about 40 minutes and 14 GB.
+     - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
+       next, so the transform unit's short path (21 cycles) sets the pace, and each sub-block adds its
+       rate and distortion choice (five cycles): 12,453 cycles per SB in ``md_tq_p4_128x128`` against
+       the stage's 8,000 mean and 12,000 bound. Larger fixed sizes are within budget.
    * - Clock of 600 MHz (1,667 ps) in trial synthesis, first attempt
      - ``make synth`` misses the period register to register in wv_md with wv_tq (-283 ps, forward
        column pass product to partial sum), wv_lf (-197 ps, filter lane), wv_ie (-164 ps, SATD adder
@@ -64,6 +68,9 @@ The following table lists the failing tests and the targets that the block misse
        bits double in about 17 qindex steps against the rate model's 32, with a reference two frames
        back. The streams hold only key and hidden intra-only frames, because inter frames are not
        built. The figures are in the model document, section 5.
+   * - Top-level partition search tests (``top_search_*``)
+     - The RTL codes the fixed partition only, and the top-level testbench has no key for SEARCH_CTRL
+       (descriptor word 44), so each test stops at its description. The model side runs.
    * - Boolean coder proof, cover task
      - The proof in which a decoder in the harness recovers every bin passes at depth 12, but 12 cycles
        do not reach a carry through a run of 0xFF bytes, so its cover fails. The carry itself is proved
@@ -82,12 +89,11 @@ The following features of the requirements are not built yet.
      - State
    * - Inter frames, motion estimation and the window fills
      - The memory engine has the window and MV field clients and their IDs, tied off at the top.
-   * - Partition search, HORZ and VERT, the budget guard
-     - Mode decision codes the descriptor's fixed partition only. The guard's deterministic allowance
-       rule is in the microarchitecture document.
-   * - Cost tables and coefficient rate
-     - The probability engine defines the read port only. The transform unit's rate field is zero and
-       no decision uses it.
+   * - Partition search, HORZ and VERT, sub-8x8 shapes, pruning, the budget guard
+     - Specified in the mode decision unit document (sections 3 to 9, SEARCH_CTRL in the interface
+       specification) but not built. Mode decision codes the descriptor's fixed partition only, and a
+       descriptor with fixed_part 0 is coded as fixed 4x4 blocks. The chain scheduler and the sub-8x8
+       lanes of section 18.1 are not built either.
    * - Backward adaptation and compressed-header updates
      - Counts are kept by the tokenizer and not read. Frames must use refresh_frame_context 0 or
        frame_parallel_decoding_mode 1.
@@ -137,13 +143,20 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Mode decision neighbour gather
      - The gather of neighbour pixels is a 64-way byte select from the command into the predictor's
        input register. It has not been timed.
-   * - Mode decision file size
-     - wv_md_ctrl.sv is about 880 lines, past the 600-line split guideline.
+   * - Mode decision unit reference
+     - The unit test reference (md_ref.cc) models the fixed-partition mode only, and its cost table and
+       stand-in rate are made up for the test. The search has no unit test.
+   * - Mode decision first tier
+     - The search ranks modes by the intra estimation costs, which are open loop on source pixels and
+       exist only for square blocks. Rectangles and sub-8x8 shapes estimate a missing mode with the
+       third candidate's cost. Whether this meets the search-quality target has not been measured.
    * - Loop filter levels
      - Each lane takes its level from the filter entry that the decoder reads, which matches the decoder
        while all blocks share one level. Per-block levels are not tested.
    * - Intra estimation rate
-     - The per-mode rate is a fixed table, not derived from probabilities.
+     - The per-mode rate comes from the frame's cost tables at one fixed context (DC_PRED above and to
+       the left, uv after DC_PRED), because stage E runs ahead of the final modes. Its scale (quarter
+       bits) does not follow qindex.
    * - Intra estimation storage
      - Two 16x64 luma column stores are flop arrays.
    * - Independence of unit references
@@ -153,6 +166,17 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Formal depths
      - The command queue order proof is bounded at 32 cycles and does not reach a full queue. The
        shadow port proof covers one frame. The AXI progress bound is combined from two proofs.
+   * - Coefficient rate size and timing
+     - The rate unit holds about 36,000 flops (four scan-ordered token stores and two slices of
+       components) and sums up to fourteen extra-bit costs a lane in one stage. It has not been
+       synthesized.
+   * - Coefficient rate slices
+     - Two slices of components are held. A block whose slice is not held waits nine cycles for a
+       load, so a stream that changes among three or more slices block by block runs below the unit's
+       throughput. Fixed partitions use two slices.
+   * - Cost table memory
+     - The coefficient components take 96 words of 1,188 bits (about 14 KB) in macros, above the share
+       the memory inventory of the architecture left for cost tables.
    * - Scan tables held twice
      - The transform unit and the tokenizer each carry their own generated copy of the VP9 scan tables.
        One shared package would serve both.

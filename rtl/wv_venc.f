@@ -14,6 +14,9 @@ rtl/tok/wv_tok_pkg.sv
 rtl/tok/wv_tok_scan_pkg.sv
 rtl/prob/wv_prob_pkg.sv
 rtl/prob/wv_prob_end_pkg.sv
+rtl/prob/wv_prob_cost_pkg.sv
+rtl/prob/wv_prob_bitcost_pkg.sv
+rtl/tq/wv_tq_rate_pkg.sv
 rtl/bsw/wv_bsw_pkg.sv
 rtl/bsw/wv_bsw_rom_pkg.sv
 rtl/ctrl/wv_fctl_geom.sv
@@ -53,6 +56,9 @@ rtl/md/wv_md_txb.sv
 rtl/md/wv_md_obank.sv
 rtl/md/wv_md_ctx.sv
 rtl/md/wv_md_cmd.sv
+rtl/md/wv_md_rd.sv
+rtl/md/wv_md_item.sv
+rtl/md/wv_md_seq.sv
 rtl/md/wv_md_ctrl.sv
 rtl/md/wv_md.sv
 rtl/tq/wv_tq_ram_fifo.sv
@@ -65,6 +71,10 @@ rtl/tq/wv_tq_short_fwd.sv
 rtl/tq/wv_tq_short_inv.sv
 rtl/tq/wv_tq_short.sv
 rtl/tq/wv_tq_order.sv
+rtl/tq/wv_tq_rate_store.sv
+rtl/tq/wv_tq_rate_scan.sv
+rtl/tq/wv_tq_rate_sum.sv
+rtl/tq/wv_tq_rate.sv
 rtl/tq/wv_tq.sv
 rtl/lf/wv_lf_lane.sv
 rtl/lf/wv_lf_mask.sv
@@ -79,6 +89,8 @@ rtl/prob/wv_prob_ctx_rule.sv
 rtl/prob/wv_prob_div.sv
 rtl/prob/wv_prob_end_calc.sv
 rtl/prob/wv_prob_end.sv
+rtl/prob/wv_prob_cost_tree.sv
+rtl/prob/wv_prob_cost.sv
 rtl/prob/wv_prob.sv
 rtl/bsw/wv_bool_enc.sv
 rtl/bsw/wv_bsw_pack.sv

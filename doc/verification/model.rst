@@ -257,10 +257,10 @@ the frame type and the context fields (External Interface, sections 3.2 to
 3.4) and applies the descriptor checks of the External Interface, section
 8.4, that do not concern addresses, buffer sizes or references. It codes
 keyframes and hidden intra-only frames with a fixed partition
-(FRAME_CTRL.fixed_part 1 to 5), one or more tile columns, and the loop
-filter at the level of the selection function (Loop filter, section 2) or
-at LF_CTRL.level with level_override set.
-
+(FRAME_CTRL.fixed_part 1 to 5) or a partition search under SEARCH_CTRL
+(fixed_part 0, section 6), one or more tile columns, and the loop filter
+at the level of the selection function (Loop filter, section 2) or at
+LF_CTRL.level with level_override set.
 At the end of each frame the model counts the frame's symbols as the
 tokenizer does, chooses the compressed-header updates of the coefficient
 and skip probabilities, and runs the backward adaptation into the pending
@@ -290,14 +290,14 @@ frame entering that phase does.
 ----------------
 
 The following are refused with an error, so a test that needs them fails
-instead of passing on a guess: partition search (fixed_part 0), inter
-frames, and ROI segmentation. The model has no build parameters and acts as
-the default build, so TLAYER_EN=0 must not be combined with a layer
-pattern. The probability fields that only inter frames
-code (transform size, modes, references, partitions and motion vectors of
-inter frames) are carried through contexts unchanged and hold 0 in the
-defaults. Bus errors, overflow and the status record fields other than
-those of section 2.1 are not modelled.
+instead of passing on a guess: inter frames and ROI segmentation. The
+model has no build parameters and acts as the default build, so
+TLAYER_EN=0 must not be combined with a layer pattern. The probability
+fields that only inter frames code (transform size, modes, references,
+partitions and motion vectors of inter frames) are carried through
+contexts unchanged and hold 0 in the defaults. Bus errors, overflow and
+the status record fields other than those of section 2.1 are not
+modelled.
 
 4. Tests
 ========
@@ -553,3 +553,143 @@ largest frames and still overshoots, and capped VBR, whose bucket drains at
 the peak rate, overshoots by a third at 640x360 and by two thirds at
 1280x720. The known issues document lists the miss.
 
+
+6. Partition search and costs
+=============================
+
+6.1 Design
+----------
+
+The partition search, the bit-cost tables and the rates follow the
+Partition and Mode Decision Unit document, sections 3 to 12, the Probability
+Engine Unit document, section 7, the Transform and Reconstruction Unit
+document, section 6.1, and the Intra Estimation Unit document, section 4.3.
+Every block, whatever its shape, is coded by one function of
+wv_model_md.cc, which the fixed walk and the search share. The search keeps
+the start state of a node (the contexts and the node's pixels of all three
+planes), codes each option from it, and installs the state of the cheapest
+option, so every option sees exactly the decoder's state, as the unit
+document requires. At the end of a frame the model adds up the J of every
+coded block and partition and stops with an error when the sum differs from
+the costs the search decided on. The files are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Content
+   * - wv_model_md.cc, wv_model_md.h
+     - Block coding of every shape, first tier, fixed-partition mode
+       decision, contexts, guard units, fixed walk
+   * - wv_model_search.cc
+     - Order of the node options, pruning on the results of NONE and SPLIT,
+       budget guard and exhaustive mode
+   * - wv_model_cost.cc
+     - Bit costs T(p) and the cost tables in the read-port address map
+   * - wv_model_rate.cc
+     - Coefficient rate of a transform block and partition rates
+
+6.2 Keys
+--------
+
+SEARCH_CTRL is given as the word ``search_ctrl`` or as its fields
+``prune_en``, ``guard_en`` and ``guard_limit``. A frame with fixed_part 0
+and SEARCH_CTRL 0 runs the exhaustive search. The model options of the
+search are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Key
+     - Effect
+   * - search_exhaustive
+     - Runs the exhaustive search whatever SEARCH_CTRL holds
+   * - search_report
+     - With dump_prefix, appends to PREFIX.search.txt one line per closed
+       node and one line per frame with its distortion, rate and total cost
+       (the sum of J of section 4.3 of the unit document over every block
+       and partition)
+
+Block lines of PREFIX.items.txt carry the block's shape, its rate and its
+distortion.
+
+6.3 Entry points for unit testbenches
+-------------------------------------
+
+The functions below are compiled with ``MODEL_DPI_SRCS`` and take keyframe
+probabilities (the defaults).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Function
+     - Result
+   * - ``int wv_model_cost_entry(address)``
+     - Entry of the mode decision and intra estimation cost ports, 0 for a
+       coefficient or unlisted address
+   * - ``int wv_model_cost_coef(slice, band, ctx, component)``
+     - Component of a coefficient context as the transform unit's port
+       returns it (0 eob, 1 more, 2 zero, 3 nonzero, 4 one, 5 above_one,
+       6 to 14 the tails of TWO to CAT6), -1 for an invalid context
+   * - ``int wv_model_txb_rate(tx_size, tx_type, plane, nz_ctx, is_inter,
+       levels)``
+     - Rate field of the transform unit for a block of levels in raster
+       order, -1 for a field out of range
+   * - ``int wv_model_search_sb(config, input, sb_row, sb_col, output)``
+     - Codes the input and writes the items of one SB of its first frame
+       (the form of PREFIX.items.txt) followed by that frame's search line.
+       The configuration must not set dump_prefix. Returns 0, 1 when the
+       model cannot code the frame or the SB is not in it, or 2 on a file
+       error.
+
+model_cost_dpi (tb_model_cost_dpi) calls the first three from SystemVerilog
+and checks them against the bit-cost formula and the default probabilities.
+In C++, ``CostTables::build`` builds the tables of any context,
+``txb_rate`` gives the rate of a block and ``search_sb`` searches one SB of
+a FrameState (wv_model_md.h).
+
+6.4 Tests and figures
+---------------------
+
+The model tests of the search run in make test and decode every stream
+with ffmpeg, as section 4 describes. They are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Entry
+     - Cases
+   * - model_search_mandelbrot
+     - 642x358, exhaustive, qindex 40, 100 and 180
+   * - model_search_odd_130x70, model_search_odd_18x34
+     - Partial SBs and odd mi rows and columns, exhaustive
+   * - model_search_ctrl
+     - Five 136x80 keyframes of dv/tests/cases/search_ctrl.cfg:
+       exhaustive, pruned, guard limits of 900 and 0 units, and pruned
+       with a guard at qindex 200
+   * - model_rate_check
+     - The rate of every coded block and partition of six frames (search,
+       pruning, guard and fixed partitions, frame edges included) must
+       equal the summed bit costs of the symbols that the tokenizer emits
+       for them, taken at the probabilities the cost tables are built from
+
+``make search-quality`` (not in CI) codes one keyframe of 640x360 and
+1280x720 for testsrc2, mandelbrot, smptebars and noise at qindex 40, 100
+and 180, once under SEARCH_CTRL (``SEARCH_CTRL=`` on the make line, by
+default the production setting 0x4E200003, which is pruning with a guard
+limit of 20,000 units) and once exhaustively, and fails when a
+frame's total cost is more than 3% above the exhaustive one or when any
+run cannot complete. It writes its table to
+build/search_quality/summary.txt.
+
+The top-level search tests ``top_search_*`` of dv/tb/top.mk run in make
+test, and ``make test-search-long`` (not in CI) runs 640x360 and 1280x720
+keyframes of the four clips at the three qindexes through the RTL, with
+the production SEARCH_CTRL. LONG_TIMEOUT sets its
+time-out per test in seconds (7,200 by default).

@@ -155,3 +155,42 @@ model_seq_abort_phases_CMD := $(MODEL_TEST) model_seq_abort_phases mandelbrot 64
 TESTS_SCRIPT += model_seq_tiles
 model_seq_tiles_CMD := $(MODEL_TEST) model_seq_tiles mandelbrot 642x358 frames=3 \
   descriptors=dv/tests/top/cfg/seq_tiles_642.cfg expect=DONE,DONE,DONE
+# Search quality against the exhaustive search, outside CI
+.PHONY: search-quality
+search-quality: $(MODEL_BIN)
+	dv/tests/search_quality.sh $(MODEL_BIN) $(BUILD)/search_quality $(or $(JOBS),2) \
+	  $(or $(SEARCH_CTRL),0x4E200003)
+
+# Partition search, exhaustive and under SEARCH_CTRL
+TESTS_SCRIPT += model_search_mandelbrot
+model_search_mandelbrot_CMD := $(MODEL_TEST) model_search_mandelbrot mandelbrot 642x358 \
+  fixed_part=0 qindex=40,100,180
+
+TESTS_SCRIPT += model_search_odd_130x70
+model_search_odd_130x70_CMD := $(MODEL_TEST) model_search_odd_130x70 smptebars 130x70 \
+  fixed_part=0 qindex=60,200
+
+TESTS_SCRIPT += model_search_odd_18x34
+model_search_odd_18x34_CMD := $(MODEL_TEST) model_search_odd_18x34 noise 18x34 \
+  fixed_part=0 qindex=60,200
+
+TESTS_SCRIPT += model_search_ctrl
+model_search_ctrl_CMD := $(MODEL_TEST) model_search_ctrl smptebars 136x80 frames=5 \
+  descriptors=dv/tests/cases/search_ctrl.cfg expect=DONE,DONE,DONE,DONE,DONE
+
+# Search rates against the cost of the symbols the tokenizer emits
+TESTS_SCRIPT += model_rate_check
+model_rate_check_CMD := mkdir -p $(BUILD)/model/rate_clips \
+  && for c in mandelbrot:130x70 smptebars:136x80 testsrc2:72x40; do \
+       dv/tests/cases/gen_clip.sh $${c%:*} $${c\#*:} 1 $(BUILD)/model/rate_clips/$${c%:*}_$${c\#*:}.nv12 \
+       || exit 1; done \
+  && g++ -O2 -std=c++17 -Idv/model dv/model/wv_rate_check.cc $(MODEL_DPI_SRCS) \
+       -o $(BUILD)/model/wv_rate_check \
+  && $(BUILD)/model/wv_rate_check $(BUILD)/model/rate_clips
+
+# Cost and rate entry points through DPI
+TESTS += model_cost_dpi
+model_cost_dpi_FILES := dv/model/model_cost_dpi.f
+model_cost_dpi_TOP   := tb_model_cost_dpi
+model_cost_dpi_CSRC  := $(MODEL_DPI_SRCS)
+model_cost_dpi_SEED  := 1

@@ -42,6 +42,9 @@ struct FrameConfig {
     int lf_override     = 0;
     int roi_enable      = 0;
     int roi_count       = 0;
+    int prune_en        = 0;
+    int guard_en        = 0;
+    int guard_limit     = 0;
 
     // REF_CTRL
     int last_slot       = 0;
@@ -73,6 +76,8 @@ struct FrameConfig {
     int dump_ie_table = 0;
     int dump_levels = 0;
     int dump_counts = 0;
+    int search_exhaustive = 0;
+    int search_report = 0;
     std::string dump_prefix;
 };
 
@@ -116,6 +121,12 @@ void store_recon_buffer(const Picture &recon, const Geometry &geometry, std::vec
 // Intra estimation output
 // ----------------------------------------------------------------------------
 
+// One entry of the candidate table: three modes in increasing cost
+struct IeEntry {
+    int mode[3];
+    int cost[3];
+};
+
 struct BlockCandidates {
     int luma[4][3];    // one set, or one per sub-block of a BLOCK_4X4
     int chroma[3];
@@ -148,7 +159,9 @@ struct Item {
     // Block
     int mi_row = 0;
     int mi_col = 0;
-    int block_size = 0;    // 64, 32, 16, 8 or 4 for BLOCK_4X4
+    int block_size = 0;    // larger side, 4 for the sub-8x8 shapes
+    int width = 0;         // luma pixels, 4 or 8 inside the 8x8 of a sub-8x8 shape
+    int height = 0;
     int tx_size = 0;
     int uv_tx_size = 0;
     int skip = 0;
@@ -157,6 +170,8 @@ struct Item {
     int above_mode[4] = {0, 0, 0, 0};
     int left_mode[4] = {0, 0, 0, 0};
     int uv_mode = 0;
+    uint64_t distortion = 0;   // SSE of the coded transform blocks, all planes
+    int64_t rate = 0;          // modes, skip and, unless skipped, coefficients
     std::vector<TxBlock> tx_blocks;
 };
 
@@ -237,6 +252,32 @@ struct ProbUpdates {
     ProbContext after;                   // probabilities the frame codes with
 };
 
+// ----------------------------------------------------------------------------
+// Bit-cost tables, in 1/256 bit, in the probability engine's address map
+// ----------------------------------------------------------------------------
+
+constexpr int kCostCoefBase          = 0;
+constexpr int kCostYModeBase         = 18432;
+constexpr int kCostUvModeBase        = 20032;
+constexpr int kCostPartitionBase     = 20192;
+constexpr int kCostSkipBase          = 20256;
+constexpr int kCostPartitionEdgeBase = 20288;
+constexpr int kCostEntries           = 20352;
+
+struct CostTables {
+    std::vector<uint16_t> entry;
+
+    void build(const ProbContext &context);
+    int at(int address) const { return entry[address]; }
+    static int coef_component(const ProbContext &context, int slice, int band, int ctx,
+                              int component);
+};
+
+int bit_cost(int probability, int bit);
+int intra_mode_cost(int mode, const uint8_t *probs);
+int token_cost(const uint8_t *p, int token, bool with_more);
+int token_of_level(int level);
+
 struct FrameState {
     FrameConfig config;
     Geometry geometry;
@@ -255,8 +296,10 @@ struct FrameState {
     std::vector<LfBlock> lf_blocks;
     std::vector<std::vector<SymRecord>> tile_records;
     std::vector<uint8_t> frame_bytes;
+    CostTables costs;
     FILE *dump_candidates = nullptr;
     FILE *dump_ie_table = nullptr;
+    FILE *search_trace = nullptr;
 };
 
 void gather_edge(const Plane &plane, const Geometry &geometry, int p, int x, int y, int n,
@@ -264,6 +307,8 @@ void gather_edge(const Plane &plane, const Geometry &geometry, int p, int x, int
 void ie_dump_sb(const FrameState &frame, int sb_row, int sb_col, FILE *file);
 bool ie_candidates(const FrameState &frame, int mi_row, int mi_col, int block_size,
                    BlockCandidates &candidates, std::string &error);
+void ie_luma_entry(const FrameState &frame, int x, int y, int size, IeEntry &entry);
+void ie_chroma_entry(const FrameState &frame, int x, int y, int luma_size, IeEntry &entry);
 bool md_encode_frame(FrameState &frame, std::string &error);
 int lf_level_from_qindex(int qindex, bool keyframe, bool &defined);
 void tok_frame(FrameState &frame);

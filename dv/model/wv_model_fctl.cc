@@ -183,6 +183,11 @@ bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, st
         {"dump_ie_table", &config.dump_ie_table},
         {"dump_levels", &config.dump_levels},
         {"dump_counts", &config.dump_counts},
+        {"prune_en", &config.prune_en},
+        {"guard_en", &config.guard_en},
+        {"guard_limit", &config.guard_limit},
+        {"search_exhaustive", &config.search_exhaustive},
+        {"search_report", &config.search_report},
     };
 
     std::string line;
@@ -247,6 +252,10 @@ bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, st
         } else if (key == "lf_ctrl") {
             config.lf_level = bits(value, 5, 0);
             config.lf_override = bits(value, 6, 6);
+        } else if (key == "search_ctrl") {
+            config.prune_en = bits(value, 0, 0);
+            config.guard_en = bits(value, 1, 1);
+            config.guard_limit = bits(value, 31, 16);
         } else if (key == "ref_ctrl") {
             config.last_slot = bits(value, 2, 0);
             config.golden_slot = bits(value, 5, 3);
@@ -392,13 +401,16 @@ static void dump_items(const FrameState &frame, FILE *file, bool levels) {
             } else if (item.kind == Item::kBlock) {
                 std::fprintf(file,
                              "  BLOCK mi=%d,%d size=%d tx=%d uvtx=%d skip=%d skip_ctx=%d "
-                             "y=%d,%d,%d,%d above=%d,%d,%d,%d left=%d,%d,%d,%d uv=%d\n",
+                             "y=%d,%d,%d,%d above=%d,%d,%d,%d left=%d,%d,%d,%d uv=%d "
+                             "shape=%dx%d rate=%lld distortion=%llu\n",
                              item.mi_row, item.mi_col, item.block_size, item.tx_size,
                              item.uv_tx_size, item.skip, item.skip_ctx, item.y_mode[0],
                              item.y_mode[1], item.y_mode[2], item.y_mode[3], item.above_mode[0],
                              item.above_mode[1], item.above_mode[2], item.above_mode[3],
                              item.left_mode[0], item.left_mode[1], item.left_mode[2],
-                             item.left_mode[3], item.uv_mode);
+                             item.left_mode[3], item.uv_mode, item.width, item.height,
+                             static_cast<long long>(item.rate),
+                             static_cast<unsigned long long>(item.distortion));
                 for (const TxBlock &tb : item.tx_blocks) {
                     std::fprintf(file, "    TXB plane=%d x=%d y=%d tx=%d type=%d eob=%d nz_ctx=%d\n",
                                  tb.plane, tb.x, tb.y, tb.tx_size, tb.tx_type, tb.eob, tb.nz_ctx);
@@ -743,7 +755,7 @@ int encode_files(const std::string &config_path, const std::string &input_path,
     const FrameConfig &config = configs.front();
     if (!config.dump_prefix.empty()) {
         for (const char *suffix : {".cand.txt", ".items.txt", ".sym.txt", ".ietable.txt",
-                                   ".counts.txt"}) {
+                                   ".counts.txt", ".search.txt"}) {
             std::remove((config.dump_prefix + suffix).c_str());
         }
     }

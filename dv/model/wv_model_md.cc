@@ -1,11 +1,13 @@
 // ============================================================================
-// wv_model_md.cc : fixed-partition walk and closed-loop mode decision
+// wv_model_md.cc : block coding, fixed-partition walk and contexts
 // ============================================================================
 
+#include "wv_model_md.h"
+
 #include <algorithm>
+#include <cstdio>
 #include <cstring>
 
-#include "wv_model.h"
 #include "wv_model_pred.h"
 #include "wv_model_tq.h"
 
@@ -15,32 +17,21 @@ namespace wv {
 // Context arrays
 // ----------------------------------------------------------------------------
 
-struct MdContext {
-    std::vector<uint8_t> above_part;
-    std::vector<uint8_t> above_skip;
-    std::vector<uint8_t> above_mode;
-    std::vector<uint8_t> above_nz[3];
-    uint8_t left_part[8];
-    uint8_t left_skip[8];
-    uint8_t left_mode[16];
-    uint8_t left_nz[3][16];
+void MdContext::reset_above(const Geometry &geometry) {
+    above_part.assign(geometry.sb_cols * 8, 0);
+    above_skip.assign(geometry.sb_cols * 8, 0);
+    above_mode.assign(geometry.sb_cols * 16, kDcPred);
+    above_nz[0].assign(geometry.sb_cols * 16, 0);
+    above_nz[1].assign(geometry.sb_cols * 8, 0);
+    above_nz[2].assign(geometry.sb_cols * 8, 0);
+}
 
-    void reset_above(const Geometry &geometry) {
-        above_part.assign(geometry.sb_cols * 8, 0);
-        above_skip.assign(geometry.sb_cols * 8, 0);
-        above_mode.assign(geometry.sb_cols * 16, kDcPred);
-        above_nz[0].assign(geometry.sb_cols * 16, 0);
-        above_nz[1].assign(geometry.sb_cols * 8, 0);
-        above_nz[2].assign(geometry.sb_cols * 8, 0);
-    }
-
-    void reset_left() {
-        std::memset(left_part, 0, sizeof(left_part));
-        std::memset(left_skip, 0, sizeof(left_skip));
-        std::memset(left_mode, kDcPred, sizeof(left_mode));
-        std::memset(left_nz, 0, sizeof(left_nz));
-    }
-};
+void MdContext::reset_left() {
+    std::memset(left_part, 0, sizeof(left_part));
+    std::memset(left_skip, 0, sizeof(left_skip));
+    std::memset(left_mode, kDcPred, sizeof(left_mode));
+    std::memset(left_nz, 0, sizeof(left_nz));
+}
 
 static const int kLumaTxType[10] = {
     kDctDct,   // DC
@@ -55,14 +46,191 @@ static const int kLumaTxType[10] = {
     kAdstAdst, // TM
 };
 
-static int partition_value(int block_size) {
-    switch (block_size) {
+// Partition context value of a block edge of the given length in pixels
+static int partition_value(int length) {
+    switch (length) {
     case 64: return 0x0;
     case 32: return 0x8;
     case 16: return 0xC;
     case 8:  return 0xE;
     default: return 0xF;
     }
+}
+
+static int log2_size(int n) {
+    int log2 = 0;
+    while ((4 << log2) < n) {
+        log2++;
+    }
+    return log2;
+}
+
+// ----------------------------------------------------------------------------
+// Saved pixel areas
+// ----------------------------------------------------------------------------
+
+void AreaStore::save(const Picture &picture, int luma_x, int luma_y, int luma_size) {
+    x = luma_x;
+    y = luma_y;
+    size = luma_size;
+    for (int p = 0; p < 3; p++) {
+        const int ss = p ? 1 : 0;
+        const int n = size >> ss;
+        const int px = x >> ss;
+        const int py = y >> ss;
+        planes[p].resize(static_cast<size_t>(n) * n);
+        for (int r = 0; r < n; r++) {
+            std::memcpy(&planes[p][static_cast<size_t>(r) * n], &picture.planes[p].row(py + r)[px], n);
+        }
+    }
+}
+
+void AreaStore::restore(Picture &picture) const {
+    for (int p = 0; p < 3; p++) {
+        const int ss = p ? 1 : 0;
+        const int n = size >> ss;
+        const int px = x >> ss;
+        const int py = y >> ss;
+        for (int r = 0; r < n; r++) {
+            std::memcpy(&picture.planes[p].row(py + r)[px], &planes[p][static_cast<size_t>(r) * n], n);
+        }
+    }
+}
+
+// ----------------------------------------------------------------------------
+// Transform blocks of a block
+// ----------------------------------------------------------------------------
+
+struct TxPos {
+    int plane;
+    int x;
+    int y;
+    int tx_size;
+    int sub;       // sub-block whose mode predicts it (sub-8x8 shapes), else 0
+    int extra;     // 4 where a 4x4 block may read four above-right pixels
+};
+
+// Transform blocks inside the frame, luma in raster order, then U, then V
+static void block_tx_list(const Geometry &geometry, int mi_row, int mi_col, int width,
+                          int height, int tx_size, int uv_tx_size, std::vector<TxPos> &luma,
+                          std::vector<TxPos> &chroma) {
+    const int area_w = std::max(width, 8);
+    const int area_h = std::max(height, 8);
+    const bool sub8x8 = width < 8 || height < 8;
+    luma.clear();
+    chroma.clear();
+
+    const int n = 4 << tx_size;
+    const int x0 = mi_col * 8;
+    const int y0 = mi_row * 8;
+    for (int ty = 0; ty < area_h; ty += n) {
+        for (int tx = 0; tx < area_w; tx += n) {
+            if (x0 + tx >= geometry.mi_cols * 8 || y0 + ty >= geometry.mi_rows * 8) {
+                continue;
+            }
+            TxPos pos;
+            pos.plane = 0;
+            pos.x = x0 + tx;
+            pos.y = y0 + ty;
+            pos.tx_size = tx_size;
+            pos.sub = sub8x8 ? (ty / 4) * 2 + tx / 4 : 0;
+            pos.extra = (n == 4 && tx + 4 < area_w) ? 4 : 0;
+            luma.push_back(pos);
+        }
+    }
+
+    const int uv_n = 4 << uv_tx_size;
+    const int uv_w = area_w / 2;
+    const int uv_h = area_h / 2;
+    for (int p = 1; p < 3; p++) {
+        for (int ty = 0; ty < uv_h; ty += uv_n) {
+            for (int tx = 0; tx < uv_w; tx += uv_n) {
+                if (x0 / 2 + tx >= geometry.mi_cols * 4 || y0 / 2 + ty >= geometry.mi_rows * 4) {
+                    continue;
+                }
+                TxPos pos;
+                pos.plane = p;
+                pos.x = x0 / 2 + tx;
+                pos.y = y0 / 2 + ty;
+                pos.tx_size = uv_tx_size;
+                pos.sub = 0;
+                pos.extra = (uv_n == 4 && tx + 4 < uv_w) ? 4 : 0;
+                chroma.push_back(pos);
+            }
+        }
+    }
+}
+
+// Guard units of a block: two for its first tier and the transform unit's
+// latency of every coded transform block
+int md_block_units(const Geometry &geometry, int mi_row, int mi_col, int width, int height) {
+    static const int kLatency[4] = {20, 30, 85, 205};
+    const bool sub8x8 = width < 8 || height < 8;
+    const int square = sub8x8 ? 4 : std::min(width, height);
+    const int tx_size = std::min(log2_size(square), static_cast<int>(kTx32x32));
+    const int uv_square = std::min(std::max(width, 8), std::max(height, 8)) / 2;
+    const int uv_tx_size = std::min(tx_size, log2_size(uv_square));
+    std::vector<TxPos> luma;
+    std::vector<TxPos> chroma;
+    block_tx_list(geometry, mi_row, mi_col, width, height, tx_size, uv_tx_size, luma, chroma);
+    int units = 2;
+    for (const TxPos &pos : luma) {
+        units += kLatency[pos.tx_size];
+    }
+    for (const TxPos &pos : chroma) {
+        units += kLatency[pos.tx_size];
+    }
+    return units;
+}
+
+// ----------------------------------------------------------------------------
+// Nonzero flags
+// ----------------------------------------------------------------------------
+
+static int nz_context(const MdContext &ctx, const Geometry &geometry, const TxPos &pos) {
+    const int p = pos.plane;
+    const int count = 1 << pos.tx_size;
+    const int c0 = pos.x / 4;
+    const int r0abs = pos.y / 4;
+    const int r0 = r0abs & (p ? 7 : 15);
+    const int cols = p ? geometry.mi_cols : geometry.mi_cols * 2;
+    const int rows = p ? geometry.mi_rows : geometry.mi_rows * 2;
+    int above = 0;
+    int left = 0;
+    for (int i = 0; i < count; i++) {
+        if (c0 + i < cols) {
+            above |= ctx.above_nz[p][c0 + i];
+        }
+        if (r0abs + i < rows) {
+            left |= ctx.left_nz[p][r0 + i];
+        }
+    }
+    return above + left;
+}
+
+static void nz_set(MdContext &ctx, const Geometry &geometry, const TxPos &pos, int eob) {
+    const int p = pos.plane;
+    const int count = 1 << pos.tx_size;
+    const int c0 = pos.x / 4;
+    const int r0abs = pos.y / 4;
+    const int r0 = r0abs & (p ? 7 : 15);
+    const int cols = p ? geometry.mi_cols : geometry.mi_cols * 2;
+    const int rows = p ? geometry.mi_rows : geometry.mi_rows * 2;
+    for (int i = 0; i < count; i++) {
+        if (c0 + i < cols) {
+            ctx.above_nz[p][c0 + i] = eob > 0;
+        }
+        if (r0abs + i < rows) {
+            ctx.left_nz[p][r0 + i] = eob > 0;
+        }
+    }
+}
+
+static void nz_copy(MdContext &ctx, const MdContext &from) {
+    for (int p = 0; p < 3; p++) {
+        ctx.above_nz[p] = from.above_nz[p];
+    }
+    std::memcpy(ctx.left_nz, from.left_nz, sizeof(ctx.left_nz));
 }
 
 // ----------------------------------------------------------------------------
@@ -76,318 +244,510 @@ struct TxTrial {
     int tx_size;
     int tx_type;
     int eob;
+    int nz_ctx;
+    int64_t rate;
+    uint64_t sse;
     std::vector<int16_t> level;
 };
 
-// Predicts from the recon plane, runs the unit and writes the recon back
-static uint64_t run_tx_block(FrameState &frame, int p, int x, int y, int tx_size, int mode,
-                             int extra, int qindex, TxTrial &trial) {
-    const int n = 4 << tx_size;
+// Predicts from the recon plane, runs the unit with the transform block's
+// nonzero context and writes the recon back
+static void run_tx_block(FrameState &frame, const TxPos &pos, int mode, int nz_ctx,
+                         TxTrial &trial) {
+    const int p = pos.plane;
+    const int n = 4 << pos.tx_size;
     Plane &recon = frame.recon.planes[p];
     const Plane &source = frame.source.planes[p];
 
     PredEdge edge;
-    gather_edge(recon, frame.geometry, p, x, y, n, extra, edge);
+    gather_edge(recon, frame.geometry, p, pos.x, pos.y, n, pos.extra, edge);
     uint8_t pred[1024];
     intra_predict(edge, mode, pred, n);
 
     uint8_t src[1024];
     for (int r = 0; r < n; r++) {
         for (int c = 0; c < n; c++) {
-            src[r * n + c] = source.at(x + c, y + r);
+            src[r * n + c] = source.at(pos.x + c, pos.y + r);
         }
     }
 
-    const int tx_type = (p == 0 && tx_size < kTx32x32) ? kLumaTxType[mode] : kDctDct;
+    const int tx_type = (p == 0 && pos.tx_size < kTx32x32) ? kLumaTxType[mode] : kDctDct;
     static TqResult result;
-    tq_block(src, pred, tx_size, tx_type, qindex, result);
+    tq_block(src, pred, pos.tx_size, tx_type, frame.qindex, result);
 
     for (int r = 0; r < n; r++) {
         for (int c = 0; c < n; c++) {
-            recon.at(x + c, y + r) = result.recon[r * n + c];
+            recon.at(pos.x + c, pos.y + r) = result.recon[r * n + c];
         }
     }
 
     trial.plane = p;
-    trial.x = x;
-    trial.y = y;
-    trial.tx_size = tx_size;
+    trial.x = pos.x;
+    trial.y = pos.y;
+    trial.tx_size = pos.tx_size;
     trial.tx_type = tx_type;
     trial.eob = result.eob;
+    trial.nz_ctx = nz_ctx;
+    trial.sse = result.sse;
+    trial.rate = txb_rate(frame.costs, result.level, pos.tx_size, tx_type, p, nz_ctx, result.eob, 0);
     trial.level.assign(result.level, result.level + n * n);
-    return result.sse;
 }
 
-// Saves or restores an n x n area of a plane
-static void copy_area(Plane &plane, int x, int y, int n, std::vector<uint8_t> &store, bool save) {
-    if (save) {
-        store.resize(static_cast<size_t>(n) * n);
+// Runs a list of transform blocks in order, luma with the mode of each
+// block's position and chroma with mode[0], setting the nonzero flags as
+// each block completes. Returns the summed SSE and coefficient rate.
+static void run_pass(FrameState &frame, MdContext &ctx, const std::vector<TxPos> &list,
+                     const int mode[4], std::vector<TxTrial> *trials, uint64_t &distortion,
+                     int64_t &rate) {
+    distortion = 0;
+    rate = 0;
+    for (const TxPos &pos : list) {
+        TxTrial trial;
+        run_tx_block(frame, pos, mode[pos.plane ? 0 : pos.sub], nz_context(ctx, frame.geometry, pos),
+                     trial);
+        nz_set(ctx, frame.geometry, pos, trial.eob);
+        distortion += trial.sse;
+        rate += trial.rate;
+        if (trials) {
+            trials->push_back(std::move(trial));
+        }
     }
-    for (int r = 0; r < n; r++) {
-        for (int c = 0; c < n; c++) {
+}
+
+// Saves or restores the pixels of a list of transform blocks
+static void copy_tx_area(Picture &picture, const std::vector<TxPos> &list,
+                         std::vector<uint8_t> &store, bool save) {
+    size_t k = 0;
+    for (const TxPos &pos : list) {
+        const int n = 4 << pos.tx_size;
+        Plane &plane = picture.planes[pos.plane];
+        if (save) {
+            store.resize(k + static_cast<size_t>(n) * n);
+        }
+        for (int r = 0; r < n; r++) {
+            uint8_t *row = &plane.row(pos.y + r)[pos.x];
             if (save) {
-                store[r * n + c] = plane.at(x + c, y + r);
+                std::memcpy(&store[k], row, n);
             } else {
-                plane.at(x + c, y + r) = store[r * n + c];
+                std::memcpy(row, &store[k], n);
             }
+            k += n;
         }
     }
 }
 
 // ----------------------------------------------------------------------------
-// Block decision
+// Rates and costs
 // ----------------------------------------------------------------------------
 
-static bool decide_block(FrameState &frame, MdContext &ctx, int mi_row, int mi_col,
-                         int block_size, Item &item, std::string &error) {
-    const Geometry &geometry = frame.geometry;
-    const int qindex = frame.qindex;
+int64_t rd_multiplier(int qindex) {
+    const int64_t dcq = kDcQLookup[qindex];
+    return (dcq * dcq * 59) >> 4;
+}
+
+int64_t rd_satd_lambda(int qindex) {
+    const int64_t dcq = kDcQLookup[qindex];
+    return ((dcq * 11) >> 10) + 2;
+}
+
+int64_t rd_cost(uint64_t distortion, int64_t rate, int64_t rdmult) {
+    return ((rate * rdmult + 128) >> 8) + (static_cast<int64_t>(distortion) << 7);
+}
+
+// Mode contexts of position s, with y_mode holding the earlier winners
+static void mode_context(const MdContext &ctx, int mi_row, int mi_col, int s,
+                         const int y_mode[4], int &above, int &left) {
+    const int col4 = mi_col * 2;
+    const int row4 = (mi_row & 7) * 2;
+    switch (s) {
+    case 0: above = ctx.above_mode[col4]; left = ctx.left_mode[row4]; break;
+    case 1: above = ctx.above_mode[col4 + 1]; left = y_mode[0]; break;
+    case 2: above = y_mode[0]; left = ctx.left_mode[row4 + 1]; break;
+    default: above = y_mode[1]; left = y_mode[2]; break;
+    }
+}
+
+static int y_mode_rate(const FrameState &frame, const MdContext &ctx, int mi_row, int mi_col,
+                       int s, const int y_mode[4], int mode) {
+    int above = 0;
+    int left = 0;
+    mode_context(ctx, mi_row, mi_col, s, y_mode, above, left);
+    return frame.costs.at(kCostYModeBase + (above * 10 + left) * 16 + mode);
+}
+
+static int uv_mode_rate(const FrameState &frame, int y_mode, int uv_mode) {
+    return frame.costs.at(kCostUvModeBase + y_mode * 16 + uv_mode);
+}
+
+// Positions coded with their own mode, in coding order
+static int coded_positions(int width, int height, int out[4]) {
+    if (width >= 8 && height >= 8) {
+        out[0] = 0;
+        return 1;
+    }
+    int count = 0;
+    for (int s = 0; s < 4; s++) {
+        if ((width == 8 && (s & 1)) || (height == 8 && (s & 2))) {
+            continue;
+        }
+        out[count++] = s;
+    }
+    return count;
+}
+
+// Gives every position the mode of the coded position that covers it
+static void spread_mode(int width, int height, int s, int mode, int y_mode[4]) {
+    for (int t = 0; t < 4; t++) {
+        const int tx = width == 8 ? 0 : (t & 1);
+        const int ty = height == 8 ? 0 : (t >> 1);
+        if ((width >= 8 && height >= 8) || ty * 2 + tx == s) {
+            y_mode[t] = mode;
+        }
+    }
+}
+
+// ----------------------------------------------------------------------------
+// Fixed-partition mode: second tier over every candidate
+// ----------------------------------------------------------------------------
+
+static void decide_fixed(FrameState &frame, MdContext &ctx, int mi_row, int mi_col, int width,
+                         int height, const BlockCandidates &cand, const std::vector<TxPos> &luma,
+                         const std::vector<TxPos> &chroma, Item &item) {
+    const int64_t rdmult = rd_multiplier(frame.qindex);
+    const MdContext start = ctx;
+    std::vector<uint8_t> saved;
+
+    // Luma, each coded position's candidates in turn, winners committed
+    int positions[4];
+    const int count = coded_positions(width, height, positions);
+    for (int i = 0; i < count; i++) {
+        const int s = positions[i];
+        std::vector<TxPos> part;
+        for (const TxPos &pos : luma) {
+            int covering[4] = {0, 1, 2, 3};
+            spread_mode(width, height, s, -1, covering);
+            if (count == 1 || covering[pos.sub] == -1) {
+                part.push_back(pos);
+            }
+        }
+        const MdContext before = ctx;
+        copy_tx_area(frame.recon, part, saved, true);
+        int64_t best = 0;
+        int best_mode = -1;
+        for (int k = 0; k < 3; k++) {
+            const int mode = cand.luma[s][k];
+            int trial_mode[4] = {mode, mode, mode, mode};
+            uint64_t distortion = 0;
+            int64_t rate = 0;
+            run_pass(frame, ctx, part, trial_mode, nullptr, distortion, rate);
+            rate += y_mode_rate(frame, before, mi_row, mi_col, s, item.y_mode, mode);
+            const int64_t cost = rd_cost(distortion, rate, rdmult);
+            copy_tx_area(frame.recon, part, saved, false);
+            nz_copy(ctx, before);
+            if (best_mode < 0 || cost < best) {
+                best = cost;
+                best_mode = mode;
+            }
+        }
+        spread_mode(width, height, s, best_mode, item.y_mode);
+        if (i + 1 < count) {
+            uint64_t distortion = 0;
+            int64_t rate = 0;
+            run_pass(frame, ctx, part, item.y_mode, nullptr, distortion, rate);
+        }
+    }
+    nz_copy(ctx, start);
+
+    // Chroma, U then V of each candidate, after the luma winner
+    copy_tx_area(frame.recon, chroma, saved, true);
+    int64_t best = 0;
+    int best_mode = -1;
+    for (int k = 0; k < 3; k++) {
+        const int mode = cand.chroma[k];
+        const int trial_mode[4] = {mode, mode, mode, mode};
+        uint64_t distortion = 0;
+        int64_t rate = 0;
+        run_pass(frame, ctx, chroma, trial_mode, nullptr, distortion, rate);
+        rate += uv_mode_rate(frame, item.y_mode[3], mode);
+        const int64_t cost = rd_cost(distortion, rate, rdmult);
+        copy_tx_area(frame.recon, chroma, saved, false);
+        nz_copy(ctx, start);
+        if (best_mode < 0 || cost < best) {
+            best = cost;
+            best_mode = mode;
+        }
+    }
+    item.uv_mode = best_mode;
+}
+
+// ----------------------------------------------------------------------------
+// Search mode: first tier on the intra estimation entries
+// ----------------------------------------------------------------------------
+
+// Entries of the SB's candidate table, computed once each and dropped at
+// every frame start, because a one-SB frame keeps its SB position
+struct EntryCache {
+    int sb_row = -1;
+    int sb_col = -1;
+    bool valid[512];
+    IeEntry entry[512];
+};
+static EntryCache g_entry_cache;
+
+const IeEntry &md_table_entry(const FrameState &frame, bool chroma, int x, int y, int size) {
+    const int sb_row = y >> 6;
+    const int sb_col = x >> 6;
+    if (g_entry_cache.sb_row != sb_row || g_entry_cache.sb_col != sb_col) {
+        g_entry_cache.sb_row = sb_row;
+        g_entry_cache.sb_col = sb_col;
+        std::memset(g_entry_cache.valid, 0, sizeof(g_entry_cache.valid));
+    }
+    static const int kLumaBase[5] = {0, 256, 320, 336, 340};
+    static const int kChromaBase[5] = {344, 344, 408, 424, 428};
+    const int level = log2_size(size);
+    const int per_row = 64 / size;
+    const int index = (chroma ? kChromaBase[level] : kLumaBase[level]) +
+                      ((y & 63) / size) * per_row + (x & 63) / size;
+    if (!g_entry_cache.valid[index]) {
+        if (chroma) {
+            ie_chroma_entry(frame, x, y, size, g_entry_cache.entry[index]);
+        } else {
+            ie_luma_entry(frame, x, y, size, g_entry_cache.entry[index]);
+        }
+        g_entry_cache.valid[index] = true;
+    }
+    return g_entry_cache.entry[index];
+}
+
+// Ranks the merged modes of one or two entries by C1 and returns the winner
+template <typename RateOf>
+static int rank_first_tier(const IeEntry *entries[2], int count, int64_t satd_lambda,
+                           RateOf rate_of) {
+    int list[6];
+    int length = 0;
+    for (int e = 0; e < count; e++) {
+        for (int k = 0; k < 3; k++) {
+            const int mode = entries[e]->mode[k];
+            bool seen = false;
+            for (int i = 0; i < length; i++) {
+                seen = seen || list[i] == mode;
+            }
+            if (!seen) {
+                list[length++] = mode;
+            }
+        }
+    }
+    int64_t best = 0;
+    int best_mode = -1;
+    for (int i = 0; i < length; i++) {
+        const int mode = list[i];
+        int64_t estimate = 0;
+        for (int e = 0; e < count; e++) {
+            int cost = entries[e]->cost[2];
+            for (int k = 0; k < 3; k++) {
+                if (entries[e]->mode[k] == mode) {
+                    cost = entries[e]->cost[k];
+                    break;
+                }
+            }
+            estimate += cost;
+        }
+        const int64_t c1 = (estimate << 8) + satd_lambda * rate_of(mode);
+        if (best_mode < 0 || c1 < best) {
+            best = c1;
+            best_mode = mode;
+        }
+    }
+    return best_mode;
+}
+
+static void first_tier(FrameState &frame, const MdContext &ctx, int mi_row, int mi_col,
+                       int width, int height, Item &item) {
+    const int64_t satd_lambda = rd_satd_lambda(frame.qindex);
     const int x = mi_col * 8;
     const int y = mi_row * 8;
-    const int luma_width = geometry.mi_cols * 8;
-    const int luma_height = geometry.mi_rows * 8;
+    const bool sub8x8 = width < 8 || height < 8;
 
-    BlockCandidates cand;
-    if (!ie_candidates(frame, mi_row, mi_col, block_size, cand, error)) {
-        return false;
+    // Luma, coded positions in order
+    int positions[4];
+    const int count = coded_positions(width, height, positions);
+    for (int i = 0; i < count; i++) {
+        const int s = positions[i];
+        const IeEntry *entries[2];
+        int entry_count = 0;
+        if (sub8x8) {
+            for (int t = 0; t < 4; t++) {
+                int covering[4] = {0, 1, 2, 3};
+                spread_mode(width, height, s, -1, covering);
+                if (covering[t] == -1) {
+                    entries[entry_count++] = &md_table_entry(frame, false, x + (t & 1) * 4,
+                                                          y + (t >> 1) * 4, 4);
+                }
+            }
+        } else if (width == height) {
+            entries[entry_count++] = &md_table_entry(frame, false, x, y, width);
+        } else {
+            const int half = std::min(width, height);
+            entries[entry_count++] = &md_table_entry(frame, false, x, y, half);
+            entries[entry_count++] = width > height ? &md_table_entry(frame, false, x + half, y, half)
+                                                    : &md_table_entry(frame, false, x, y + half, half);
+        }
+        const int mode = rank_first_tier(entries, entry_count, satd_lambda, [&](int m) {
+            return y_mode_rate(frame, ctx, mi_row, mi_col, s, item.y_mode, m);
+        });
+        spread_mode(width, height, s, mode, item.y_mode);
     }
+
+    // Chroma, with the luma winner of position 3
+    const IeEntry *entries[2];
+    int entry_count = 0;
+    if (sub8x8 || width == height) {
+        entries[entry_count++] = &md_table_entry(frame, true, x, y, std::max(width, 8));
+    } else {
+        const int half = std::min(width, height);
+        entries[entry_count++] = &md_table_entry(frame, true, x, y, half);
+        entries[entry_count++] = width > height ? &md_table_entry(frame, true, x + half, y, half)
+                                                : &md_table_entry(frame, true, x, y + half, half);
+    }
+    item.uv_mode = rank_first_tier(entries, entry_count, satd_lambda, [&](int m) {
+        return uv_mode_rate(frame, item.y_mode[3], m);
+    });
+}
+
+// ----------------------------------------------------------------------------
+// Block coding
+// ----------------------------------------------------------------------------
+
+bool md_code_block(FrameState &frame, MdContext &ctx, int mi_row, int mi_col, int width,
+                   int height, Item &item, BlockCost &cost, std::string &error) {
+    const Geometry &geometry = frame.geometry;
+    const bool sub8x8 = width < 8 || height < 8;
+    const int square = sub8x8 ? 4 : std::min(width, height);
 
     item.kind = Item::kBlock;
     item.mi_row = mi_row;
     item.mi_col = mi_col;
-    item.block_size = block_size;
-    switch (block_size) {
-    case 64: item.tx_size = kTx32x32; item.uv_tx_size = kTx32x32; break;
-    case 32: item.tx_size = kTx32x32; item.uv_tx_size = kTx16x16; break;
-    case 16: item.tx_size = kTx16x16; item.uv_tx_size = kTx8x8; break;
-    case 8:  item.tx_size = kTx8x8; item.uv_tx_size = kTx4x4; break;
-    default: item.tx_size = kTx4x4; item.uv_tx_size = kTx4x4; break;
-    }
+    item.block_size = sub8x8 ? 4 : std::max(width, height);
+    item.width = width;
+    item.height = height;
+    item.tx_size = std::min(log2_size(square), static_cast<int>(kTx32x32));
+    const int uv_square = std::min(std::max(width, 8), std::max(height, 8)) / 2;
+    item.uv_tx_size = std::min(item.tx_size, log2_size(uv_square));
 
-    std::vector<TxTrial> luma_final;
-    std::vector<uint8_t> saved;
+    std::vector<TxPos> luma;
+    std::vector<TxPos> chroma;
+    block_tx_list(geometry, mi_row, mi_col, width, height, item.tx_size, item.uv_tx_size, luma,
+                  chroma);
 
-    // Luma
-    if (block_size == 4) {
-        for (int s = 0; s < 4; s++) {
-            const int sx = x + (s & 1) * 4;
-            const int sy = y + (s >> 1) * 4;
-            const int extra = (s & 1) ? 0 : 4;
-            copy_area(frame.recon.planes[0], sx, sy, 4, saved, true);
-            uint64_t best = 0;
-            int best_k = -1;
-            TxTrial best_trial;
-            for (int k = 0; k < 3; k++) {
-                TxTrial trial;
-                const uint64_t d = run_tx_block(frame, 0, sx, sy, kTx4x4, cand.luma[s][k], extra,
-                                                qindex, trial);
-                copy_area(frame.recon.planes[0], sx, sy, 4, saved, false);
-                if (best_k < 0 || d < best) {
-                    best = d;
-                    best_k = k;
-                    best_trial = trial;
-                }
-            }
-            item.y_mode[s] = cand.luma[s][best_k];
-            TxTrial commit;
-            run_tx_block(frame, 0, sx, sy, kTx4x4, item.y_mode[s], extra, qindex, commit);
-            luma_final.push_back(commit);
+    // Modes
+    if (frame.config.fixed_part != 0) {
+        BlockCandidates cand;
+        if (!ie_candidates(frame, mi_row, mi_col, square, cand, error)) {
+            return false;
         }
+        decide_fixed(frame, ctx, mi_row, mi_col, width, height, cand, luma, chroma, item);
     } else {
-        const int n = 4 << item.tx_size;
-        copy_area(frame.recon.planes[0], x, y, block_size, saved, true);
-        uint64_t best = 0;
-        int best_k = -1;
-        for (int k = 0; k < 3; k++) {
-            uint64_t d = 0;
-            for (int ty = y; ty < y + block_size; ty += n) {
-                for (int tx = x; tx < x + block_size; tx += n) {
-                    if (tx >= luma_width || ty >= luma_height) {
-                        continue;
-                    }
-                    TxTrial trial;
-                    d += run_tx_block(frame, 0, tx, ty, item.tx_size, cand.luma[0][k], 0, qindex,
-                                      trial);
-                }
-            }
-            copy_area(frame.recon.planes[0], x, y, block_size, saved, false);
-            if (best_k < 0 || d < best) {
-                best = d;
-                best_k = k;
-            }
-        }
-        const int mode = cand.luma[0][best_k];
-        for (int s = 0; s < 4; s++) {
-            item.y_mode[s] = mode;
-        }
-        for (int ty = y; ty < y + block_size; ty += n) {
-            for (int tx = x; tx < x + block_size; tx += n) {
-                if (tx >= luma_width || ty >= luma_height) {
-                    continue;
-                }
-                TxTrial trial;
-                run_tx_block(frame, 0, tx, ty, item.tx_size, mode, 0, qindex, trial);
-                luma_final.push_back(trial);
-            }
-        }
+        first_tier(frame, ctx, mi_row, mi_col, width, height, item);
     }
 
-    // Chroma, U then V of each candidate
-    const int uv_size = std::max(block_size, 8) / 2;
-    const int uv_n = 4 << item.uv_tx_size;
-    const int chroma_width = geometry.mi_cols * 4;
-    const int chroma_height = geometry.mi_rows * 4;
-    const int cx = x / 2;
-    const int cy = y / 2;
-    std::vector<uint8_t> saved_u;
-    std::vector<uint8_t> saved_v;
-    copy_area(frame.recon.planes[1], cx, cy, uv_size, saved_u, true);
-    copy_area(frame.recon.planes[2], cx, cy, uv_size, saved_v, true);
-    uint64_t best = 0;
-    int best_k = -1;
-    for (int k = 0; k < 3; k++) {
-        uint64_t d = 0;
-        for (int p = 1; p < 3; p++) {
-            for (int ty = cy; ty < cy + uv_size; ty += uv_n) {
-                for (int tx = cx; tx < cx + uv_size; tx += uv_n) {
-                    if (tx >= chroma_width || ty >= chroma_height) {
-                        continue;
-                    }
-                    TxTrial trial;
-                    d += run_tx_block(frame, p, tx, ty, item.uv_tx_size, cand.chroma[k], 0,
-                                      qindex, trial);
-                }
-            }
-        }
-        copy_area(frame.recon.planes[1], cx, cy, uv_size, saved_u, false);
-        copy_area(frame.recon.planes[2], cx, cy, uv_size, saved_v, false);
-        if (best_k < 0 || d < best) {
-            best = d;
-            best_k = k;
-        }
-    }
-    item.uv_mode = cand.chroma[best_k];
-    std::vector<TxTrial> chroma_final;
-    for (int p = 1; p < 3; p++) {
-        for (int ty = cy; ty < cy + uv_size; ty += uv_n) {
-            for (int tx = cx; tx < cx + uv_size; tx += uv_n) {
-                if (tx >= chroma_width || ty >= chroma_height) {
-                    continue;
-                }
-                TxTrial trial;
-                run_tx_block(frame, p, tx, ty, item.uv_tx_size, item.uv_mode, 0, qindex, trial);
-                chroma_final.push_back(trial);
-            }
-        }
-    }
+    // Final coding, luma then U then V
+    const MdContext start = ctx;
+    std::vector<TxTrial> trials;
+    uint64_t distortion = 0;
+    int64_t coef_rate = 0;
+    int64_t plane_rate = 0;
+    uint64_t plane_distortion = 0;
+    run_pass(frame, ctx, luma, item.y_mode, &trials, plane_distortion, plane_rate);
+    distortion += plane_distortion;
+    coef_rate += plane_rate;
+    const int uv_mode[4] = {item.uv_mode, item.uv_mode, item.uv_mode, item.uv_mode};
+    run_pass(frame, ctx, chroma, uv_mode, &trials, plane_distortion, plane_rate);
+    distortion += plane_distortion;
+    coef_rate += plane_rate;
 
-    // Skip
     item.skip = 1;
-    for (const TxTrial &t : luma_final) {
-        if (t.eob) {
-            item.skip = 0;
-        }
-    }
-    for (const TxTrial &t : chroma_final) {
+    for (const TxTrial &t : trials) {
         if (t.eob) {
             item.skip = 0;
         }
     }
 
-    // Skip and mode contexts
-    const int mi_extent = std::max(1, block_size / 8);
+    // Mode, uv mode and skip rates against the contexts at the block's start
+    const int mi_w = std::max(1, width / 8);
+    const int mi_h = std::max(1, height / 8);
     const int row7 = mi_row & 7;
-    item.skip_ctx = ctx.above_skip[mi_col] + ctx.left_skip[row7];
+    item.skip_ctx = start.above_skip[mi_col] + start.left_skip[row7];
+    int positions[4];
+    const int count = coded_positions(width, height, positions);
+    int64_t rate = 0;
+    for (int i = 0; i < count; i++) {
+        const int s = positions[i];
+        mode_context(start, mi_row, mi_col, s, item.y_mode, item.above_mode[s], item.left_mode[s]);
+        rate += y_mode_rate(frame, start, mi_row, mi_col, s, item.y_mode, item.y_mode[s]);
+    }
+    rate += uv_mode_rate(frame, item.y_mode[3], item.uv_mode);
+    rate += frame.costs.at(kCostSkipBase + item.skip_ctx * 2 + item.skip);
+    if (!item.skip) {
+        rate += coef_rate;
+    }
+    cost.distortion = distortion;
+    cost.rate = rate;
+    item.distortion = distortion;
+    item.rate = rate;
 
+    // Contexts after the block
     const int col4 = mi_col * 2;
     const int row4 = (mi_row & 7) * 2;
-    if (block_size == 4) {
-        item.above_mode[0] = ctx.above_mode[col4];
-        item.left_mode[0] = ctx.left_mode[row4];
-        item.above_mode[1] = ctx.above_mode[col4 + 1];
-        item.left_mode[1] = item.y_mode[0];
-        item.above_mode[2] = item.y_mode[0];
-        item.left_mode[2] = ctx.left_mode[row4 + 1];
-        item.above_mode[3] = item.y_mode[1];
-        item.left_mode[3] = item.y_mode[2];
-        ctx.above_mode[col4] = static_cast<uint8_t>(item.y_mode[2]);
-        ctx.above_mode[col4 + 1] = static_cast<uint8_t>(item.y_mode[3]);
-        ctx.left_mode[row4] = static_cast<uint8_t>(item.y_mode[1]);
-        ctx.left_mode[row4 + 1] = static_cast<uint8_t>(item.y_mode[3]);
+    uint8_t *above = &ctx.above_mode[col4];
+    uint8_t *left = &ctx.left_mode[row4];
+    if (sub8x8) {
+        above[0] = static_cast<uint8_t>(item.y_mode[2]);
+        above[1] = static_cast<uint8_t>(item.y_mode[3]);
+        left[0] = static_cast<uint8_t>(item.y_mode[1]);
+        left[1] = static_cast<uint8_t>(item.y_mode[3]);
     } else {
-        item.above_mode[0] = ctx.above_mode[col4];
-        item.left_mode[0] = ctx.left_mode[row4];
-        for (int i = 0; i < 2 * mi_extent; i++) {
-            ctx.above_mode[col4 + i] = static_cast<uint8_t>(item.y_mode[0]);
-            ctx.left_mode[row4 + i] = static_cast<uint8_t>(item.y_mode[0]);
-        }
+        std::memset(above, item.y_mode[0], width / 4);
+        std::memset(left, item.y_mode[0], height / 4);
     }
-    for (int i = 0; i < mi_extent; i++) {
-        ctx.above_skip[mi_col + i] = static_cast<uint8_t>(item.skip);
-        ctx.left_skip[row7 + i] = static_cast<uint8_t>(item.skip);
-        ctx.above_part[mi_col + i] = static_cast<uint8_t>(partition_value(block_size));
-        ctx.left_part[row7 + i] = static_cast<uint8_t>(partition_value(block_size));
-    }
+    std::memset(&ctx.above_skip[mi_col], item.skip, mi_w);
+    std::memset(&ctx.left_skip[row7], item.skip, mi_h);
+    std::memset(&ctx.above_part[mi_col], partition_value(width), mi_w);
+    std::memset(&ctx.left_part[row7], partition_value(height), mi_h);
 
-    // Nonzero contexts in coding order
-    auto nz_limit_cols = [&](int p) { return p ? geometry.mi_cols : geometry.mi_cols * 2; };
-    auto nz_limit_rows = [&](int p) { return p ? geometry.mi_rows : geometry.mi_rows * 2; };
     if (item.skip) {
         for (int p = 0; p < 3; p++) {
             const int ss = p ? 1 : 0;
-            const int count = (std::max(block_size, 8) >> ss) / 4;
-            const int c0 = (x >> ss) / 4;
-            const int r0 = ((y >> ss) / 4) & (p ? 7 : 15);
-            for (int i = 0; i < count; i++) {
+            const int count_x = (std::max(width, 8) >> ss) / 4;
+            const int count_y = (std::max(height, 8) >> ss) / 4;
+            const int c0 = ((mi_col * 8) >> ss) / 4;
+            const int r0 = (((mi_row * 8) >> ss) / 4) & (p ? 7 : 15);
+            for (int i = 0; i < count_x; i++) {
                 ctx.above_nz[p][c0 + i] = 0;
+            }
+            for (int i = 0; i < count_y; i++) {
                 ctx.left_nz[p][r0 + i] = 0;
             }
         }
     } else {
-        std::vector<TxTrial> all = luma_final;
-        all.insert(all.end(), chroma_final.begin(), chroma_final.end());
-        for (const TxTrial &t : all) {
-            const int p = t.plane;
-            const int count = 1 << t.tx_size;
-            const int c0 = t.x / 4;
-            const int r0abs = t.y / 4;
-            const int r0 = r0abs & (p ? 7 : 15);
-            int above = 0;
-            int left = 0;
-            for (int i = 0; i < count; i++) {
-                if (c0 + i < nz_limit_cols(p)) {
-                    above |= ctx.above_nz[p][c0 + i];
-                }
-                if (r0abs + i < nz_limit_rows(p)) {
-                    left |= ctx.left_nz[p][r0 + i];
-                }
-            }
+        for (TxTrial &t : trials) {
             TxBlock block;
-            block.plane = p;
+            block.plane = t.plane;
             block.x = t.x;
             block.y = t.y;
             block.tx_size = t.tx_size;
             block.tx_type = t.tx_type;
             block.eob = t.eob;
-            block.nz_ctx = above + left;
-            block.level = t.level;
-            item.tx_blocks.push_back(block);
-            for (int i = 0; i < count; i++) {
-                if (c0 + i < nz_limit_cols(p)) {
-                    ctx.above_nz[p][c0 + i] = t.eob > 0;
-                }
-                if (r0abs + i < nz_limit_rows(p)) {
-                    ctx.left_nz[p][r0 + i] = t.eob > 0;
-                }
-            }
+            block.nz_ctx = t.nz_ctx;
+            block.level = std::move(t.level);
+            item.tx_blocks.push_back(std::move(block));
         }
     }
 
     LfBlock lf;
     lf.mi_row = mi_row;
     lf.mi_col = mi_col;
-    lf.mi_width = mi_extent;
-    lf.mi_height = mi_extent;
+    lf.mi_width = mi_w;
+    lf.mi_height = mi_h;
     lf.tx_size = item.tx_size;
     lf.uv_tx_size = item.uv_tx_size;
     lf.skip = item.skip != 0;
@@ -397,18 +757,12 @@ static bool decide_block(FrameState &frame, MdContext &ctx, int mi_row, int mi_c
 }
 
 // ----------------------------------------------------------------------------
-// Partition walk
+// Partition items
 // ----------------------------------------------------------------------------
 
-static bool walk_node(FrameState &frame, MdContext &ctx, int level, int mi_row, int mi_col,
-                      std::vector<Item> &items, std::string &error) {
+Item md_partition_item(const FrameState &frame, const MdContext &ctx, int level, int mi_row,
+                       int mi_col, int partition) {
     const Geometry &geometry = frame.geometry;
-    if (mi_row >= geometry.mi_rows || mi_col >= geometry.mi_cols) {
-        return true;
-    }
-    static const int kFixedSize[6] = {0, 64, 32, 16, 8, 4};
-    const int fixed = kFixedSize[frame.config.fixed_part];
-    const int node_size = 64 >> level;
     const int hbs = 4 >> level;
     const bool has_rows = mi_row + hbs < geometry.mi_rows;
     const bool has_cols = mi_col + hbs < geometry.mi_cols;
@@ -423,20 +777,34 @@ static bool walk_node(FrameState &frame, MdContext &ctx, int level, int mi_row, 
     const int left = (ctx.left_part[mi_row & 7] >> shift) & 1;
     part.part_ctx = level * 4 + above + 2 * left;
     part.part_code = has_rows && has_cols ? 0 : (has_cols ? 1 : (has_rows ? 2 : 3));
-    part.partition = (node_size <= fixed && has_rows && has_cols) ? 0 : 3;
-    items.push_back(part);
+    part.partition = partition;
+    return part;
+}
 
-    if (part.partition == 0) {
-        Item block;
-        if (!decide_block(frame, ctx, mi_row, mi_col, node_size, block, error)) {
-            return false;
-        }
-        items.push_back(block);
+// ----------------------------------------------------------------------------
+// Fixed-partition walk
+// ----------------------------------------------------------------------------
+
+static bool walk_node(FrameState &frame, MdContext &ctx, int level, int mi_row, int mi_col,
+                      std::vector<Item> &items, std::string &error) {
+    const Geometry &geometry = frame.geometry;
+    if (mi_row >= geometry.mi_rows || mi_col >= geometry.mi_cols) {
         return true;
     }
-    if (level == 3) {
+    static const int kFixedSize[6] = {0, 64, 32, 16, 8, 4};
+    const int fixed = kFixedSize[frame.config.fixed_part];
+    const int node_size = 64 >> level;
+    const int hbs = 4 >> level;
+    const bool has_rows = mi_row + hbs < geometry.mi_rows;
+    const bool has_cols = mi_col + hbs < geometry.mi_cols;
+    const int partition = (node_size <= fixed && has_rows && has_cols) ? kPartNone : kPartSplit;
+    items.push_back(md_partition_item(frame, ctx, level, mi_row, mi_col, partition));
+
+    BlockCost cost;
+    if (partition == kPartNone || level == 3) {
+        const int size = partition == kPartNone ? node_size : 4;
         Item block;
-        if (!decide_block(frame, ctx, mi_row, mi_col, 4, block, error)) {
+        if (!md_code_block(frame, ctx, mi_row, mi_col, size, size, block, cost, error)) {
             return false;
         }
         items.push_back(block);
@@ -454,11 +822,21 @@ static bool walk_node(FrameState &frame, MdContext &ctx, int level, int mi_row, 
 
 bool md_encode_frame(FrameState &frame, std::string &error) {
     const Geometry &geometry = frame.geometry;
-    if (frame.config.fixed_part < 1 || frame.config.fixed_part > 5) {
-        error = "partition search (fixed_part 0) is not modelled";
+    if (frame.config.fixed_part > 5) {
+        error = "fixed_part above 5";
         return false;
     }
 
+    frame.costs.build(frame.context);
+    g_entry_cache.sb_row = -1;
+    int64_t search_cost = 0;
+    if (frame.config.search_report && !frame.config.dump_prefix.empty()) {
+        frame.search_trace = std::fopen((frame.config.dump_prefix + ".search.txt").c_str(), "a");
+        if (!frame.search_trace) {
+            error = "cannot write " + frame.config.dump_prefix + ".search.txt";
+            return false;
+        }
+    }
     MdContext ctx;
     ctx.reset_above(geometry);
     frame.sbs.clear();
@@ -475,7 +853,12 @@ bool md_encode_frame(FrameState &frame, std::string &error) {
             SbItems sb;
             sb.sb_row = sb_row;
             sb.sb_col = sb_col;
-            if (!walk_node(frame, ctx, 0, sb_row * 8, sb_col * 8, sb.items, error)) {
+            int64_t sb_cost = 0;
+            const bool done = frame.config.fixed_part == 0
+                                  ? search_sb(frame, ctx, sb_row, sb_col, sb.items, sb_cost, error)
+                                  : walk_node(frame, ctx, 0, sb_row * 8, sb_col * 8, sb.items, error);
+            search_cost += sb_cost;
+            if (!done) {
                 return false;
             }
             Item end;
@@ -483,6 +866,42 @@ bool md_encode_frame(FrameState &frame, std::string &error) {
             sb.items.push_back(end);
             frame.sbs.push_back(std::move(sb));
         }
+    }
+
+    // Frame cost, summed over the items as the search sums it
+    const int64_t rdmult = rd_multiplier(frame.qindex);
+    uint64_t distortion = 0;
+    int64_t rate = 0;
+    int64_t total = 0;
+    for (const SbItems &sb : frame.sbs) {
+        for (const Item &item : sb.items) {
+            if (item.kind == Item::kBlock) {
+                distortion += item.distortion;
+                rate += item.rate;
+                total += rd_cost(item.distortion, item.rate, rdmult);
+            } else if (item.kind == Item::kPartition) {
+                const int part_rate = md_partition_rate(frame.costs, item);
+                rate += part_rate;
+                total += rd_cost(0, part_rate, rdmult);
+            }
+        }
+    }
+    if (frame.config.fixed_part == 0 && total != search_cost) {
+        error = "search cost " + std::to_string(search_cost) + " differs from its items' " +
+                std::to_string(total);
+        return false;
+    }
+
+    if (frame.search_trace) {
+        std::fprintf(frame.search_trace,
+                     "tag=%d qindex=%d fixed_part=%d prune_en=%d guard_en=%d guard_limit=%d "
+                     "exhaustive=%d distortion=%llu rate=%lld cost=%lld\n",
+                     frame.config.tag, frame.qindex, frame.config.fixed_part,
+                     frame.config.prune_en, frame.config.guard_en, frame.config.guard_limit,
+                     frame.config.search_exhaustive, static_cast<unsigned long long>(distortion),
+                     static_cast<long long>(rate), static_cast<long long>(total));
+        std::fclose(frame.search_trace);
+        frame.search_trace = nullptr;
     }
     return true;
 }

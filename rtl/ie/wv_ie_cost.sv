@@ -9,6 +9,11 @@ module wv_ie_cost
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
     input  logic                                        clear_i,
+    // Mode rates, read from the cost tables at frame start
+    input  logic                                        start_i,
+    output logic                                        ie_prob_cost_en_o,
+    output logic        [             15:0]             ie_prob_cost_addr_o,
+    input  logic        [             15:0]             prob_ie_cost_i,
     // SATD of one transform block for five modes
     input  logic                                        satd_valid_i,
     input  logic        [IE_PRED_UNITS-1:0][SATD_W-1:0] satd_i,
@@ -20,6 +25,72 @@ module wv_ie_cost
 );
 
   typedef logic [INTRA_MODES-1:0][IE_COST_W-1:0] cost_vec_t;
+  typedef logic [INTRA_MODES-1:0][IE_RATE_W-1:0] rate_vec_t;
+
+  localparam int unsigned READ_CNT_W = $clog2(IE_RATE_READS + 1);
+
+  // ===========================================================================
+  // Rate reads
+  // ===========================================================================
+  // The twenty entries are read one a cycle after the frame starts. The
+  // first SB copies its source bank for 384 cycles, so every rate is held
+  // long before a cost needs it.
+  logic      [READ_CNT_W-1:0] read_count_q;
+  logic                       read_busy_q;
+  logic      [           1:0] capture_valid_q;
+  logic      [READ_CNT_W-1:0] capture_index_q [2];
+  rate_vec_t                  rate_luma_q;
+  rate_vec_t                  rate_chroma_q;
+  logic      [ IE_RATE_W-1:0] read_rate;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_busy_q     <= 1'b0;
+      read_count_q    <= '0;
+      capture_valid_q <= '0;
+    end else if (clear_i) begin
+      read_busy_q     <= 1'b0;
+      read_count_q    <= '0;
+      capture_valid_q <= '0;
+    end else begin
+      if (start_i) begin
+        read_busy_q  <= 1'b1;
+        read_count_q <= '0;
+      end else if (read_busy_q) begin
+        read_count_q <= read_count_q + 1'b1;
+        if (read_count_q == READ_CNT_W'(IE_RATE_READS - 1)) begin
+          read_busy_q <= 1'b0;
+        end
+      end
+      capture_valid_q <= {capture_valid_q[0], read_busy_q && !start_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    capture_index_q[0] <= read_count_q;
+    capture_index_q[1] <= capture_index_q[0];
+  end
+
+  assign ie_prob_cost_en_o = read_busy_q && !start_i;
+  assign ie_prob_cost_addr_o = (read_count_q < READ_CNT_W'(INTRA_MODES)) ?
+      IE_COST_ADDR_Y + 16'(read_count_q) :
+      IE_COST_ADDR_UV + 16'(read_count_q) - 16'(INTRA_MODES);
+
+  // Entries never exceed 14,336, so the quarter-bit rate fits eight bits
+  assign read_rate = IE_RATE_W'(prob_ie_cost_i >> IE_RATE_SHIFT);
+
+  always_ff @(posedge clk_i) begin
+    if (capture_valid_q[1]) begin
+      for (int mode = 0; mode < INTRA_MODES; mode++) begin
+        if (capture_index_q[1] == READ_CNT_W'(mode)) begin
+          rate_luma_q[mode] <= read_rate;
+        end
+        if (capture_index_q[1] == READ_CNT_W'(mode + INTRA_MODES)) begin
+          rate_chroma_q[mode] <= read_rate;
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Pass pairing and block sums
@@ -102,11 +173,11 @@ module wv_ie_cost
     sel_entry_d = entry_base + CAND_ENTRY_W'(satd_tag_i.index);
     for (int mode = 0; mode < INTRA_MODES; mode++) begin
       if (pending64_q) begin
-        sel_cost_d[mode] = sum64_q[mode] + IE_COST_W'(IE_RATE[mode]);
+        sel_cost_d[mode] = sum64_q[mode] + IE_COST_W'(rate_luma_q[mode]);
       end else if (chroma_select) begin
-        sel_cost_d[mode] = u_block_q[mode] + both_passes[mode] + IE_COST_W'(IE_RATE[mode]);
+        sel_cost_d[mode] = u_block_q[mode] + both_passes[mode] + IE_COST_W'(rate_chroma_q[mode]);
       end else begin
-        sel_cost_d[mode] = both_passes[mode] + IE_COST_W'(IE_RATE[mode]);
+        sel_cost_d[mode] = both_passes[mode] + IE_COST_W'(rate_luma_q[mode]);
       end
     end
     if (pending64_q) begin

@@ -41,19 +41,12 @@ package wv_ie_pkg;
   localparam int unsigned RES_W = 9;
   localparam int unsigned SATD_W = 24;
 
-  // Fixed rate per mode, in SATD units
-  localparam logic [INTRA_MODES-1:0][7:0] IE_RATE = {
-    8'd12,  // TM_PRED
-    8'd16,  // D63_PRED
-    8'd16,  // D207_PRED
-    8'd16,  // D153_PRED
-    8'd16,  // D117_PRED
-    8'd16,  // D135_PRED
-    8'd16,  // D45_PRED
-    8'd8,  // H_PRED
-    8'd8,  // V_PRED
-    8'd4  // DC_PRED
-  };
+  // Mode rates from the frame's cost tables
+  localparam int unsigned IE_RATE_W = 8;  // quarter bits
+  localparam int unsigned IE_RATE_SHIFT = 6;  // 1/256 bit to quarter bits
+  localparam int unsigned IE_RATE_READS = 2 * INTRA_MODES;
+  localparam logic [15:0] IE_COST_ADDR_Y = 16'd18432;  // y mode context 0
+  localparam logic [15:0] IE_COST_ADDR_UV = 16'd20032;  // uv mode after DC_PRED
 
   // Transform block identity travelling with its beats
   typedef struct packed {

@@ -1,10 +1,11 @@
 // =============================================================================
-// wv_md.sv : mode decision stage, keyframe fixed partition
+// wv_md.sv : mode decision stage
 // =============================================================================
 
 module wv_md
   import wv_pkg::*;
   import wv_md_pkg::*;
+  import wv_prob_cost_pkg::BAND_W;
 (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
@@ -27,6 +28,10 @@ module wv_md
     output logic          [CAND_BANK_W+CAND_ADDR_W-1:0] md_ie_cand_addr_o,
     output logic                                        md_ie_cand_en_o,
     input  logic          [                 CAND_W-1:0] ie_md_cand_data_i,
+    // cost table
+    output logic                                        md_prob_cost_en_o,
+    output logic          [            COST_ADDR_W-1:0] md_prob_cost_addr_o,
+    input  logic          [                 COST_W-1:0] prob_md_cost_i,
     // tokenizer
     output logic                                        md_tok_bank_valid_o,
     output logic                                        md_tok_bank_o,
@@ -46,7 +51,11 @@ module wv_md
     output wv_lf_mi_t                                   md_lf_mi_data_o,
     input  logic          [              SRC_WADDR_W:0] lf_md_rec_addr_i,
     input  logic                                        lf_md_rec_en_i,
-    output logic          [                      127:0] md_lf_rec_data_o
+    output logic          [                      127:0] md_lf_rec_data_o,
+    // cost tables, read by the transform unit
+    output logic                                        tq_prob_cost_en_o,
+    output logic          [                        6:0] tq_prob_cost_addr_o,
+    input  logic          [                 BAND_W-1:0] prob_tq_cost_i
 );
 
   // ===========================================================================
@@ -58,6 +67,19 @@ module wv_md
   logic                                     res_valid;
   logic           [        SSE_W-1:0]       res_sse;
   logic           [        EOB_W-1:0]       res_eob;
+  logic           [    TQ_RATE_W-1:0]       res_rate;
+  logic           [  CAND_BANK_W-1:0]       cand_bank;
+  logic                                     ctx_capture;
+  logic                                     walk_done;
+  logic           [     SB_COL_W-1:0]       sb_col;
+  logic           [     SB_ROW_W-1:0]       sb_row;
+  logic           [     MI_COL_W-1:0]       mi_cols;
+  logic           [     MI_ROW_W-1:0]       mi_rows;
+  logic           [              2:0]       fixed_level;
+  logic           [     QINDEX_W-1:0]       qindex;
+  logic           [   LF_LEVEL_W-1:0]       lf_level;
+  logic           [              6:0]       luma_w;
+  logic           [              6:0]       luma_h;
   logic                                     sb_start;
   logic           [             63:0][ 7:0] sb_above_y;
   logic           [             31:0][ 7:0] sb_above_u;
@@ -147,7 +169,7 @@ module wv_md
   // ===========================================================================
   // Sequencer, walker and decisions
   // ===========================================================================
-  wv_md_ctrl u_ctrl (
+  wv_md_seq u_seq (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .stop_i        (fctl_md_stop_i),
@@ -161,20 +183,10 @@ module wv_md
       .cand_valid_i  (ie_md_cand_valid_i),
       .cand_bank_i   (ie_md_cand_bank_i),
       .cand_done_o   (md_ie_cand_done_o),
-      .cand_en_o     (md_ie_cand_en_o),
-      .cand_addr_o   (md_ie_cand_addr_o),
-      .cand_data_i   (ie_md_cand_data_i),
+      .cand_bank_o   (cand_bank),
       .prod_ready_i  (prod_ready),
       .prod_done_o   (prod_done),
       .rec_idle_i    (rec_idle),
-      .item_wr_o     (item_wr),
-      .item_addr_o   (item_addr),
-      .item_data_o   (item_data),
-      .lfi_wr_o      (lfi_wr),
-      .lfi_row_o     (lfi_row),
-      .lfi_col_o     (lfi_col),
-      .lfi_span_o    (lfi_span),
-      .lfi_data_o    (lfi_data),
       .lb_pix_en_o   (lb_pix_en),
       .lb_pix_we_o   (lb_pix_we),
       .lb_pix_addr_o (lb_pix_addr),
@@ -183,6 +195,60 @@ module wv_md
       .lb_ctx_en_o   (lb_ctx_en),
       .lb_ctx_we_o   (lb_ctx_we),
       .lb_ctx_addr_o (lb_ctx_addr),
+      .ctx_capture_o (ctx_capture),
+      .sb_start_o    (sb_start),
+      .walk_done_i   (walk_done),
+      .sb_col_o      (sb_col),
+      .sb_row_o      (sb_row),
+      .mi_cols_o     (mi_cols),
+      .mi_rows_o     (mi_rows),
+      .fixed_level_o (fixed_level),
+      .qindex_o      (qindex),
+      .lf_level_o    (lf_level),
+      .luma_w_o      (luma_w),
+      .luma_h_o      (luma_h),
+      .sb_above_y_o  (sb_above_y),
+      .sb_above_u_o  (sb_above_u),
+      .sb_above_v_o  (sb_above_v),
+      .have_top_sb_o (have_top_sb),
+      .have_left_sb_o(have_left_sb),
+      .edge_w_o      (edge_w),
+      .edge_h_o      (edge_h),
+      .bottom_y_i    (bottom_y),
+      .bottom_u_i    (bottom_u),
+      .bottom_v_i    (bottom_v)
+  );
+
+  wv_md_ctrl u_ctrl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .stop_i        (fctl_md_stop_i),
+      .sb_start_i    (sb_start),
+      .walk_done_o   (walk_done),
+      .sb_col_i      (sb_col),
+      .sb_row_i      (sb_row),
+      .mi_cols_i     (mi_cols),
+      .mi_rows_i     (mi_rows),
+      .fixed_level_i (fixed_level),
+      .qindex_i      (qindex),
+      .lf_level_i    (lf_level),
+      .luma_w_i      (luma_w),
+      .luma_h_i      (luma_h),
+      .have_top_sb_i (have_top_sb),
+      .have_left_sb_i(have_left_sb),
+      .cand_bank_i   (cand_bank),
+      .cand_en_o     (md_ie_cand_en_o),
+      .cand_addr_o   (md_ie_cand_addr_o),
+      .cand_data_i   (ie_md_cand_data_i),
+      .item_wr_o     (item_wr),
+      .item_addr_o   (item_addr),
+      .item_data_o   (item_data),
+      .lfi_wr_o      (lfi_wr),
+      .lfi_row_o     (lfi_row),
+      .lfi_col_o     (lfi_col),
+      .lfi_span_o    (lfi_span),
+      .lfi_data_o    (lfi_data),
+      .ctx_capture_i (ctx_capture),
       .lb_ctx_wdata_o(lb_ctx_wdata),
       .lb_ctx_rdata_i(lb_ctx_rdata),
       .txb_valid_o   (txb_valid),
@@ -191,19 +257,12 @@ module wv_md
       .res_valid_i   (res_valid),
       .res_sse_i     (res_sse),
       .res_eob_i     (res_eob),
-      .sb_start_o    (sb_start),
-      .sb_above_y_o  (sb_above_y),
-      .sb_above_u_o  (sb_above_u),
-      .sb_above_v_o  (sb_above_v),
-      .have_top_sb_o (have_top_sb),
-      .have_left_sb_o(have_left_sb),
-      .edge_w_o      (edge_w),
-      .edge_h_o      (edge_h),
+      .res_rate_i    (res_rate),
       .restore_o     (restore),
       .commit_o      (commit),
-      .bottom_y_i    (bottom_y),
-      .bottom_u_i    (bottom_u),
-      .bottom_v_i    (bottom_v)
+      .cost_en_o     (md_prob_cost_en_o),
+      .cost_addr_o   (md_prob_cost_addr_o),
+      .cost_i        (prob_md_cost_i)
   );
 
   // ===========================================================================
@@ -219,6 +278,7 @@ module wv_md
       .res_valid_o         (res_valid),
       .res_sse_o           (res_sse),
       .res_eob_o           (res_eob),
+      .res_rate_o          (res_rate),
       .sb_start_i          (sb_start),
       .sb_above_y_i        (sb_above_y),
       .sb_above_u_i        (sb_above_u),
@@ -301,25 +361,29 @@ module wv_md
   );
 
   wv_tq u_tq (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .fctl_tq_stop_i    (fctl_md_stop_i),
-      .md_tq_req_valid_i (tq_req_valid),
-      .tq_md_req_ready_o (tq_req_ready),
-      .md_tq_req_i       (tq_req),
-      .md_tq_beat_valid_i(tq_beat_valid),
-      .tq_md_beat_ready_o(tq_beat_ready),
-      .md_tq_src_i       (tq_src),
-      .md_tq_pred_i      (tq_pred),
-      .tq_md_rec_valid_o (tq_rec_valid),
-      .md_tq_rec_ready_i (tq_rec_ready),
-      .tq_md_rec_o       (tq_rec),
-      .tq_md_coef_valid_o(tq_coef_valid),
-      .md_tq_coef_ready_i(tq_coef_ready),
-      .tq_md_coef_o      (tq_coef),
-      .tq_md_rsp_valid_o (tq_rsp_valid),
-      .md_tq_rsp_ready_i (tq_rsp_ready),
-      .tq_md_rsp_o       (tq_rsp)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .fctl_tq_stop_i       (fctl_md_stop_i),
+      .fctl_tq_frame_start_i(fctl_md_pipe_start_i),
+      .md_tq_req_valid_i    (tq_req_valid),
+      .tq_md_req_ready_o    (tq_req_ready),
+      .md_tq_req_i          (tq_req),
+      .md_tq_beat_valid_i   (tq_beat_valid),
+      .tq_md_beat_ready_o   (tq_beat_ready),
+      .md_tq_src_i          (tq_src),
+      .md_tq_pred_i         (tq_pred),
+      .tq_md_rec_valid_o    (tq_rec_valid),
+      .md_tq_rec_ready_i    (tq_rec_ready),
+      .tq_md_rec_o          (tq_rec),
+      .tq_md_coef_valid_o   (tq_coef_valid),
+      .md_tq_coef_ready_i   (tq_coef_ready),
+      .tq_md_coef_o         (tq_coef),
+      .tq_md_rsp_valid_o    (tq_rsp_valid),
+      .md_tq_rsp_ready_i    (tq_rsp_ready),
+      .tq_md_rsp_o          (tq_rsp),
+      .tq_prob_cost_en_o    (tq_prob_cost_en_o),
+      .tq_prob_cost_addr_o  (tq_prob_cost_addr_o),
+      .prob_tq_cost_i       (prob_tq_cost_i)
   );
 
   // ===========================================================================

@@ -37,6 +37,28 @@ package wv_md_pkg;
     endcase
   endfunction
 
+  // Entry of read number count of a block: luma entries, then its chroma
+  // entry (a BLOCK_4X4 reads its four 4x4 entries and the chroma of its 8x8)
+  function automatic logic [CAND_ADDR_W-1:0] cand_read_addr(
+      input logic [2:0] level, input logic is4x4, input logic [2:0] node_r,
+      input logic [2:0] node_c, input logic [2:0] count);
+    logic [7:0] index;
+    logic       chroma;
+    unique case (level)
+      3'd0: index = '0;
+      3'd1: index = 8'({node_r[2], node_c[2]});
+      3'd2: index = 8'({node_r[2:1], node_c[2:1]});
+      default: index = 8'({node_r, node_c});
+    endcase
+    chroma = is4x4 ? (count == 3'd4) : (count == 3'd1);
+    if (chroma) begin
+      return cand_chroma_base(level) + CAND_ADDR_W'(index);
+    end else if (is4x4) begin
+      return cand_luma_base(3'd4) + CAND_ADDR_W'({node_r, count[1], node_c, count[0]});
+    end
+    return cand_luma_base(level) + CAND_ADDR_W'(index);
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */  // the estimation costs are not used
   function automatic logic [11:0] cand_modes(input logic [CAND_W-1:0] entry);
     return {entry[2*CAND_STRIDE+:4], entry[CAND_STRIDE+:4], entry[3:0]};
@@ -51,6 +73,19 @@ package wv_md_pkg;
   localparam int unsigned TXB_BEAT_W = 5;
   localparam int unsigned SSE_W = 32;
   localparam int unsigned EOB_W = 11;
+
+  // ===========================================================================
+  // Rate and distortion
+  // ===========================================================================
+  localparam int unsigned COST_ADDR_W = 16;
+  localparam int unsigned COST_W = 16;  // 1/256 bit
+  localparam int unsigned COST_Y_MODE = 18432;  // + (above * 10 + left) * 16 + mode
+  localparam int unsigned COST_UV_MODE = 20032;  // + y mode * 16 + uv mode
+  localparam int unsigned TQ_RATE_W = 20;
+  localparam int unsigned RATE_W = 24;
+  localparam int unsigned DIST_W = SSE_W + 2;
+  localparam int unsigned RDMULT_W = 23;
+  localparam int unsigned COST_J_W = 48;
 
   // One transform block as the engine sees it
   typedef struct packed {
@@ -67,6 +102,7 @@ package wv_md_pkg;
     logic                replay;       // results come from slot, not the transform
     logic [3:0]          slot;
     logic                final_pass;
+    logic [1:0]          nz_ctx;
     logic [QINDEX_W-1:0] qindex;
   } wv_md_txb_t;
 

@@ -4,6 +4,7 @@
 
 module wv_venc_top
   import wv_pkg::*;
+  import wv_prob_cost_pkg::BAND_W;
 #(
     parameter bit TLAYER_EN = 1'b1,
     parameter bit ROI_EN    = 1'b1
@@ -326,6 +327,17 @@ module wv_venc_top
   logic                   [    wv_prob_pkg::UPD_W-1:0]                  prob_bsw_upd_data;
   logic                   [ wv_prob_pkg::TX_SIZES-1:0]                  prob_bsw_upd_tx;
 
+  // cost tables
+  logic                                                                 md_prob_cost_en;
+  logic                   [                      15:0]                  md_prob_cost_addr;
+  logic                   [                      15:0]                  prob_md_cost;
+  logic                   [                BAND_W-1:0]                  prob_tq_cost;
+  logic                                                                 ie_prob_cost_en;
+  logic                   [                      15:0]                  ie_prob_cost_addr;
+  logic                   [                      15:0]                  prob_ie_cost;
+  logic                                                                 tq_prob_cost_en;
+  logic                   [                       6:0]                  tq_prob_cost_addr;
+
   // ===========================================================================
   // Memory engine (stage F source fetch, recon write, DMA clients)
   // ===========================================================================
@@ -481,7 +493,10 @@ module wv_venc_top
       .md_ie_cand_done_i   (md_ie_cand_done),
       .md_ie_cand_addr_i   (md_ie_cand_addr),
       .md_ie_cand_en_i     (md_ie_cand_en),
-      .ie_md_cand_data_o   (ie_md_cand_data)
+      .ie_md_cand_data_o   (ie_md_cand_data),
+      .ie_prob_cost_en_o   (ie_prob_cost_en),
+      .ie_prob_cost_addr_o (ie_prob_cost_addr),
+      .prob_ie_cost_i      (prob_ie_cost)
   );
 
   // ===========================================================================
@@ -506,6 +521,9 @@ module wv_venc_top
       .md_ie_cand_addr_o   (md_ie_cand_addr),
       .md_ie_cand_en_o     (md_ie_cand_en),
       .ie_md_cand_data_i   (ie_md_cand_data),
+      .md_prob_cost_en_o   (md_prob_cost_en),
+      .md_prob_cost_addr_o (md_prob_cost_addr),
+      .prob_md_cost_i      (prob_md_cost),
       .md_tok_bank_valid_o (md_tok_bank_valid),
       .md_tok_bank_o       (md_tok_bank),
       .tok_md_bank_done_i  (tok_md_bank_done),
@@ -523,7 +541,10 @@ module wv_venc_top
       .md_lf_mi_data_o     (md_lf_mi_data),
       .lf_md_rec_addr_i    (lf_md_rec_addr),
       .lf_md_rec_en_i      (lf_md_rec_en),
-      .md_lf_rec_data_o    (md_lf_rec_data)
+      .md_lf_rec_data_o    (md_lf_rec_data),
+      .tq_prob_cost_en_o   (tq_prob_cost_en),
+      .tq_prob_cost_addr_o (tq_prob_cost_addr),
+      .prob_tq_cost_i      (prob_tq_cost)
   );
 
   // ===========================================================================
@@ -603,9 +624,17 @@ module wv_venc_top
       .bsw_prob_upd_en_i     (bsw_prob_upd_en),
       .bsw_prob_upd_addr_i   (bsw_prob_upd_addr),
       .prob_bsw_upd_data_o   (prob_bsw_upd_data),
-      .prob_bsw_upd_tx_o     (prob_bsw_upd_tx)
+      .prob_bsw_upd_tx_o     (prob_bsw_upd_tx),
+      .md_prob_cost_en_i     (md_prob_cost_en),
+      .md_prob_cost_addr_i   (md_prob_cost_addr),
+      .prob_md_cost_o        (prob_md_cost),
+      .ie_prob_cost_en_i     (ie_prob_cost_en),
+      .ie_prob_cost_addr_i   (ie_prob_cost_addr),
+      .prob_ie_cost_o        (prob_ie_cost),
+      .tq_prob_cost_en_i     (tq_prob_cost_en),
+      .tq_prob_cost_addr_i   (tq_prob_cost_addr),
+      .prob_tq_cost_o        (prob_tq_cost)
   );
-
   // ===========================================================================
   // Bitstream writer
   // ===========================================================================

@@ -67,3 +67,13 @@ md_p16_24x200_TOP   := tb_md
 md_p16_24x200_CSRC  := dv/units/md/md_ref.cc
 md_p16_24x200_ARGS  := +fixed=2 +width=24 +height=200 +seed=21
 md_p16_24x200_SEED  := 21
+
+# A coarse quantizer, so that candidates differ in which transform blocks
+# have no levels, which changes the nonzero contexts and the rates
+$(foreach size,64 16 4,$(eval $(call md_case,$(size),128x128_q200,+width=128 +height=128 +qindex=200 +smooth=1 +seed=8,8)))
+
+# Both frame edges with odd mi counts (81 x 45), every fixed size
+$(foreach size,$(MD_SIZES),$(eval $(call md_case,$(size),642x358,+width=642 +height=358 +seed=9,9)))
+
+# 640x360, whose last SB row holds 5 of its 8 mi rows
+$(foreach size,$(MD_SIZES),$(eval $(call md_case,$(size),640x360,+width=640 +height=360 +seed=10,10)))

@@ -4,36 +4,50 @@
 
 // Stand-in with the port list of the transform unit. It quantizes the
 // residual per sample with a power-of-two step, 2 ** (1 + qindex / 64), and
-// uses no transform. The mode decision reference models exactly this.
+// uses no transform. Its rate is made up from the levels and nz_ctx. The
+// mode decision reference models exactly this.
 module wv_tq
   import wv_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    fctl_tq_stop_i,
-    input  logic                    md_tq_req_valid_i,
-    output logic                    tq_md_req_ready_o,
-    input  wv_tq_req_t              md_tq_req_i,
-    input  logic                    md_tq_beat_valid_i,
-    output logic                    tq_md_beat_ready_o,
-    input  logic       [31:0][ 7:0] md_tq_src_i,
-    input  logic       [31:0][ 7:0] md_tq_pred_i,
-    output logic                    tq_md_rec_valid_o,
-    input  logic                    md_tq_rec_ready_i,
-    output logic       [31:0][ 7:0] tq_md_rec_o,
-    output logic                    tq_md_coef_valid_o,
-    input  logic                    md_tq_coef_ready_i,
-    output logic       [31:0][15:0] tq_md_coef_o,
-    output logic                    tq_md_rsp_valid_o,
-    input  logic                    md_tq_rsp_ready_i,
-    output wv_tq_rsp_t              tq_md_rsp_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      fctl_tq_stop_i,
+    input  logic                      md_tq_req_valid_i,
+    output logic                      tq_md_req_ready_o,
+    input  wv_tq_req_t                md_tq_req_i,
+    input  logic                      md_tq_beat_valid_i,
+    output logic                      tq_md_beat_ready_o,
+    input  logic       [  31:0][ 7:0] md_tq_src_i,
+    input  logic       [  31:0][ 7:0] md_tq_pred_i,
+    output logic                      tq_md_rec_valid_o,
+    input  logic                      md_tq_rec_ready_i,
+    output logic       [  31:0][ 7:0] tq_md_rec_o,
+    output logic                      tq_md_coef_valid_o,
+    input  logic                      md_tq_coef_ready_i,
+    output logic       [  31:0][15:0] tq_md_coef_o,
+    output logic                      tq_md_rsp_valid_o,
+    input  logic                      md_tq_rsp_ready_i,
+    output wv_tq_rsp_t                tq_md_rsp_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                      fctl_tq_frame_start_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                      tq_prob_cost_en_o,
+    output logic       [   6:0]       tq_prob_cost_addr_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       [1187:0]       prob_tq_cost_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  // The stand-in forms no rate, so it reads no costs
+  assign tq_prob_cost_en_o   = 1'b0;
+  assign tq_prob_cost_addr_o = '0;
 
   typedef struct {
     wv_tq_req_t  req;
     int unsigned beats;
     int unsigned done;
     int          eob;
+    int          rate;
     longint      sse;
   } block_t;
 
@@ -107,6 +121,7 @@ module wv_tq
         blk.beats = block_beats(md_tq_req_i.tx_size);
         blk.done  = 0;
         blk.eob   = 0;
+        blk.rate  = 64 + 1500 * int'(md_tq_req_i.nz_ctx);
         blk.sse   = 0;
         open_q.push_back(blk);
       end
@@ -131,6 +146,7 @@ module wv_tq
           coef[lane] = 16'(level);
           if (level != 0) begin
             open_q[0].eob = int'(open_q[0].done) * 32 + lane + 1;
+            open_q[0].rate += 128 + 16 * ((level < 0 ? -level : level) < 31 ? (level < 0 ? -level : level) : 31);
           end
           open_q[0].sse += longint'((int'(md_tq_src_i[lane]) - value) * (int'(md_tq_src_i[lane]) - value));
         end
@@ -142,7 +158,7 @@ module wv_tq
           rsp.rsp.tag  = open_q[0].req.tag;
           rsp.rsp.eob  = 11'(open_q[0].eob);
           rsp.rsp.sse  = 32'(open_q[0].sse);
-          rsp.rsp.rate = '0;
+          rsp.rsp.rate = 20'(open_q[0].rate);
           rsp.rec_seq  = rec_pushed + 1;
           rsp_q.push_back(rsp);
           void'(open_q.pop_front());
