@@ -22,7 +22,7 @@ The following table lists the failing tests and the targets that the block misse
      - Reason
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction before predicting the next,
-       so the transform unit's 21-cycle short path sets the pace: 11,300 cycles per SB in
+       so the transform unit's 22-cycle short path sets the pace: 11,300 cycles per SB in
        ``md_tq_p4_128x128`` against the stage's 8,000 mean. Larger fixed sizes are within budget.
    * - Clock of 600 MHz (1,667 ps) in trial synthesis, first attempt
      - ``make synth`` misses the period register to register in wv_md with wv_tq (-283 ps, forward

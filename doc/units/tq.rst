@@ -420,14 +420,14 @@ The following table gives the measured figures.
 =========  ===============  ===========================
 Size       Latency, cycles  Throughput, samples a cycle
 =========  ===============  ===========================
-4x4        21               16.0
+4x4        22               16.0
 8x8        30               32.0
 16x16      85               32.0
 32x32      205              32.0
 =========  ===============  ===========================
 
 The measurement runs every block on one slice of the cost tables. The result
-of a 4x4 block waits one cycle for its rate, which sets its latency. A
+of a 4x4 block waits two cycles for its rate, which sets its latency. A
 4x4 block fills only half a beat, so 16 samples a cycle is its bound. In a
 mixed stream a 4x4 block behind an 8x8 block waits for the gap of section
 1.2, and its result then follows the result of the 8x8 block closely.
@@ -449,6 +449,6 @@ Fixed size  Cycles per SB
 
 The 4x4 partition still misses the mean budget, because each of the four
 sub-blocks of a BLOCK_4X4 waits for the reconstruction of the one before. The
-wait for the rate adds one cycle to every 4x4 result, which makes most of
+wait for the rate adds two cycles to every 4x4 result, which makes most of
 the difference from the figures without the rate (10,980 for 4x4 and 5,540
 for 8x8).

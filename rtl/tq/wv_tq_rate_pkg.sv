@@ -25,6 +25,7 @@ package wv_tq_rate_pkg;
   localparam int unsigned BANDS = 6;
   localparam int unsigned BAND_CTXS = 6;
   localparam logic [RATE_W-1:0] RATE_MAX = '1;
+  localparam int unsigned SIGN_COST = 256;  // a bit at probability 128
 
   // Token of a level and the token context it sets
   typedef enum logic [TOKEN_W-1:0] {
@@ -145,37 +146,42 @@ package wv_tq_rate_pkg;
     return probs[bit_index];
   endfunction
 
-  // Cost of the extra bits of one category for the value past its base. Each
-  // category sums its own bits at constant probabilities, so every bit cost
-  // folds to one of two constants, and the token only selects the sum.
+  // Cost of the sign and the extra bits of one category for the value past
+  // its base. Every extra-bit probability is above 128, so a one costs more
+  // than a zero. The cost is then a constant (the sign and every bit at zero)
+  // plus one constant step for each bit at one, which keeps the lane to one
+  // adder tree.
   function automatic logic [LANE_COST_W-1:0] cat_cost(input wv_token_e token,
                                                       input logic [13:0] value);
     logic        [LANE_COST_W-1:0] total;
     int unsigned                   bits;
     logic        [            7:0] prob;
-    total = '0;
     bits  = cat_bits(token);
+    total = LANE_COST_W'(SIGN_COST);
+    for (int bit_index = 0; bit_index < bits; bit_index++) begin
+      total = total + LANE_COST_W'(bit_cost(cat_prob(token, bit_index)));
+    end
     for (int bit_index = 0; bit_index < bits; bit_index++) begin
       prob = cat_prob(token, bit_index);
       if (value[bits-1-bit_index]) begin
-        total = total + LANE_COST_W'(bit_cost(8'(9'd256 - 9'(prob))));
-      end else begin
-        total = total + LANE_COST_W'(bit_cost(prob));
+        total = total + LANE_COST_W'(bit_cost(8'(9'd256 - 9'(prob))) - bit_cost(prob));
       end
     end
     return total;
   endfunction
 
-  function automatic logic [LANE_COST_W-1:0] extra_cost(input wv_token_e token,
+  // Sign and extra bits of a nonzero token
+  function automatic logic [LANE_COST_W-1:0] level_cost(input wv_token_e token,
                                                         input logic [13:0] value);
     unique case (token)
+      TOKEN_ZERO: return '0;
       TOKEN_CAT1: return cat_cost(TOKEN_CAT1, value);
       TOKEN_CAT2: return cat_cost(TOKEN_CAT2, value);
       TOKEN_CAT3: return cat_cost(TOKEN_CAT3, value);
       TOKEN_CAT4: return cat_cost(TOKEN_CAT4, value);
       TOKEN_CAT5: return cat_cost(TOKEN_CAT5, value);
       TOKEN_CAT6: return cat_cost(TOKEN_CAT6, value);
-      default:    return '0;
+      default:    return LANE_COST_W'(SIGN_COST);
     endcase
   endfunction
 

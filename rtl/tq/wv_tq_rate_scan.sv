@@ -37,37 +37,48 @@ module wv_tq_rate_scan
   typedef logic [SUM_W-1:0] sum_t;
 
   // ===========================================================================
-  // A0: the beat as it is taken
+  // A0: beat register
   // ===========================================================================
-  // The beat comes straight from the ordered output queues, so its tokens and
-  // scan positions are formed in the cycle it is taken.
-  logic                                       a0_valid;
-  logic          [RATE_LANES-1:0][COEF_W-1:0] a0_level;
-  wv_rate_info_t                              a0_info;
-  logic          [   CHUNK_W-1:0]             a0_beat;
-  logic                                       a0_last;
-  logic          [           1:0]             a0_buf;
+  logic                                       a0_valid_q;
+  logic          [RATE_LANES-1:0][COEF_W-1:0] a0_level_q;
+  wv_rate_info_t                              a0_info_q;
+  logic          [   CHUNK_W-1:0]             a0_beat_q;
+  logic                                       a0_last_q;
+  logic          [           1:0]             a0_buf_q;
 
-  assign a0_valid = beat_valid_i;
-  assign a0_level = beat_level_i;
-  assign a0_info  = beat_info_i;
-  assign a0_beat  = beat_index_i;
-  assign a0_last  = beat_last_i;
-  assign a0_buf   = beat_buf_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a0_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      a0_valid_q <= 1'b0;
+    end else begin
+      a0_valid_q <= beat_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_valid_i) begin
+      a0_level_q <= beat_level_i;
+      a0_info_q  <= beat_info_i;
+      a0_beat_q  <= beat_index_i;
+      a0_last_q  <= beat_last_i;
+      a0_buf_q   <= beat_buf_i;
+    end
+  end
 
   // ===========================================================================
   // A1: tokens, energies and scan positions
   // ===========================================================================
-  logic                                       a1_valid_q;
+  logic                                     a1_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the slice fields serve the loader
-  wv_rate_info_t                              a1_info_q;
+  wv_rate_info_t                            a1_info_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [   CHUNK_W-1:0]             a1_beat_q;
-  logic                                       a1_last_q;
-  logic          [           1:0]             a1_buf_q;
-  wv_token_e     [RATE_LANES-1:0]             a1_token_q;
-  logic          [RATE_LANES-1:0][      13:0] a1_extra_q;
-  logic          [RATE_LANES-1:0][SCAN_W-1:0] a1_scan_q;
+  logic          [   CHUNK_W-1:0]           a1_beat_q;
+  logic                                     a1_last_q;
+  logic          [           1:0]           a1_buf_q;
+  wv_token_e     [RATE_LANES-1:0]           a1_token_q;
+  logic          [RATE_LANES-1:0][    13:0] a1_extra_q;
+  logic          [RATE_LANES-1:0][SCAN_W:0] a1_eob_q;  // scan position + 1, or 0
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -75,29 +86,32 @@ module wv_tq_rate_scan
     end else if (clear_i) begin
       a1_valid_q <= 1'b0;
     end else begin
-      a1_valid_q <= a0_valid;
+      a1_valid_q <= a0_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (a0_valid) begin
-      a1_info_q <= a0_info;
-      a1_beat_q <= a0_beat;
-      a1_last_q <= a0_last;
-      a1_buf_q  <= a0_buf;
+    if (a0_valid_q) begin
+      a1_info_q <= a0_info_q;
+      a1_beat_q <= a0_beat_q;
+      a1_last_q <= a0_last_q;
+      a1_buf_q  <= a0_buf_q;
       for (int lane = 0; lane < RATE_LANES; lane++) begin
         logic      [COEF_W-1:0] level;
         logic      [      14:0] magnitude;
         wv_token_e              token;
-        level     = a0_level[lane];
+        level     = a0_level_q[lane];
         magnitude = level[COEF_W-1] ? 15'(-level) : 15'(level);
         token     = token_of(magnitude);
         a1_token_q[lane] <= token;
         a1_extra_q[lane] <= 14'(magnitude - cat_base(token));
-        a1_scan_q[lane]  <= scan_pos(a0_info.tx_size, a0_info.tx_type, {a0_beat, 5'(lane)});
+        a1_eob_q[lane] <= (magnitude == '0) ? '0 : (SCAN_W + 1)'(scan_pos(
+            a0_info_q.tx_size, a0_info_q.tx_type, {a0_beat_q, 5'(lane)}
+        )) + 1'b1;
         // Lanes past a 4x4 block carry no level
-        if ((a0_info.tx_size == TX_4X4) && (lane >= 16)) begin
+        if ((a0_info_q.tx_size == TX_4X4) && (lane >= 16)) begin
           a1_token_q[lane] <= TOKEN_ZERO;
+          a1_eob_q[lane]   <= '0;
         end
       end
     end
@@ -186,7 +200,7 @@ module wv_tq_rate_scan
   always_comb begin
     eob_t candidate[RATE_LANES];
     for (int lane = 0; lane < RATE_LANES; lane++) begin
-      candidate[lane] = (a1_token_q[lane] != TOKEN_ZERO) ? eob_t'(a1_scan_q[lane]) + 1'b1 : '0;
+      candidate[lane] = a1_eob_q[lane];
     end
     for (int width = RATE_LANES / 2; width >= 1; width = width / 2) begin
       for (int index = 0; index < width; index++) begin
@@ -211,7 +225,6 @@ module wv_tq_rate_scan
   // Sign and extra bits
   localparam int unsigned GROUPS = 4;
   localparam int unsigned GROUP_LANES = RATE_LANES / GROUPS;
-  localparam logic [LANE_COST_W-1:0] SIGN_COST = LANE_COST_W'(256);
 
   logic                                   a2_valid_q;
   logic                                   a2_last_q;
@@ -233,13 +246,7 @@ module wv_tq_rate_scan
       a2_last_q  <= a1_last_q;
       a2_first_q <= (a1_beat_q == '0);
       for (int lane = 0; lane < RATE_LANES; lane++) begin
-        if (a1_token_q[lane] == TOKEN_ZERO) begin
-          a2_cost_q[lane] <= '0;
-        end else if (a1_token_q[lane] < TOKEN_CAT1) begin
-          a2_cost_q[lane] <= SIGN_COST;
-        end else begin
-          a2_cost_q[lane] <= SIGN_COST + extra_cost(a1_token_q[lane], a1_extra_q[lane]);
-        end
+        a2_cost_q[lane] <= level_cost(a1_token_q[lane], a1_extra_q[lane]);
       end
     end
   end
