@@ -22,7 +22,7 @@ The following table lists the failing tests and the targets that the block misse
      - Reason
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction before predicting the next,
-       so the transform unit's 22-cycle short path sets the pace: 11,300 cycles per SB in
+       so the transform unit's 22-cycle short path sets the pace: 11,620 cycles per SB in
        ``md_tq_p4_128x128`` against the stage's 8,000 mean. Larger fixed sizes are within budget.
    * - Clock of 600 MHz (1,667 ps) in trial synthesis, first attempt
      - ``make synth`` misses the period register to register in wv_md with wv_tq (-283 ps, forward
@@ -116,9 +116,12 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - The command queue order proof is bounded at 32 cycles and does not reach a full queue. The
        shadow port proof covers one frame. The AXI progress bound is combined from two proofs.
    * - Coefficient rate size and timing
-     - The rate unit holds about 36,000 flops (four scan-ordered token stores and two slices of
-       components) and sums up to fourteen extra-bit costs a lane in one stage. It has not been
-       synthesized.
+     - Trial synthesis of wv_tq_rate alone at the slow corner gave 205,882 cells, 41,216 of them
+       registers (the four scan-ordered token stores and two slices of components), and 28,620 um2.
+       Its worst register path, the end of block of a beat into the ready queue, missed 1,667 ps by
+       3 ps with ideal clocks (met by 30 ps in the estimate with clock tree). Registering the end of
+       block a cycle earlier would close it at one cycle of 4x4 latency. The figures come from the
+       make target ``build/syn/wv_tq_rate/run.json``, which ``make synth`` does not run.
    * - Coefficient rate slices
      - Two slices of components are held. A block whose slice is not held waits nine cycles for a
        load, so a stream that changes among three or more slices block by block runs below the unit's

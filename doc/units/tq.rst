@@ -443,8 +443,8 @@ Fixed size  Cycles per SB
 64x64       6,613
 32x32       3,236
 16x16       4,260
-8x8         5,604
-4x4         11,300
+8x8         5,668
+4x4         11,620
 ==========  ================
 
 The 4x4 partition still misses the mean budget, because each of the four

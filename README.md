@@ -86,13 +86,13 @@ are divided by the frame's superblocks. Figures come from `make test` (the top-l
 |---|---|---|---|---|
 | top_kf_642_p2_q180 | 642x358 testsrc2, 66 SBs | 32x32, 180 | 4,670 | 33.7 |
 | top_kf_642_p3_q100 | 642x358 mandelbrot, 66 SBs | 16x16, 100 | 6,517 | 43.1 |
-| top_kf_642_tiles_p4_q40 | 642x358 smptebars, two tile columns | 8x8, 40 | 5,404 | 63.7 |
-| top_kf_128_p5_q100 | 128x128 mandelbrot, 4 SBs | 4x4, 100 | 21,043 | 40.7 |
+| top_kf_642_tiles_p4_q40 | 642x358 smptebars, two tile columns | 8x8, 40 | 5,453 | 63.7 |
+| top_kf_128_p5_q100 | 128x128 mandelbrot, 4 SBs | 4x4, 100 | 21,364 | 40.7 |
 
 The requirement's throughput target (a mean of at most 9,000 cycles per SB and none above 12,000) is met
-by the 642x358 runs, whose longest interval between source fetches of consecutive SBs was 7,537 cycles.
+by the 642x358 runs, whose longest interval between source fetches of consecutive SBs was 7,601 cycles.
 The 128x128 frames have too few SBs to hide the frame setup and write phase, so they are not held to it.
-Mode decision alone measures 11,300 cycles per SB with fixed 4x4 blocks (`md_tq_p4_128x128`), above the
+Mode decision alone measures 11,620 cycles per SB with fixed 4x4 blocks (`md_tq_p4_128x128`), above the
 stage's 8,000 mean. Search quality and rate control cannot be measured yet, because partition search and
 the bucket modes are not built.
 
