@@ -158,12 +158,14 @@ package wv_tq_rate_pkg;
     logic        [            7:0] prob;
     bits  = cat_bits(token);
     total = LANE_COST_W'(SIGN_COST);
-    for (int bit_index = 0; bit_index < bits; bit_index++) begin
-      total = total + LANE_COST_W'(bit_cost(cat_prob(token, bit_index)));
+    for (int bit_index = 0; bit_index < CAT6_BITS; bit_index++) begin
+      if (bit_index < bits) begin
+        total = total + LANE_COST_W'(bit_cost(cat_prob(token, bit_index)));
+      end
     end
-    for (int bit_index = 0; bit_index < bits; bit_index++) begin
+    for (int bit_index = 0; bit_index < CAT6_BITS; bit_index++) begin
       prob = cat_prob(token, bit_index);
-      if (value[bits-1-bit_index]) begin
+      if ((bit_index < bits) && value[13-bit_index-(CAT6_BITS-bits)]) begin
         total = total + LANE_COST_W'(bit_cost(8'(9'd256 - 9'(prob))) - bit_cost(prob));
       end
     end

@@ -241,13 +241,17 @@ module wv_tq_rate_scan
     end
   end
 
+  logic [RATE_LANES-1:0][LANE_COST_W-1:0] lane_cost;
+
+  for (genvar lane = 0; lane < RATE_LANES; lane++) begin : g_lane_cost
+    assign lane_cost[lane] = level_cost(a1_token_q[lane], a1_extra_q[lane]);
+  end
+
   always_ff @(posedge clk_i) begin
     if (a1_valid_q) begin
       a2_last_q  <= a1_last_q;
       a2_first_q <= (a1_beat_q == '0);
-      for (int lane = 0; lane < RATE_LANES; lane++) begin
-        a2_cost_q[lane] <= level_cost(a1_token_q[lane], a1_extra_q[lane]);
-      end
+      a2_cost_q  <= lane_cost;
     end
   end
 
