@@ -341,6 +341,8 @@ table.
      - Cases
    * - model_search_mandelbrot
      - 642x358, exhaustive, qindex 40, 100 and 180
+   * - model_search_tiles
+     - 642x358 with two tile columns, exhaustive
    * - model_search_odd_130x70, model_search_odd_18x34
      - Partial SBs and odd mi rows and columns, exhaustive
    * - model_search_ctrl

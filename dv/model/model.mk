@@ -110,6 +110,10 @@ TESTS_SCRIPT += model_search_mandelbrot
 model_search_mandelbrot_CMD := $(MODEL_TEST) model_search_mandelbrot mandelbrot 642x358 \
   fixed_part=0 qindex=40,100,180
 
+TESTS_SCRIPT += model_search_tiles
+model_search_tiles_CMD := $(MODEL_TEST) model_search_tiles testsrc2 642x358 \
+  fixed_part=0 qindex=100 tile_cols_log2=1
+
 TESTS_SCRIPT += model_search_odd_130x70
 model_search_odd_130x70_CMD := $(MODEL_TEST) model_search_odd_130x70 smptebars 130x70 \
   fixed_part=0 qindex=60,200
