@@ -38,8 +38,8 @@ The following table lists the failing tests and the targets that the block misse
        ``dv/mutants/open_survivors.txt``. Most change reset or default values that are reloaded before
        use, and no equivalence proof has been run for them.
    * - Top-level partition search tests (``top_search_*``)
-     - The RTL codes the fixed partition only, and the top-level testbench has no key for SEARCH_CTRL
-       (descriptor word 44), so each test stops at its description. The model side runs.
+     - The RTL codes the fixed partition only, so the streams of these tests differ from the model's.
+       The model side runs and its streams decode.
    * - Boolean coder proof, cover task
      - The proof in which a decoder in the harness recovers every bin passes at depth 12, but 12 cycles
        do not reach a carry through a run of 0xFF bytes, so its cover fails. The carry itself is proved
