@@ -419,15 +419,15 @@ The results are given in the following table (rates in kbit/s, rates for
      - testsrc2
      - CBR
      - 1,000
-     - 999 (-0.07%)
+     - 1,002 (+0.20%)
      - 0
      - 0
-     - 120 to 188
+     - 120 to 187
    * - 640x360
      - testsrc2
      - CBR
      - 2,000
-     - 1,998 (-0.08%)
+     - 1,999 (-0.03%)
      - 0
      - 0
      - 120 to 154
@@ -435,15 +435,15 @@ The results are given in the following table (rates in kbit/s, rates for
      - testsrc2
      - CBR
      - 4,000
-     - 3,969 (-0.78%)
+     - 3,999 (-0.02%)
      - 0
      - 0
-     - 94 to 120
+     - 96 to 120
    * - 640x360
      - testsrc2
      - Capped VBR
      - 2,000
-     - 1,998 (-0.08%)
+     - 1,999 (-0.03%)
      - 0
      - 0
      - 120 to 154
@@ -451,105 +451,102 @@ The results are given in the following table (rates in kbit/s, rates for
      - pan
      - CBR
      - 1,000
-     - 1,050 (+4.96%)
+     - 1,006 (+0.63%)
      - 0
      - 0
-     - 120 to 210
+     - 120 to 191
    * - 640x360
      - pan
      - CBR
      - 2,000
-     - 2,130 (+6.51%)
-     - 6
+     - 2,001 (+0.04%)
      - 0
-     - 92 to 188
+     - 0
+     - 120 to 158
    * - 640x360
      - pan
      - CBR
      - 4,000
-     - 4,326 (+8.16%)
-     - 5
+     - 3,985 (-0.37%)
      - 0
-     - 76 to 162
+     - 0
+     - 120 to 138
    * - 640x360
      - pan
      - Capped VBR
      - 2,000
-     - 2,708 (+35.38%)
+     - 2,001 (+0.04%)
      - 0
      - 0
-     - 92 to 192
+     - 120 to 158
    * - 1280x720
      - testsrc2
      - CBR
      - 4,000
-     - 3,995 (-0.13%)
+     - 4,004 (+0.11%)
+     - 0
+     - 0
+     - 120 to 161
+   * - 1280x720
+     - testsrc2
+     - CBR
+     - 8,000
+     - 7,952 (-0.60%)
+     - 0
+     - 0
+     - 116 to 125
+   * - 1280x720
+     - testsrc2
+     - CBR
+     - 16,000
+     - 16,021 (+0.13%)
+     - 0
+     - 0
+     - 36 to 120
+   * - 1280x720
+     - testsrc2
+     - Capped VBR
+     - 8,000
+     - 7,952 (-0.60%)
+     - 0
+     - 0
+     - 116 to 125
+   * - 1280x720
+     - pan
+     - CBR
+     - 4,000
+     - 4,161 (+4.02%)
      - 0
      - 0
      - 120 to 162
    * - 1280x720
-     - testsrc2
-     - CBR
-     - 8,000
-     - 7,936 (-0.81%)
-     - 0
-     - 0
-     - 116 to 126
-   * - 1280x720
-     - testsrc2
-     - CBR
-     - 16,000
-     - 15,863 (-0.86%)
-     - 0
-     - 0
-     - 42 to 120
-   * - 1280x720
-     - testsrc2
-     - Capped VBR
-     - 8,000
-     - 7,936 (-0.81%)
-     - 0
-     - 0
-     - 116 to 126
-   * - 1280x720
-     - pan
-     - CBR
-     - 4,000
-     - 4,356 (+8.89%)
-     - 15
-     - 0
-     - 62 to 222
-   * - 1280x720
      - pan
      - CBR
      - 8,000
-     - 9,076 (+13.46%)
-     - 21
+     - 8,010 (+0.12%)
      - 0
-     - 32 to 190
+     - 0
+     - 120 to 144
    * - 1280x720
      - pan
      - CBR
      - 16,000
-     - 18,343 (+14.65%)
-     - 14
+     - 15,975 (-0.16%)
      - 0
-     - 68 to 160
+     - 0
+     - 120 to 129
    * - 1280x720
      - pan
      - Capped VBR
      - 8,000
-     - 13,167 (+64.59%)
-     - 14
+     - 8,010 (+0.12%)
      - 0
-     - 40 to 192
+     - 0
+     - 120 to 144
 
-The testsrc2 runs meet the target at every rate. Every pan run but CBR at
-1,000 kbit/s at 640x360 misses it. On the pan the bits double in about 17
-qindex steps, against the 32 steps of the rate model (Rate Control Unit,
-section 3.2), and the qindex of each frame follows the reference two frames
-back, so the qindex oscillates with growing amplitude. CBR then drops the
-largest frames and still overshoots, and capped VBR, whose bucket drains at
-the peak rate, overshoots by a third at 640x360 and by two thirds at
-1280x720. The known issues document lists the miss.
+Every run meets the target, with no drop and no overflow. The first
+record of these figures, with the rate model's former gain of two qindex
+steps per 1/16 octave, missed the target on the pan in seven of eight runs,
+because the qindex oscillated. The gain was halved in the Rate Control
+Unit, section 3.2.
 
