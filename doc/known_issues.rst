@@ -20,58 +20,45 @@ The following table lists the failing tests and the targets that the block misse
 
    * - Item
      - Reason
+   * - ``top_seq_tiles_642``, a hang
+     - Two 642x358 frames in two tile columns in flight at once never end: every AXI transaction is
+       answered, no status record is pushed and the testbench's cycle watchdog fires. The test failed
+       once the probability engine's frame end was merged. Single frames of that size and sequences of
+       64x64 and 128x128 frames pass. The cause has not been found.
+   * - Top-level partition search tests (``top_search_*``)
+     - The RTL codes the fixed partition only, so the streams of these tests differ from the model's,
+       which searches. The model side runs and its streams decode.
    * - Stage M throughput with fixed 4x4 blocks
-     - Mode decision waits for each 4x4 transform block's reconstruction before predicting the next,
-       so the transform unit's 20-cycle short path sets the pace: 11,044 cycles per SB in
-       so the transform unit's 22-cycle short path sets the pace: 11,620 cycles per SB in
-       ``md_tq_p4_128x128`` against the stage's 8,000 mean. Larger fixed sizes are within budget.
-   * - Clock of 600 MHz (1,667 ps) in the transform unit
-     - ``make synth`` meets the period register to register in every unit but wv_md, which misses it by
-       532 ps in the transform unit (second attempt). The short path (4x4 and 8x8) still forms the
-       products of a multiply step and their sum in one stage (-532 ps, row inverse), and the long path's
-       inverse add steps miss by 492 ps. The paths are listed in the synthesis document.
-   * - Clock of 600 MHz from unit inputs in wv_bsw
+     - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
+       next, so the transform unit's short path sets the pace, and each sub-block adds its rate and
+       distortion choice (five cycles): 12,453 cycles per SB in ``md_tq_p4_128x128`` against the stage's
+       8,000 mean and 12,000 bound. Larger fixed sizes are within budget.
+   * - Clock of 600 MHz (1,667 ps) in the transform unit, after two attempts
+     - ``make synth`` meets the period register to register in every unit but wv_md, whose best figure
+       is -532 ps, all of it in the transform unit. The short path (4x4 and 8x8) still forms the products
+       of a multiply step and their sum in one stage (-532 ps, row inverse), and the long path's inverse
+       add steps miss by 492 ps. The paths are listed in the synthesis document.
+   * - Clock of 600 MHz in wv_bsw
      - The input ``fctl_bsw_wr_cfg_i`` reaches the boolean coder's range register with -93 ps under the
-       port budget of the top (500 ps). Its register paths meet the period with 69 ps to spare.
+       port budget of the top (500 ps), and the register paths met the period by 69 ps with the synthesis
+       margin. A run of the writer after its FIFO and staging-base changes, at the full period without the
+       margin, missed by 133 ps in the boolean coder's range loop and by up to 65 ps from the frame
+       configuration into the tile mover. The writer has not been run again with the margin.
    * - Synthesis of the whole top
      - The run of ``wv_venc_top`` has given no result. It was stopped after 18 minutes at about 13 GB,
        because the shared build machine ran short of memory (synthesis document, section 3.3). wv_md
        alone took about 40 minutes and 14 GB.
-     - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
-       next, so the transform unit's short path (21 cycles) sets the pace, and each sub-block adds its
-       rate and distortion choice (five cycles): 12,453 cycles per SB in ``md_tq_p4_128x128`` against
-       the stage's 8,000 mean and 12,000 bound. Larger fixed sizes are within budget.
-   * - Clock of 600 MHz (1,667 ps) in trial synthesis, first attempt
-     - ``make synth`` misses the period register to register in wv_md with wv_tq (-283 ps, forward
-       column pass product to partial sum), wv_lf (-197 ps, filter lane), wv_ie (-164 ps, SATD adder
-       tree), wv_tok (-32 ps) and wv_mem (-14 ps). wv_bsw had
-       no result before its FIFO change, and the whole top did not finish in 15 minutes. The paths are
-       listed in the synthesis document and must be fixed in the RTL.
-       tree), wv_tok (-32 ps) and wv_mem (-14 ps), and from unit inputs in wv_ctrl (-20 ps). wv_bsw
-       (104,546 cells) misses by 133 ps register to register in the boolean coder's range loop, and
-       by up to 65 ps from the frame configuration inputs into the tile mover. The whole top did not finish in 15 minutes. The paths are listed in the
-       synthesis document and must be fixed in the RTL.
+   * - Coefficient rate timing
+     - Trial synthesis of wv_tq_rate alone (make target ``build/syn/wv_tq_rate/run.json``, which
+       ``make synth`` does not run) missed 1,667 ps by 3 ps on the end of block of a beat into the ready
+       queue. Registering it a cycle earlier would close it at one cycle of 4x4 latency.
    * - Layout of a unit with macros
      - The layout trial of wv_prob left 3,220 router violations against the macro power pins. Only the
        constant-QP wv_rc has been routed clean, and the bucket rate control has not been laid out.
    * - Mutants without a killing test
-     - Eight rows of the mutant table survive, each listed with its reason in
-       ``dv/mutants/open_survivors.txt``. Most change reset or default values that are reloaded before
-       use, and no equivalence proof has been run for them.
-   * - ``top_seq_tiles_642``
-     - With the probability engine's frame end merged, two 642x358 frames in two tile columns in flight
-       at once never end: every AXI transaction is answered, no record is pushed and the watchdog
-       fires. Single frames of that size and sequences of 64x64 and 128x128 frames pass.
-   * - Bitrate within 5% of target over 90 frames
-     - ``make rc-figures`` on the model meets the target on testsrc2 at 640x360 and 1280x720 in CBR at
-       three rates and in capped VBR, and misses it on a textured pan in seven of eight runs (+6.5% to
-       +14.7% in CBR with drops, +35% and +65% in capped VBR). The qindex oscillates because the pan's
-       bits double in about 17 qindex steps against the rate model's 32, with a reference two frames
-       back. The streams hold only key and hidden intra-only frames, because inter frames are not
-       built. The figures are in the model document, section 5.
-   * - Top-level partition search tests (``top_search_*``)
-     - The RTL codes the fixed partition only, so the streams of these tests differ from the model's.
-       The model side runs and its streams decode.
+     - The rows of the mutant table listed in ``dv/mutants/open_survivors.txt`` survive, each with its
+       reason. Most change reset or default values that are reloaded before use, and no equivalence
+       proof has been run for them.
    * - Boolean coder proof, cover task
      - The proof in which a decoder in the harness recovers every bin passes at depth 12, but 12 cycles
        do not reach a carry through a run of 0xFF bytes, so its cover fails. The carry itself is proved
@@ -88,33 +75,25 @@ The following features of the requirements are not built yet.
 
    * - Feature
      - State
-   * - Inter frames, motion estimation and the window fills
-     - The memory engine has the window and MV field clients and their IDs, tied off at the top.
    * - Partition search, HORZ and VERT, sub-8x8 shapes, pruning, the budget guard
      - Specified in the mode decision unit document (sections 3 to 9, SEARCH_CTRL in the interface
-       specification) but not built. Mode decision codes the descriptor's fixed partition only, and a
-       descriptor with fixed_part 0 is coded as fixed 4x4 blocks. The chain scheduler and the sub-8x8
-       lanes of section 18.1 are not built either.
-   * - Backward adaptation and compressed-header updates
-     - Counts are kept by the tokenizer and not read. Frames must use refresh_frame_context 0 or
-       frame_parallel_decoding_mode 1.
-   * - ROI segmentation
-     - The ROI_EN parameter removes registers only. Segment ids are always 0.
+       specification) and modelled, but not built in the RTL. Mode decision codes the descriptor's fixed
+       partition only, and a descriptor with fixed_part 0 is coded as fixed 4x4 blocks. The chain
+       scheduler and the sub-8x8 lanes of the unit document are not built either. The design review rows
+       R1-3, R1-4, R3-1, R3-2 and S-4 are therefore not covered by a test.
+   * - Inter frames, motion estimation and the window fills
+     - The memory engine has the window and MV field clients and their IDs, tied off at the top.
    * - References of the layer pattern
      - Layers, phases, per-layer buckets and forced error resilience reach the top level through
        intra-only frames (``top_seq_vbr_layers_64``). Inter frames are not built, so the references
        that a PATTERN word gives are exercised only in the control unit's testbench.
-   * - Intra-only frames
-     - The frame controller resolves them, but the datapath codes keyframes only.
    * - Adaptation of inter-frame probabilities
      - The frame end adapts the skip, mode, reference, partition and motion vector probabilities of
        inter frames, but only the unit test prob_adapt exercises it, because inter frames are not
        coded and the tokenizer does not count their symbols yet.
-   * - CBR and VBR rate control, drops
-     - Rate control runs constant QP. The bucket ports exist.
-   * - Temporal layers and ROI segmentation
-     - The TLAYER_EN and ROI_EN parameters remove registers only. The layer and keyframe-overflow rules
-       are in the interface specification. Segment ids are always 0.
+   * - ROI segmentation
+     - The ROI_EN parameter removes registers only. Segment ids are always 0, and the segmentation tree
+       probabilities are not derived.
    * - Line and branch coverage, make synth and make pnr in CI
      - Coverage has not been measured. Synthesis figures are in the synthesis document where they were
        measured.
@@ -137,20 +116,24 @@ The following weaknesses were found by the unit designers, the verifiers or the 
        so they need a change of the transform document and the model together.
    * - Synthesis margin
      - Synthesis aims at 85% of the period, because its own estimate and the netlist's timing report
-       differed by up to about 200 ps. The margin costs area (wv_lf grew by 3.5%).
+       differed by up to about 200 ps. The margin costs area (wv_lf grew by 3.5%). The wv_ctrl and wv_rc
+       figures were taken at the full period.
    * - Tokenizer walk timing
      - The path ``u_walk.walk_c_q`` to ``u_walk.a_q`` missed the period by 32 ps without the synthesis
        margin and meets it by 249 ps with it. Its RTL was not changed.
    * - Mode decision neighbour gather
      - The gather of neighbour pixels is a 64-way byte select from the command into the predictor's
-       input register. It has not been timed.
+       input register. It has not been timed on its own.
    * - Mode decision unit reference
-     - The unit test reference (md_ref.cc) models the fixed-partition mode only, and its cost table and
-       stand-in rate are made up for the test. The search has no unit test.
-   * - Mode decision first tier
-     - The search ranks modes by the intra estimation costs, which are open loop on source pixels and
-       exist only for square blocks. Rectangles and sub-8x8 shapes estimate a missing mode with the
-       third candidate's cost. Whether this meets the search-quality target has not been measured.
+     - The unit test reference (md_ref.cc) was written by the designer of the unit and models the
+       fixed-partition mode only, and its cost table and stand-in rate are made up for the test. The
+       top-level tests compare against the encoder model, which was written from the documents only.
+   * - Search quality measured on the model only
+     - ``make search-quality`` runs the model's pruned search against its exhaustive search, with a worst
+       excess of 1.66% at SEARCH_CTRL 0x4E200003. The first tier ranks modes by the open-loop intra
+       estimation costs, and rectangles and sub-8x8 shapes estimate a missing mode with the third
+       candidate's cost. The guard's units have not been related to real cycles, because the search
+       engine is not built.
    * - Loop filter levels
      - Each lane takes its level from the filter entry that the decoder reads, which matches the decoder
        while all blocks share one level. Per-block levels are not tested.
@@ -160,20 +143,15 @@ The following weaknesses were found by the unit designers, the verifiers or the 
        bits) does not follow qindex.
    * - Intra estimation storage
      - Two 16x64 luma column stores are flop arrays.
-   * - Independence of unit references
-     - The mode decision unit test reference and the inverse-transform reference were written by the
-       designers of those units. The top-level tests compare against the encoder model, which was
-       written from the documents only.
+   * - Inverse transform reference
+     - The inverse-transform reference of the transform unit test was written by the designer of that
+       unit. The top-level tests compare against the encoder model and the decoder.
    * - Formal depths
      - The command queue order proof is bounded at 32 cycles and does not reach a full queue. The
        shadow port proof covers one frame. The AXI progress bound is combined from two proofs.
-   * - Coefficient rate size and timing
-     - Trial synthesis of wv_tq_rate alone at the slow corner gave 205,882 cells, 41,216 of them
-       registers (the four scan-ordered token stores and two slices of components), and 28,620 um2.
-       Its worst register path, the end of block of a beat into the ready queue, missed 1,667 ps by
-       3 ps with ideal clocks (met by 30 ps in the estimate with clock tree). Registering the end of
-       block a cycle earlier would close it at one cycle of 4x4 latency. The figures come from the
-       make target ``build/syn/wv_tq_rate/run.json``, which ``make synth`` does not run.
+   * - Coefficient rate size
+     - Trial synthesis of wv_tq_rate alone gave 205,882 cells, 41,216 of them registers (the four
+       scan-ordered token stores and two slices of components), and 28,620 square micrometres.
    * - Coefficient rate slices
      - Two slices of components are held. A block whose slice is not held waits nine cycles for a
        load, so a stream that changes among three or more slices block by block runs below the unit's
@@ -181,16 +159,20 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Cost table memory
      - The coefficient components take 96 words of 1,188 bits (about 14 KB) in macros, above the share
        the memory inventory of the architecture left for cost tables.
+   * - Cost table references
+     - The unit references of the cost tables take their keyframe and Pareto tables from the same
+       typed-in source as the RTL.
    * - Scan tables held twice
      - The transform unit and the tokenizer each carry their own generated copy of the VP9 scan tables.
        One shared package would serve both.
    * - Rate-control accuracy
-     - ``make rc-figures`` meets the 5 percent target on every run (Rate Control Unit, section 8.4), but
-       with keyframes and hidden intra-only frames only. The rate model of 16 qindex steps per doubling
-       of bits and the keyframe class step of 32 have not been tried on inter frames.
+     - ``make rc-figures`` measures the bitrate over 90 frames on the model, with keyframes and hidden
+       intra-only frames only. The rate model of 16 qindex steps per doubling of bits and the keyframe
+       class step of 32 have not been tried on inter frames.
    * - Rate-control grant latency
-     - A bucket-mode grant took up to 124 cycles in E_RC in ``rc_random``, on the serial part of every
-       frame.
+     - A bucket-mode grant took up to 124 cycles in ``rc_random``, on the serial part of every frame.
+   * - Loop filter content thresholds
+     - No test aims at the exact boundaries of the thresholds of the loop filter level's content rule.
    * - Delta update choice
      - The gain of an update counts only the binary branch costs of each coefficient node, not the
        token tree below node 2 that shares its probability, and the new probability is always the
@@ -201,14 +183,12 @@ The following weaknesses were found by the unit designers, the verifiers or the 
        designer of the probability engine. The top-level tests compare with the encoder model.
    * - Frame-end time
      - The frame end reads one probability a cycle in two passes, 4,457 cycles per frame in
-       prob_adapt, which count against the 30,000-cycle serial remainder of a frame.
+       prob_adapt, and the cost tables take 839 cycles of setup. Both count against the 30,000-cycle
+       serial remainder of a frame.
    * - Adaptation seen by the decoder
      - Key and intra-only frames reset or load contexts that only hidden intra-only frames use, so
        ffmpeg's output never depends on an adapted context yet. Adaptation is checked against the
        encoder model and the unit reference, both written from the unit document.
-   * - Simulator crash
-     - One run with memory tracing ended in a crash of the simulator's foreign code. It was not
-       reproduced.
    * - Contexts 1 to 3 and the update factor after a keyframe
      - Key and intra-only frames load, adapt and save context 0 only, and adapt with the factor 112,
        so the frame sequences never load or refresh contexts 1 to 3 and never show the effect of the
@@ -220,3 +200,10 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - The random descriptor sequences of the top-level tests are drawn by bash's RANDOM from a fixed
        seed, so another bash version can draw other sequences. Each run prints the seed and keeps its
        description in the test's output folder.
+   * - Verilator rebuilds
+     - ``make test-verilator`` reuses a built simulation binary when a source or model file changes
+       after the build, because its build rule depends only on the binary. ``make clean`` is needed
+       after a change.
+   * - Simulator crash
+     - One run with memory tracing ended in a crash of the simulator's foreign code. It was not
+       reproduced.
