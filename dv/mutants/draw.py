@@ -3,7 +3,8 @@
 # draw.py : draw mutant lines across the units and pick their faults
 # =============================================================================
 """Appends rows to table.tsv. Rows already in the table are kept as they are;
-later draws only add rows. Lines are drawn with shuf from a fixed seed."""
+later draws only add rows. Lines are drawn with shuf from a fixed seed. File
+arguments after the count and the seed restrict a draw to those files."""
 
 import re
 import subprocess
@@ -38,10 +39,12 @@ OPERATORS = [
 HEADER = "id\tunit\tkind\tfile\tline\told\tnew\ttest\n"
 
 
-def candidate_lines():
+def candidate_lines(only):
     rows = []
     for unit in UNITS:
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+            if only and str(path.relative_to(ROOT)) not in only:
+                continue
             text = path.read_text().splitlines()
             for number, line in enumerate(text, 1):
                 code = line.split("//")[0]
@@ -85,13 +88,14 @@ def mutate(line):
 def main():
     count = int(sys.argv[1]) if len(sys.argv) > 1 else 30
     seed = sys.argv[2] if len(sys.argv) > 2 else "wompoo"
+    only = set(sys.argv[3:])
     existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
     taken = {(row.split("\t")[3], row.split("\t")[4]) for row in existing}
-    rows = [row for row in candidate_lines() if (row[2], str(row[3])) not in taken]
+    rows = [row for row in candidate_lines(only) if (row[2], str(row[3])) not in taken]
     control = [row for row in rows if row[1] == "control"]
     data = [row for row in rows if row[1] == "data"]
     picked = shuf(control, count // 2, seed) + shuf(data, count - count // 2, seed)
-    next_id = len(existing) + 1
+    next_id = max((int(row.split("\t")[0][1:]) for row in existing), default=0) + 1
     with TABLE.open("a") as table:
         if not existing:
             table.write(HEADER)
