@@ -76,7 +76,16 @@ module tb_prob_adapt;
       .bsw_prob_upd_en_i     (upd_en),
       .bsw_prob_upd_addr_i   (upd_addr),
       .prob_bsw_upd_data_o   (upd_data),
-      .prob_bsw_upd_tx_o     (upd_tx)
+      .prob_bsw_upd_tx_o     (upd_tx),
+      .md_prob_cost_en_i     (1'b0),
+      .md_prob_cost_addr_i   ('0),
+      .prob_md_cost_o        (),
+      .ie_prob_cost_en_i     (1'b0),
+      .ie_prob_cost_addr_i   ('0),
+      .prob_ie_cost_o        (),
+      .tq_prob_cost_en_i     (1'b0),
+      .tq_prob_cost_addr_i   ('0),
+      .prob_tq_cost_o        ()
   );
 
   initial clk = 1'b0;
