@@ -716,8 +716,9 @@ without a bound (abc pdr) that the saved contexts change only in the cycle
 after a commit and that no pool write reaches a slot a saved or pending
 context holds. The frame-end pipeline takes part in the proof as built, with
 its counts, the working-set bytes and its divider result free, so every
-pool write of the frame end is covered. It passes on this version (17
-seconds).
+pool write of the frame end is covered. The cost tables take part too,
+with their RAM data cut free. It passes on this version
+(``make formal-prob``).
 
 The reference of prob_adapt was written by the designer of the unit. The
 top-level tests compare the same frame end with the encoder model, which
