@@ -87,7 +87,7 @@ is built.
      - high
      - Independent chains interleaved on the transform unit, short path for 4x4 and 8x8.
      - not yet covered (partition search RTL not built). The fixed 4x4 partition, which is latency-bound in
-       the same way, measures 12,453 cycles per SB in md_tq_p4_128x128.
+       the same way, measures 12,837 cycles per SB in md_tq_p4_128x128.
    * - R3-3
      - One interpolation engine cannot serve both sub-pel refinement and prediction.
      - high

@@ -31,7 +31,7 @@ The following table lists the failing tests and the targets that the block misse
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
        next, so the transform unit's short path sets the pace, and each sub-block adds its rate and
-       distortion choice (five cycles): 12,453 cycles per SB in ``md_tq_p4_128x128`` against the stage's
+       distortion choice (five cycles): 12,837 cycles per SB in ``md_tq_p4_128x128`` against the stage's
        8,000 mean and 12,000 bound. Larger fixed sizes are within budget.
    * - Clock of 600 MHz (1,667 ps) in the transform unit, after two attempts
      - ``make synth`` meets the period register to register in every unit but wv_md, whose best figure

@@ -719,11 +719,11 @@ for stage M is a mean of 8,000 cycles per SB with no SB above 12,000.
 Fixed size  Transform stand-in, mean per SB        wv_tq, mean per SB
             (make test, md_p<size>_128x128)        (make test, md_tq_p<size>_128x128)
 ==========  =====================================  =====================================
-64x64       2,233                                  6,626
-32x32       2,163                                  3,253
-16x16       2,130                                  4,325
-8x8         4,081                                  5,861
-4x4         8,275                                  12,453
+64x64       2,233                                  6,914
+32x32       2,163                                  3,349
+16x16       2,131                                  4,709
+8x8         4,081                                  5,989
+4x4         8,275                                  12,837
 ==========  =====================================  =====================================
 
 The fixed partition of 4x4 misses both the mean budget and the 12,000 cycle

@@ -464,15 +464,14 @@ mean of 8,000 cycles per SB with no SB above 12,000.
 ==========  ================
 Fixed size  Cycles per SB
 ==========  ================
-64x64       6,613
-32x32       3,236
-16x16       4,260
-8x8         5,668
-4x4         11,620
+64x64       6,914
+32x32       3,349
+16x16       4,709
+8x8         5,989
+4x4         12,837
 ==========  ================
 
-The 4x4 partition still misses the mean budget, because each of the four
-sub-blocks of a BLOCK_4X4 waits for the reconstruction of the one before. The
-wait for the rate adds two cycles to every 4x4 result, which makes most of
-the difference from the figures without the rate (10,980 for 4x4 and 5,540
-for 8x8).
+The 4x4 partition misses the mean budget and the 12,000 cycle bound, because
+each of the four sub-blocks of a BLOCK_4X4 waits for the reconstruction and
+the rate of the one before, and mode decision then makes its rate and
+distortion choice (Partition and Mode Decision Unit document, section 10).
