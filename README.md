@@ -31,24 +31,30 @@ master, an AXI4-Lite register slave and one interrupt line.
 
 What the RTL does now:
 
-- Keyframes of 16x16 to 4096x2304 (even sizes), coded with a fixed partition chosen in the descriptor
-  (64x64, 32x32, 16x16, 8x8 or 4x4 blocks), all ten intra modes chosen closed loop from three intra
-  estimation candidates per block, forward DCT and ADST with a rounding-deadzone quantizer, the
-  decoder's exact inverse, the VP9 loop filter, tokens with their contexts, and one to eight tile columns
-  coded on two boolean coders.
+- Keyframes of 16x16 to 4096x2304 (even sizes) and hidden intra-only frames, coded with a fixed partition
+  chosen in the descriptor (64x64, 32x32, 16x16, 8x8 or 4x4 blocks). All ten intra modes are chosen
+  closed loop from three intra estimation candidates per block by distortion plus lambda times rate,
+  with mode, skip and coefficient rates read from bit-cost tables that are built from the frame's
+  probabilities at setup. Forward DCT and ADST with a rounding-deadzone quantizer, the decoder's exact
+  inverse, the VP9 loop filter, tokens with their contexts, and one to eight tile columns coded on two
+  boolean coders.
+- Probability life cycle: compressed-header updates of the coefficient and skip probabilities chosen
+  by bit savings from the frame's counts, backward adaptation of the coefficient probabilities, and four
+  saved contexts with the keyframe, intra-only and error-resilient reset rules, written only when a frame
+  commits.
 - Frame control: an eight-descriptor queue, shadowed configuration, two frames in flight, ten recon
   buffers, committed reference and context state, abort, flush, keyframe requests, bus-error halt,
   configuration checks, a status FIFO and an interrupt.
 - Rate control: constant QP, and CBR and capped VBR over per-layer leaky buckets with drops, the
-  restart of the frame behind a drop, temporal-layer pattern sequencing with forced error resilience
-  and a content-adjusted loop filter level. Keyframe and intra-only sequences match the model at the
-  top level (`top_seq_cbr_64`, `top_seq_vbr_layers_64`). TLAYER_EN=0 removes the layer logic. The
-  pattern's inter references wait for inter frames.
+  restart of the frame behind a drop, the keyframe overflow rule, temporal-layer pattern sequencing
+  with forced error resilience, and a loop filter level chosen per frame from qindex and content.
+  TLAYER_EN=0 removes the layer logic.
 
-Not built yet: inter frames and motion estimation, partition search and the budget guard, backward
-adaptation and compressed-header updates, and ROI segmentation (the build parameter ROI_EN exists and
-reduces the register file only). The full list, with reasons, is in the known issues document
-(`doc/known_issues.rst`).
+Not built yet: the partition search (specified in the mode decision unit document and modelled, but a
+descriptor with fixed_part 0 is coded as fixed 4x4 blocks), inter frames and motion estimation, and ROI
+segmentation (the build parameter ROI_EN reduces the register file only). The adaptation of the
+inter-frame probabilities is built but exercised only by its unit test. The full list, with reasons, is
+in the known issues document (`doc/known_issues.rst`).
 
 ## Repository
 
@@ -85,23 +91,34 @@ are divided by the frame's superblocks. Figures come from `make test` (the top-l
 
 | Test | Frame | Partition, qindex | Cycles per SB | PSNR (dB) |
 |---|---|---|---|---|
-| top_kf_642_p2_q180 | 642x358 testsrc2, 66 SBs | 32x32, 180 | 4,656 | 33.7 |
-| top_kf_642_p3_q100 | 642x358 mandelbrot, 66 SBs | 16x16, 100 | 6,788 | 43.1 |
-| top_kf_642_tiles_p4_q40 | 642x358 smptebars, two tile columns | 8x8, 40 | 5,394 | 63.7 |
-| top_kf_128_p5_q100 | 128x128 mandelbrot, 4 SBs | 4x4, 100 | 20,648 | 40.7 |
+| top_kf_642_p2_q180 | 642x358 testsrc2, 66 SBs | 32x32, 180 | 4,708 | 33.6 |
+| top_kf_642_p3_q100 | 642x358 mandelbrot, 66 SBs | 16x16, 100 | 6,790 | 42.6 |
+| top_kf_642_tiles_p4_q40 | 642x358 smptebars, two tile columns | 8x8, 40 | 5,755 | 60.5 |
+| top_kf_128_p5_q100 | 128x128 mandelbrot, 4 SBs | 4x4, 100 | 22,757 | 39.4 |
 
 The requirement's throughput target (a mean of at most 9,000 cycles per SB and none above 12,000) is met
-by the 642x358 runs, whose longest interval between source fetches of consecutive SBs was 7,539 cycles.
+by the 642x358 runs, whose longest interval between source fetches of consecutive SBs was 7,925 cycles.
 The 128x128 frames have too few SBs to hide the frame setup and write phase, so they are not held to it.
-Mode decision alone measures 11,044 cycles per SB with fixed 4x4 blocks (`md_tq_p4_128x128`), above the
-stage's 8,000 mean. Search quality and rate control cannot be measured yet, because partition search and
-the bucket modes are not built.
+Mode decision alone measures 12,837 cycles per SB with fixed 4x4 blocks (`md_tq_p4_128x128`), above the
+stage's 8,000 mean and its 12,000 bound. These runs use fixed partitions, so the throughput with the
+partition search is not known.
+
+Frame sequences with compressed-header updates, adaptation, intra-only frames, drops, aborts in each
+phase and CBR and capped VBR (`top_seq_*`) match the model byte for byte and decode in ffmpeg. An abort
+under memory latencies of 600 to 1,000 cycles reached idle in about 1,020 cycles (`top_seq_abort_busy_128`),
+within the specification's 3,000.
+
+The bitrate over 90 frames (`make rc-figures`, on the model, figures in `doc/verification/model.rst`) is
+within 5% of the target in all 16 runs (-0.6% to +4.0%), at 640x360 and 1280x720, on testsrc2 and a
+textured pan, CBR at three rates and capped VBR, with no drops and no bucket overflow. Those streams hold
+keyframes and hidden intra-only frames only, because inter frames are not built.
+
+The search-quality target is measured on the model only (`make search-quality`): the pruned search's
+total cost is at most 1.66% above the exhaustive search's at SEARCH_CTRL 0x4E200003, on four clips at
+640x360 and 1280x720 and qindex 40, 100 and 180. The RTL does not search yet.
 
 Synthesis of each unit at the slow corner (`make synth`, figures in `syn/README.rst`) meets 1,667 ps
 register to register in every unit but mode decision, whose transform unit misses it by 532 ps. Timing is
 not closed, and the whole top has not been synthesized to the end. The known issues document lists each
 miss.
 
-The SymbiYosys proofs (`make formal`, not in CI) and their depths are in `doc/verification/formal.rst`.
-`make mutants` runs the 30 rows of `dv/mutants/table.tsv`: 22 are caught and 8 survive, listed with their
-reasons in `dv/mutants/open_survivors.txt`.
