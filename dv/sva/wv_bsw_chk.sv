@@ -4,31 +4,35 @@
 
 module wv_bsw_chk
   import wv_pkg::*;
+  import wv_bsw_pkg::CODERS;
 (
-    input logic          clk_i,
-    input logic          rst_ni,
-    input logic          fctl_bsw_stop_i,
-    input logic          fctl_bsw_start_i,
-    input logic          bsw_fctl_done_o,
-    input logic          bsw_fctl_overflow_o,
-    input logic          bsw_mem_sym_rd_cmd_valid_o,
-    input logic          mem_bsw_sym_rd_cmd_ready_i,
-    input wv_dma_cmd_t   bsw_mem_sym_rd_cmd_o,
-    input logic          bsw_mem_stg_rd_cmd_valid_o,
-    input logic          mem_bsw_stg_rd_cmd_ready_i,
-    input wv_dma_cmd_t   bsw_mem_stg_rd_cmd_o,
-    input logic          bsw_mem_stg_wr_cmd_valid_o,
-    input logic          mem_bsw_stg_wr_cmd_ready_i,
-    input wv_dma_cmd_t   bsw_mem_stg_wr_cmd_o,
-    input logic          bsw_mem_stg_wr_valid_o,
-    input logic          mem_bsw_stg_wr_ready_i,
-    input wv_dma_wdata_t bsw_mem_stg_wr_data_o,
-    input logic          bsw_mem_bs_wr_cmd_valid_o,
-    input logic          mem_bsw_bs_wr_cmd_ready_i,
-    input wv_dma_cmd_t   bsw_mem_bs_wr_cmd_o,
-    input logic          bsw_mem_bs_wr_valid_o,
-    input logic          mem_bsw_bs_wr_ready_i,
-    input wv_dma_wdata_t bsw_mem_bs_wr_data_o
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             fctl_bsw_stop_i,
+    input logic                             fctl_bsw_start_i,
+    input logic                             bsw_fctl_done_o,
+    input logic                             bsw_fctl_overflow_o,
+    input logic                             bsw_mem_sym_rd_cmd_valid_o,
+    input logic                             mem_bsw_sym_rd_cmd_ready_i,
+    input wv_dma_cmd_t                      bsw_mem_sym_rd_cmd_o,
+    input logic                             bsw_mem_stg_rd_cmd_valid_o,
+    input logic                             mem_bsw_stg_rd_cmd_ready_i,
+    input wv_dma_cmd_t                      bsw_mem_stg_rd_cmd_o,
+    input logic                             bsw_mem_stg_wr_cmd_valid_o,
+    input logic                             mem_bsw_stg_wr_cmd_ready_i,
+    input wv_dma_cmd_t                      bsw_mem_stg_wr_cmd_o,
+    input logic                             bsw_mem_stg_wr_valid_o,
+    input logic                             mem_bsw_stg_wr_ready_i,
+    input wv_dma_wdata_t                    bsw_mem_stg_wr_data_o,
+    input logic                             bsw_mem_bs_wr_cmd_valid_o,
+    input logic                             mem_bsw_bs_wr_cmd_ready_i,
+    input wv_dma_cmd_t                      bsw_mem_bs_wr_cmd_o,
+    input logic                             bsw_mem_bs_wr_valid_o,
+    input logic                             mem_bsw_bs_wr_ready_i,
+    input wv_dma_wdata_t                    bsw_mem_bs_wr_data_o,
+    // Tile scheduler
+    input logic          [CODERS-1:0]       tile_start,
+    input logic          [CODERS-1:0][31:0] sym_beats
 );
 
   // Commands hold while they wait. The stop is sampled in the property,
@@ -122,6 +126,13 @@ module wv_bsw_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) bsw_fctl_overflow_o |-> frame_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(bsw_fctl_done_o && bsw_fctl_overflow_o));
   assert property (@(posedge clk_i) disable iff (!rst_ni) fctl_bsw_start_i |-> !frame_q);
+
+  // A tile handed to a coder has at least the beat of its end marker. With
+  // no beats the coder never sees the marker and the frame never ends.
+  for (genvar coder = 0; coder < CODERS; coder++) begin : g_tile_beats
+    assert property (@(posedge clk_i) disable iff (!rst_ni || fctl_bsw_stop_i)
+                     tile_start[coder] |-> sym_beats[coder] != '0);
+  end
 
 endmodule : wv_bsw_chk
 

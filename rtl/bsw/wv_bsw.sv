@@ -280,6 +280,7 @@ module wv_bsw
   logic                                          assign_coder;
   axi_addr_t [       CODERS-1:0]                 sym_base;
   logic      [       CODERS-1:0][          31:0] sym_beats;
+  logic      [MAX_TILE_COLS-1:0][          31:0] tile_beats_q;
   axi_addr_t [       CODERS-1:0]                 stg_base;
   axi_addr_t [MAX_TILE_COLS-1:0]                 tile_stg_addr;
   axi_addr_t                                     next_tile_base_q;
@@ -296,6 +297,10 @@ module wv_bsw
   // then formed from the frame configuration in the cycle it is used. The
   // staging bases settle one cycle after the start, and no tile is handed
   // out before.
+  //
+  // The beats of every tile are taken at the start too. The tokenizer clears
+  // them when the next frame's pipeline starts, which can come before a late
+  // tile is handed to a coder.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stg_origin_q     <= '0;
@@ -305,6 +310,7 @@ module wv_bsw
       out_base_q       <= '0;
       sym_region_q     <= '0;
       next_tile_base_q <= '0;
+      tile_beats_q     <= '0;
     end else if (fctl_bsw_start_i) begin
       stg_origin_q     <= cfg.stg_base;
       stg_half_q       <= cfg.stg_size >> 1;
@@ -312,6 +318,7 @@ module wv_bsw
       out_base_q       <= cfg.out_base;
       sym_region_q     <= cfg.sym_half_size >> cfg.tile_cols_log2;
       next_tile_base_q <= cfg.sym_base;
+      tile_beats_q     <= tok_bsw_tile_beats_i;
     end else begin
       if (!bases_ready_q) begin
         for (int coder = 0; coder < CODERS; coder++) begin
@@ -330,7 +337,7 @@ module wv_bsw
                                !half_busy_q[coder] &&
                                !((coder == 0) && chdr_active_q);
     assign sym_base[coder] = next_tile_base_q;
-    assign sym_beats[coder] = tok_bsw_tile_beats_i[TILE_IDX_W'(next_tile_q)];
+    assign sym_beats[coder] = tile_beats_q[TILE_IDX_W'(next_tile_q)];
   end
 
   for (genvar tile = 0; tile < MAX_TILE_COLS; tile++) begin : g_tile_addr

@@ -529,6 +529,9 @@ module tb_bsw_frame;
     coder_end[0].delete();
     coder_end[1].delete();
     pulse(bsw_start);
+    // The next frame's tokenizer clears its beat counts once its pipeline
+    // starts, which can be any time after the start.
+    tile_beats = '0;
     while (!bsw_done && !bsw_overflow) @(negedge clk);
     if (bsw_overflow) begin
       errors++;
