@@ -20,11 +20,6 @@ The following table lists the failing tests and the targets that the block misse
 
    * - Item
      - Reason
-   * - ``top_seq_tiles_642``, a hang
-     - Two 642x358 frames in two tile columns in flight at once never end: every AXI transaction is
-       answered, no status record is pushed and the testbench's cycle watchdog fires. The test failed
-       once the probability engine's frame end was merged. Single frames of that size and sequences of
-       64x64 and 128x128 frames pass. The cause has not been found.
    * - Top-level partition search tests (``top_search_*``)
      - The RTL codes the fixed partition only, so the streams of these tests differ from the model's,
        which searches. The model side runs and its streams decode.
