@@ -297,6 +297,10 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
        refresh, 10% backpressure: a keyframe and two intra-only frames with
        other partitions, so that the counts of both tiles and of the partial
        edge SBs meet in one frame end with a second frame in flight
+   * - top_seq_kf_642
+     - Two 642x358 keyframes in two tile columns at a fixed qindex of 120
+       without context refresh, so that the second frame's pipeline starts
+       while coder 0 still codes the first frame's compressed header
    * - top_seq_random_1, top_seq_random_2, top_seq_random_3
      - Twelve-frame sequences drawn by dv/tests/top/top_random_seq.sh from
        seeds 1 to 3: keyframe requests, intra-only frames with random

@@ -70,6 +70,7 @@ $(eval $(call top_test,seq_random_1,+test=frames +random_seed=1 +frames=12 +size
 $(eval $(call top_test,seq_random_2,+test=frames +random_seed=2 +frames=12 +size=64x64 +clip=mandelbrot +mem_bp=20 +mem_rd_lat_max=60 +watchdog=8000000))
 $(eval $(call top_test,seq_random_3,+test=frames +random_seed=3 +frames=12 +size=128x128 +clip=smptebars +mem_apply_at_b +mem_wr_lat_min=50 +mem_wr_lat_max=300 +watchdog=12000000))
 $(eval $(call top_test,seq_tiles_642,+test=frames +cfg=$(TOP_CFG)/seq_tiles_642.cfg +clip=mandelbrot +mem_bp=10 +watchdog=8000000))
+$(eval $(call top_test,seq_kf_642,+test=frames +cfg=$(TOP_CFG)/seq_kf_642.cfg +clip=mandelbrot +watchdog=3000000))
 # Partition search against the model and the decoder
 $(eval $(call top_test,search_64_q40,+test=encode +cfg=$(TOP_CFG)/search_64_q40.cfg +clip=testsrc2 +watchdog=5000000))
 $(eval $(call top_test,search_128_q100,+test=encode +cfg=$(TOP_CFG)/search_128_q100.cfg +clip=mandelbrot +watchdog=5000000))
