@@ -122,3 +122,6 @@ register to register in every unit but mode decision, whose transform unit misse
 not closed, and the whole top has not been synthesized to the end. The known issues document lists each
 miss.
 
+The SymbiYosys proofs (`make formal`, not in CI) and their depths are in `doc/verification/formal.rst`.
+`make mutants` runs the 36 rows of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies): 24
+are caught and 12 survive, listed with their reasons in `dv/mutants/open_survivors.txt`.
