@@ -5,4 +5,5 @@ rtl/common/macros/fakeregfile_128x64.sv
 rtl/common/wv_ram_1r1w.sv
 -f rtl/prob/prob.f
 -f dv/sva/prob_sva.f
+dv/units/prob/tb_prob_rules_pkg.sv
 dv/units/prob/tb_prob_adapt.sv
