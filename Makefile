@@ -66,7 +66,9 @@ elab-%: FORCE
 # ============================================================================
 # Tests
 # ============================================================================
-ALL_TESTS    := $(TESTS) $(TESTS_SCRIPT)
+# The longest runs start first, so that none of them is left running alone at the end
+LONG_TESTS   := $(filter top_seq_% top_search_% top_kf_642_%,$(TESTS))
+ALL_TESTS    := $(LONG_TESTS) $(TESTS_SCRIPT) $(filter-out $(LONG_TESTS),$(TESTS))
 TEST_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(ALL_TESTS)))
 
 test:

@@ -72,7 +72,7 @@ in the known issues document (`doc/known_issues.rst`).
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint test elab mutants
+make -j4 lint test elab mutants
 ```
 
 `make lint` runs Verilator -Wall and slang on the default build and on TLAYER_EN=0 and ROI_EN=0.
