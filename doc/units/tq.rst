@@ -32,10 +32,7 @@ Each stage takes one beat a cycle and holds it while its output is not taken.
 A beat holds 32 / N whole rows (or columns, after a transpose), so every 1-D
 pass works inside the beat. The forward passes multiply each lane's matrix row
 against its vector and add the products in wide integers, with 16 multipliers
-a lane. The 32-point DCT folds its inputs first (``x[n] + x[31-n]`` for even
-rows, ``x[n] - x[31-n]`` for odd rows), which keeps its sums exact. Only the
-exact sums of section 3 matter, so any other exact evaluation of them gives the
-same result. The inverse passes follow the decoder's butterfly network in
+a lane. The inverse passes follow the decoder's butterfly network in
 eight steps, which alternate between multiplication (with its rounding) and
 addition.
 
@@ -227,68 +224,237 @@ TX_ADST_ADST   ADST        ADST
 TX_32X32 always uses the DCT in both directions, whatever the type field
 holds.
 
-Each 1-D transform of length N is a matrix product
-``y[k] = sum over n of T[k][n] * x[n]`` for k and n in 0 to N-1, computed
-exactly in wide integers. The row pass gives
-``t[r][k] = (y + 4096) >> 13`` and the column pass gives
-``c[k][j] = (y + (1 << (S - 1))) >> S``, where ``>>`` is an arithmetic shift
-(floor) and S follows from the size. The row results t stay within
--16320 to 16320.
+The residual of each row is scaled up before the row pass, the row results
+are scaled between the passes, and the column results are scaled down into
+the coefficients, as the following table gives. Here u is the row pass
+input, t a row pass result, t' the column pass input, v a column pass result
+and c the coefficient. ``>>`` is an arithmetic shift (floor), and a
+comparison counts as 1 when it holds and 0 otherwise.
 
-=========  ==  ====
-Size       S   Scale of c against the orthonormal 2-D transform
-=========  ==  ====
-4x4        13  8
-8x8        14  8
-16x16      15  8
-32x32      17  4
-=========  ==  ====
+=========  ==========  ==========================  ==========================  ======
+Size       u           t'                          c                           Scale
+=========  ==========  ==========================  ==========================  ======
+4x4        ``16 * x``  ``t``                       ``(v + 1) >> 2``            8
+8x8        ``4 * x``   ``t``                       ``(v + (v < 0)) >> 1``      8
+16x16      ``4 * x``   ``(t + 1) >> 2``            ``v``                       8
+32x32      ``4 * x``   ``(t + 1 + (t > 0)) >> 2``  ``(v + 1 + (v < 0)) >> 2``  4
+=========  ==========  ==========================  ==========================  ======
 
+The scale column gives the gain of c against the orthonormal 2-D transform.
 The coefficient is then saturated to -32767 to 32767. For 8-bit residuals the
 bound is never reached, and the largest value is 32640 (DC of a flat 255
 block).
 
-3.3 Matrices
-------------
+3.3 Constants and rounding
+--------------------------
 
-The matrices are built from the 14-bit cosine constants of the VP9
-specification. ``C(m)`` is the value of ``16384 * cos(m * pi / 64)``, taken
-from the table below for m in 0 to 32 and extended to every integer by
-``C(-m) = C(m)``, ``C(m + 128) = C(m)`` and ``C(64 - m) = -C(m)``.
-
-The following table gives C(m) for m in 0 to 32.
+The 1-D transforms of section 3.4 multiply by the 14-bit cosine constants of
+the VP9 specification, ``Cm = 16384 * cos(m * pi / 64)`` rounded, and by the
+four sine constants ``S1`` to ``S4`` of the 4-point ADST,
+``16384 * (2 sqrt 2 / 3) * sin(j * pi / 9)`` rounded. The following table
+gives them.
 
 =====  =====  =====  =====  =====  =====  =====  =====  =====
 m      0      1      2      3      4      5      6      7
-C(m)   16384  16364  16305  16207  16069  15893  15679  15426
+Cm     16384  16364  16305  16207  16069  15893  15679  15426
 m      8      9      10     11     12     13     14     15
-C(m)   15137  14811  14449  14053  13623  13160  12665  12140
+Cm     15137  14811  14449  14053  13623  13160  12665  12140
 m      16     17     18     19     20     21     22     23
-C(m)   11585  11003  10394  9760   9102   8423   7723   7005
+Cm     11585  11003  10394  9760   9102   8423   7723   7005
 m      24     25     26     27     28     29     30     31
-C(m)   6270   5520   4756   3981   3196   2404   1606   804
-m      32
-C(m)   0
+Cm     6270   5520   4756   3981   3196   2404   1606   804
 =====  =====  =====  =====  =====  =====  =====  =====  =====
 
-The matrices are then:
+=====  ====  ====  =====  =====
+j      1     2     3      4
+Sj     5283  9929  13377  15212
+=====  ====  ====  =====  =====
 
-* DCT of length N: ``T[0][n] = 11585`` and, for k above 0,
-  ``T[k][n] = C((2n + 1) * k * 32 / N)``.
-* ADST of length 8 and 16:
-  ``T[k][n] = C(32 - (2n + 1) * (2k + 1) * 16 / N)``, which is
-  ``16384 * sin((2n + 1)(2k + 1) pi / 4N)``.
-* ADST of length 4: ``T[k][n] = P((n + 1) * (2k + 1))``, where
-  ``P(j) = 16384 * (2 sqrt 2 / 3) * sin(j pi / 9)`` is taken from the table
-  below, with ``P(j) = -P(j - 9)`` for j from 10 to 17 and ``P(j) = P(j - 18)``
-  above.
+The only rounding inside a 1-D transform is ``r14(v) = (v + 8192) >> 14``,
+applied exactly where section 3.4 writes it. Every other step is an exact
+integer sum or product, so a product of a sum, such as ``(s0 + s1) * C16``,
+may be evaluated in any exact way. Every value handed from one step to the
+next lies within -2^18 to 2^18, and every sum before a rounding within -2^32
+to 2^32, so 64-bit integers hold every step. Outputs are named y0 to y(N-1)
+and inputs x0 to x(N-1) of the 1-D transform.
 
-The following table gives P(j) for j in 0 to 9.
+3.4 One-dimensional transforms
+------------------------------
 
-=====  ====  ====  ====  =====  =====  =====  =====  ====  ====  ====
-j      0     1     2     3      4      5      6      7     8     9
-P(j)   0     5283  9929  13377  15212  15212  13377  9929  5283  0
-=====  ====  ====  ====  =====  =====  =====  =====  ====  ====  ====
+The equations below are the complete definition. Each line of a block may
+hold several equations, separated by wide spaces, and a block is evaluated
+from top to bottom.
+
+The 4-point DCT is:
+
+::
+
+  s0 = x0 + x3    s1 = x1 + x2    s2 = x1 - x2    s3 = x0 - x3
+  y0 = r14((s0 + s1) * C16)
+  y2 = r14((s0 - s1) * C16)
+  y1 = r14(s3 * C8 + s2 * C24)
+  y3 = r14(s3 * C24 - s2 * C8)
+
+The 8-point DCT folds its input, takes the 4-point DCT of the sums for the
+even outputs and computes the odd outputs from the differences:
+
+::
+
+  a0 = x0 + x7    a1 = x1 + x6    a2 = x2 + x5    a3 = x3 + x4
+  b0 = x0 - x7    b1 = x1 - x6    b2 = x2 - x5    b3 = x3 - x4
+  y0, y2, y4, y6 = 4-point DCT of a0, a1, a2, a3
+  p = r14((b1 - b2) * C16)    q = r14((b1 + b2) * C16)
+  u0 = b3 + p    u1 = b3 - p    u2 = b0 - q    u3 = b0 + q
+  y1 = r14(u0 * C28 + u3 * C4)
+  y3 = r14(u2 * C12 - u1 * C20)
+  y5 = r14(u1 * C12 + u2 * C20)
+  y7 = r14(u3 * C28 - u0 * C4)
+
+The 16-point DCT has the same form, with the 8-point DCT on the sums:
+
+::
+
+  a0 = x0 + x15    a1 = x1 + x14    a2 = x2 + x13    a3 = x3 + x12
+  a4 = x4 + x11    a5 = x5 + x10    a6 = x6 + x9     a7 = x7 + x8
+  s7 = x0 - x15    s6 = x1 - x14    s5 = x2 - x13    s4 = x3 - x12
+  s3 = x4 - x11    s2 = x5 - x10    s1 = x6 - x9     s0 = x7 - x8
+  y0, y2, y4, y6, y8, y10, y12, y14 = 8-point DCT of a0 to a7
+  p2 = r14((s5 - s2) * C16)    p3 = r14((s4 - s3) * C16)
+  p4 = r14((s4 + s3) * C16)    p5 = r14((s5 + s2) * C16)
+  t0 = s0 + p3    t1 = s1 + p2    t2 = s1 - p2    t3 = s0 - p3
+  t4 = s7 - p4    t5 = s6 - p5    t6 = s6 + p5    t7 = s7 + p4
+  q1 = r14(t6 * C24 - t1 * C8)    q2 = r14(t2 * C24 + t5 * C8)
+  q5 = r14(t2 * C8 - t5 * C24)    q6 = r14(t1 * C24 + t6 * C8)
+  u0 = t0 + q1    u1 = t0 - q1    u2 = t3 + q2    u3 = t3 - q2
+  u4 = t4 - q5    u5 = t4 + q5    u6 = t7 - q6    u7 = t7 + q6
+  y1 = r14(u0 * C30 + u7 * C2)
+  y9 = r14(u1 * C14 + u6 * C18)
+  y5 = r14(u2 * C22 + u5 * C10)
+  y13 = r14(u3 * C6 + u4 * C26)
+  y3 = r14(u4 * C6 - u3 * C26)
+  y11 = r14(u5 * C22 - u2 * C10)
+  y7 = r14(u6 * C14 - u1 * C18)
+  y15 = r14(u7 * C30 - u0 * C2)
+
+The 32-point DCT again takes the 16-point DCT of the sums, and its odd part
+has seven steps:
+
+::
+
+  a0 = x0 + x31     a1 = x1 + x30     a2 = x2 + x29     a3 = x3 + x28
+  a4 = x4 + x27     a5 = x5 + x26     a6 = x6 + x25     a7 = x7 + x24
+  a8 = x8 + x23     a9 = x9 + x22     a10 = x10 + x21   a11 = x11 + x20
+  a12 = x12 + x19   a13 = x13 + x18   a14 = x14 + x17   a15 = x15 + x16
+  d15 = x0 - x31    d14 = x1 - x30    d13 = x2 - x29    d12 = x3 - x28
+  d11 = x4 - x27    d10 = x5 - x26    d9 = x6 - x25     d8 = x7 - x24
+  d7 = x8 - x23     d6 = x9 - x22     d5 = x10 - x21    d4 = x11 - x20
+  d3 = x12 - x19    d2 = x13 - x18    d1 = x14 - x17    d0 = x15 - x16
+  y0, y2, y4, ..., y30 = 16-point DCT of a0 to a15
+  e0 = d0    e1 = d1    e2 = d2    e3 = d3
+  e4 = r14((d11 - d4) * C16)    e5 = r14((d10 - d5) * C16)
+  e6 = r14((d9 - d6) * C16)     e7 = r14((d8 - d7) * C16)
+  e8 = r14((d8 + d7) * C16)     e9 = r14((d9 + d6) * C16)
+  e10 = r14((d10 + d5) * C16)   e11 = r14((d11 + d4) * C16)
+  e12 = d12    e13 = d13    e14 = d14    e15 = d15
+  f0 = e0 + e7     f1 = e1 + e6     f2 = e2 + e5     f3 = e3 + e4
+  f4 = e3 - e4     f5 = e2 - e5     f6 = e1 - e6     f7 = e0 - e7
+  f8 = e15 - e8    f9 = e14 - e9    f10 = e13 - e10  f11 = e12 - e11
+  f12 = e12 + e11  f13 = e13 + e10  f14 = e14 + e9   f15 = e15 + e8
+  g0 = f0    g1 = f1    g6 = f6    g7 = f7    g8 = f8    g9 = f9    g14 = f14    g15 = f15
+  g2 = r14(f13 * C24 - f2 * C8)     g3 = r14(f12 * C24 - f3 * C8)
+  g4 = r14(0 - f4 * C24 - f11 * C8)   g5 = r14(0 - f5 * C24 - f10 * C8)
+  g10 = r14(f10 * C24 - f5 * C8)    g11 = r14(f11 * C24 - f4 * C8)
+  g12 = r14(f12 * C8 + f3 * C24)    g13 = r14(f13 * C8 + f2 * C24)
+  h0 = g0 + g3     h1 = g1 + g2     h2 = g1 - g2     h3 = g0 - g3
+  h4 = g7 - g4     h5 = g6 - g5     h6 = g6 + g5     h7 = g7 + g4
+  h8 = g8 + g11    h9 = g9 + g10    h10 = g9 - g10   h11 = g8 - g11
+  h12 = g15 - g12  h13 = g14 - g13  h14 = g14 + g13  h15 = g15 + g12
+  k0 = h0    k3 = h3    k4 = h4    k7 = h7    k8 = h8    k11 = h11    k12 = h12    k15 = h15
+  k1 = r14(h14 * C28 - h1 * C4)     k2 = r14(0 - h2 * C28 - h13 * C4)
+  k5 = r14(h10 * C12 - h5 * C20)    k6 = r14(0 - h6 * C12 - h9 * C20)
+  k9 = r14(h9 * C12 - h6 * C20)     k10 = r14(h10 * C20 + h5 * C12)
+  k13 = r14(h13 * C28 - h2 * C4)    k14 = r14(h14 * C4 + h1 * C28)
+  m0 = k0 + k1     m1 = k0 - k1     m2 = k3 - k2     m3 = k3 + k2
+  m4 = k4 + k5     m5 = k4 - k5     m6 = k7 - k6     m7 = k7 + k6
+  m8 = k8 + k9     m9 = k8 - k9     m10 = k11 - k10  m11 = k11 + k10
+  m12 = k12 + k13  m13 = k12 - k13  m14 = k15 - k14  m15 = k15 + k14
+  y1 = r14(m0 * C31 + m15 * C1)     y3 = r14(m8 * C3 - m7 * C29)
+  y5 = r14(m4 * C27 + m11 * C5)     y7 = r14(m12 * C7 - m3 * C25)
+  y9 = r14(m2 * C23 + m13 * C9)     y11 = r14(m10 * C11 - m5 * C21)
+  y13 = r14(m6 * C19 + m9 * C13)    y15 = r14(m14 * C15 - m1 * C17)
+  y17 = r14(m1 * C15 + m14 * C17)   y19 = r14(m9 * C19 - m6 * C13)
+  y21 = r14(m5 * C11 + m10 * C21)   y23 = r14(m13 * C23 - m2 * C9)
+  y25 = r14(m3 * C7 + m12 * C25)    y27 = r14(m11 * C27 - m4 * C5)
+  y29 = r14(m7 * C3 + m8 * C29)     y31 = r14(m15 * C31 - m0 * C1)
+
+The 4-point ADST rounds once, after the products are summed:
+
+::
+
+  y0 = r14(x0 * S1 + x1 * S2 + x2 * S3 + x3 * S4)
+  y1 = r14((x0 + x1 - x3) * S3)
+  y2 = r14(x0 * S4 - x1 * S1 - x2 * S3 + x3 * S2)
+  y3 = r14(x0 * S2 - x1 * S4 + x2 * S3 - x3 * S1)
+
+The 8-point ADST has three steps:
+
+::
+
+  p0 = x7 * C2 + x0 * C30     p1 = x7 * C30 - x0 * C2
+  p2 = x5 * C10 + x2 * C22    p3 = x5 * C22 - x2 * C10
+  p4 = x3 * C18 + x4 * C14    p5 = x3 * C14 - x4 * C18
+  p6 = x1 * C26 + x6 * C6     p7 = x1 * C6 - x6 * C26
+  e0 = r14(p0 + p4)    e1 = r14(p1 + p5)    e2 = r14(p2 + p6)    e3 = r14(p3 + p7)
+  e4 = r14(p0 - p4)    e5 = r14(p1 - p5)    e6 = r14(p2 - p6)    e7 = r14(p3 - p7)
+  q4 = e4 * C8 + e5 * C24     q5 = e4 * C24 - e5 * C8
+  q6 = e7 * C8 - e6 * C24     q7 = e6 * C8 + e7 * C24
+  f0 = e0 + e2    f1 = e1 + e3    f2 = e0 - e2    f3 = e1 - e3
+  f4 = r14(q4 + q6)    f5 = r14(q5 + q7)    f6 = r14(q4 - q6)    f7 = r14(q5 - q7)
+  g2 = r14((f2 + f3) * C16)    g3 = r14((f2 - f3) * C16)
+  g6 = r14((f6 + f7) * C16)    g7 = r14((f6 - f7) * C16)
+  y0 = f0     y1 = 0 - f4    y2 = g6    y3 = 0 - g2
+  y4 = g3     y5 = 0 - g7    y6 = f5    y7 = 0 - f1
+
+The 16-point ADST has four steps:
+
+::
+
+  p0 = x15 * C1 + x0 * C31      p1 = x15 * C31 - x0 * C1
+  p2 = x13 * C5 + x2 * C27      p3 = x13 * C27 - x2 * C5
+  p4 = x11 * C9 + x4 * C23      p5 = x11 * C23 - x4 * C9
+  p6 = x9 * C13 + x6 * C19      p7 = x9 * C19 - x6 * C13
+  p8 = x7 * C17 + x8 * C15      p9 = x7 * C15 - x8 * C17
+  p10 = x5 * C21 + x10 * C11    p11 = x5 * C11 - x10 * C21
+  p12 = x3 * C25 + x12 * C7     p13 = x3 * C7 - x12 * C25
+  p14 = x1 * C29 + x14 * C3     p15 = x1 * C3 - x14 * C29
+  e0 = r14(p0 + p8)     e1 = r14(p1 + p9)     e2 = r14(p2 + p10)    e3 = r14(p3 + p11)
+  e4 = r14(p4 + p12)    e5 = r14(p5 + p13)    e6 = r14(p6 + p14)    e7 = r14(p7 + p15)
+  e8 = r14(p0 - p8)     e9 = r14(p1 - p9)     e10 = r14(p2 - p10)   e11 = r14(p3 - p11)
+  e12 = r14(p4 - p12)   e13 = r14(p5 - p13)   e14 = r14(p6 - p14)   e15 = r14(p7 - p15)
+  q8 = e8 * C4 + e9 * C28       q9 = e8 * C28 - e9 * C4
+  q10 = e10 * C20 + e11 * C12   q11 = e10 * C12 - e11 * C20
+  q12 = e13 * C4 - e12 * C28    q13 = e12 * C4 + e13 * C28
+  q14 = e15 * C20 - e14 * C12   q15 = e14 * C20 + e15 * C12
+  f0 = e0 + e4    f1 = e1 + e5    f2 = e2 + e6    f3 = e3 + e7
+  f4 = e0 - e4    f5 = e1 - e5    f6 = e2 - e6    f7 = e3 - e7
+  f8 = r14(q8 + q12)     f9 = r14(q9 + q13)     f10 = r14(q10 + q14)   f11 = r14(q11 + q15)
+  f12 = r14(q8 - q12)    f13 = r14(q9 - q13)    f14 = r14(q10 - q14)   f15 = r14(q11 - q15)
+  w4 = f4 * C8 + f5 * C24       w5 = f4 * C24 - f5 * C8
+  w6 = f7 * C8 - f6 * C24       w7 = f6 * C8 + f7 * C24
+  w12 = f12 * C8 + f13 * C24    w13 = f12 * C24 - f13 * C8
+  w14 = f15 * C8 - f14 * C24    w15 = f14 * C8 + f15 * C24
+  g0 = f0 + f2      g1 = f1 + f3      g2 = f0 - f2      g3 = f1 - f3
+  g8 = f8 + f10     g9 = f9 + f11     g10 = f8 - f10    g11 = f9 - f11
+  g4 = r14(w4 + w6)      g5 = r14(w5 + w7)      g6 = r14(w4 - w6)      g7 = r14(w5 - w7)
+  g12 = r14(w12 + w14)   g13 = r14(w13 + w15)   g14 = r14(w12 - w14)   g15 = r14(w13 - w15)
+  h2 = r14(0 - (g2 + g3) * C16)    h3 = r14((g2 - g3) * C16)
+  h6 = r14((g6 + g7) * C16)        h7 = r14((g7 - g6) * C16)
+  h10 = r14((g10 + g11) * C16)     h11 = r14((g11 - g10) * C16)
+  h14 = r14(0 - (g14 + g15) * C16)   h15 = r14((g14 - g15) * C16)
+  y0 = g0      y1 = 0 - g8    y2 = g12     y3 = 0 - g4
+  y4 = h6      y5 = h14       y6 = h10     y7 = h2
+  y8 = h3      y9 = h11       y10 = h15    y11 = h7
+  y12 = g5     y13 = 0 - g13  y14 = g9     y15 = 0 - g1
 
 4. Quantization
 ===============
