@@ -8,6 +8,7 @@ rtl/ie/wv_ie_pkg.sv
 rtl/md/wv_md_pkg.sv
 rtl/tq/wv_tq_tables_pkg.sv
 rtl/tq/wv_tq_pkg.sv
+rtl/tq/wv_tq_fwd_pkg.sv
 rtl/tq/wv_tq_inv_pkg.sv
 rtl/lf/wv_lf_pkg.sv
 rtl/tok/wv_tok_pkg.sv
@@ -62,6 +63,12 @@ rtl/md/wv_md_seq.sv
 rtl/md/wv_md_ctrl.sv
 rtl/md/wv_md.sv
 rtl/tq/wv_tq_ram_fifo.sv
+rtl/tq/wv_tq_fwd4.sv
+rtl/tq/wv_tq_fdct8.sv
+rtl/tq/wv_tq_fadst8.sv
+rtl/tq/wv_tq_fdct16.sv
+rtl/tq/wv_tq_fadst16.sv
+rtl/tq/wv_tq_fdct32_odd.sv
 rtl/tq/wv_tq_fwd_pass.sv
 rtl/tq/wv_tq_inv_pass.sv
 rtl/tq/wv_tq_transpose.sv

@@ -14,10 +14,11 @@ module wv_tq_short_chk
     input wv_tq_meta_t        in_meta_i,
     input logic               advance,
     input logic               load,
+    input logic               merge_quant_small,
     input logic               merge_col_small,
     input logic               merge_rec_small,
-    input logic        [ 3:0] since_large_q,
-    input logic        [25:0] valid_q,
+    input logic        [ 4:0] since_large_q,
+    input logic        [38:0] valid_q,
     input logic               rec_in_valid,
     input logic               sample_valid
 );
@@ -32,14 +33,16 @@ module wv_tq_short_chk
   assert property (in_valid_i |-> in_meta_i.tx_size == TX_4X4 || in_meta_i.tx_size == TX_8X8);
 
   // A short exit never meets an 8x8 block where the paths merge
+  a_quant_merge :
+  assert property (merge_quant_small |-> !valid_q[13]);
   a_column_merge :
-  assert property (merge_col_small |-> !valid_q[16]);
+  assert property (merge_col_small |-> !valid_q[26]);
   a_recon_merge :
-  assert property (merge_rec_small |-> !valid_q[22]);
+  assert property (merge_rec_small |-> !valid_q[35]);
 
   // A 4x4 block enters only after the gap behind an 8x8 block
   a_small_gap :
-  assert property (load && in_meta_i.tx_size == TX_4X4 |-> since_large_q >= 4'd8);
+  assert property (load && in_meta_i.tx_size == TX_4X4 |-> since_large_q >= 5'd21);
 
   // The kept source and prediction are there when a block reaches them
   a_sample_ready :

@@ -22,187 +22,167 @@ module wv_tq_fwd_pass
     output wv_tq_lanes_t out_data_o
 );
 
-  localparam int unsigned STAGES = 5;
-  localparam int unsigned TAPS = 16;
-  localparam int unsigned SAMPLE_W = IN_W + 1;
-  localparam int unsigned PROD_W = 34;
-  localparam int unsigned PART_W = 38;
-  localparam int unsigned PARTS = 4;
-  localparam int unsigned PAIRS = PARTS / 2;
-  localparam int unsigned TAPS_PER_PART = TAPS / PARTS;
-  localparam int unsigned ROW_SHIFT = 13;
+  // Blocks of 4x4 and 8x8 take the short path and never reach this pass. A
+  // beat holds two rows of a 16x16 block or one row of a 32x32 block.
+  localparam int unsigned STAGES = 13;
+  localparam int unsigned HALF = LANES / 2;
+  localparam int unsigned VALUE_W = COLUMN ? 20 : 18;
+  localparam int unsigned ROW_GAIN = 2;
 
-  typedef logic signed [SAMPLE_W-1:0] sample_t;
-  typedef logic signed [PROD_W-1:0] product_t;
-  typedef logic signed [PART_W-1:0] partial_t;
-
-  // Blocks of 4x4 and 8x8 take the short path and never reach this pass
-  typedef enum logic [1:0] {
-    KIND_DCT16,
-    KIND_ADST16,
-    KIND_DCT32
-  } kind_e;
+  typedef logic signed [VALUE_W-1:0] value_t;
+  typedef logic [HALF-1:0][VALUE_W-1:0] half_t;
 
   logic                     advance;
   logic        [STAGES-1:0] valid_q;
   wv_tq_meta_t [STAGES-1:0] meta_q;
-  kind_e                    kind;
-  kind_e                    kind_q;
-  logic                     adst;
 
   assign advance = !valid_q[STAGES-1] || out_ready_i;
   assign in_ready_o = advance;
 
-  assign adst = COLUMN ? vert_adst(
-      in_meta_i.tx_size, in_meta_i.tx_type
-  ) : horz_adst(
-      in_meta_i.tx_size, in_meta_i.tx_type
+  // ===========================================================================
+  // Stage 1, input scale and the fold of the 32-point DCT
+  // ===========================================================================
+  value_t [LANES-1:0] sample;
+  half_t              low1_q;
+  half_t              high1_q;
+  half_t              diff1_q;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (COLUMN) begin
+        sample[lane] = VALUE_W'($signed(in_data_i[lane][IN_W-1:0]));
+      end else begin
+        sample[lane] = VALUE_W'($signed(in_data_i[lane][IN_W-1:0])) <<< ROW_GAIN;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int n = 0; n < HALF; n++) begin
+        if (in_meta_i.tx_size == TX_32X32) begin
+          low1_q[n] <= sample[n] + sample[LANES-1-n];
+        end else begin
+          low1_q[n] <= sample[n];
+        end
+        high1_q[n]        <= sample[HALF+n];
+        diff1_q[HALF-1-n] <= sample[n] - sample[LANES-1-n];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stages 2 to 12, transforms
+  // ===========================================================================
+  // The low DCT is the even half of the 32-point DCT as well
+  half_t dct_low10;
+  half_t dct_high10;
+  half_t adst_low9;
+  half_t adst_high9;
+  half_t odd12;
+  half_t dct_low_q  [2];
+  half_t dct_high_q [2];
+  half_t adst_low_q [3];
+  half_t adst_high_q[3];
+
+  wv_tq_fdct16 #(
+      .VALUE_W(VALUE_W)
+  ) u_dct_low (
+      .clk_i     (clk_i),
+      .advance_i (advance),
+      .in_data_i (low1_q),
+      .out_data_o(dct_low10)
   );
 
-  always_comb begin
-    if (in_meta_i.tx_size == TX_32X32) begin
-      kind = KIND_DCT32;
-    end else begin
-      kind = adst ? KIND_ADST16 : KIND_DCT16;
-    end
-  end
+  wv_tq_fdct16 #(
+      .VALUE_W(VALUE_W)
+  ) u_dct_high (
+      .clk_i     (clk_i),
+      .advance_i (advance),
+      .in_data_i (high1_q),
+      .out_data_o(dct_high10)
+  );
 
-  // ===========================================================================
-  // Stage 1, inputs and the folded 32-point inputs
-  // ===========================================================================
-  // Row k of the 32-point DCT matrix is symmetric for even k and antisymmetric
-  // for odd k, so its 32 products fold into 16 on x[n] + x[31-n] or
-  // x[n] - x[31-n]. The exact sum does not change.
-  sample_t [LANES-1:0] sample_q;
-  sample_t [ TAPS-1:0] fold_sum_q;
-  sample_t [ TAPS-1:0] fold_diff_q;
+  wv_tq_fadst16 #(
+      .VALUE_W(VALUE_W)
+  ) u_adst_low (
+      .clk_i     (clk_i),
+      .advance_i (advance),
+      .in_data_i (low1_q),
+      .out_data_o(adst_low9)
+  );
 
+  wv_tq_fadst16 #(
+      .VALUE_W(VALUE_W)
+  ) u_adst_high (
+      .clk_i     (clk_i),
+      .advance_i (advance),
+      .in_data_i (high1_q),
+      .out_data_o(adst_high9)
+  );
+
+  wv_tq_fdct32_odd #(
+      .VALUE_W(VALUE_W)
+  ) u_odd32 (
+      .clk_i     (clk_i),
+      .advance_i (advance),
+      .in_data_i (diff1_q),
+      .out_data_o(odd12)
+  );
+
+  // Delays to stage 12
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        sample_q[lane] <= SAMPLE_W'($signed(in_data_i[lane][IN_W-1:0]));
-      end
-      for (int tap = 0; tap < TAPS; tap++) begin
-        fold_sum_q[tap] <= SAMPLE_W'($signed(
-            in_data_i[tap][IN_W-1:0]
-        )) + SAMPLE_W'($signed(
-            in_data_i[31-tap][IN_W-1:0]
-        ));
-        fold_diff_q[tap] <= SAMPLE_W'($signed(
-            in_data_i[tap][IN_W-1:0]
-        )) - SAMPLE_W'($signed(
-            in_data_i[31-tap][IN_W-1:0]
-        ));
-      end
-      kind_q <= kind;
+      dct_low_q[0]   <= dct_low10;
+      dct_low_q[1]   <= dct_low_q[0];
+      dct_high_q[0]  <= dct_high10;
+      dct_high_q[1]  <= dct_high_q[0];
+      adst_low_q[0]  <= adst_low9;
+      adst_low_q[1]  <= adst_low_q[0];
+      adst_low_q[2]  <= adst_low_q[1];
+      adst_high_q[0] <= adst_high9;
+      adst_high_q[1] <= adst_high_q[0];
+      adst_high_q[2] <= adst_high_q[1];
     end
   end
 
   // ===========================================================================
-  // Stage 2, products
+  // Stage 13, kind select, scale and saturation
   // ===========================================================================
-  // Each product picks its coefficient from the three matrices by constant
-  // index, so that only a three-way select of constants sits before the
-  // multiplier.
-  product_t [LANES-1:0][TAPS-1:0] product;
-  product_t [LANES-1:0][TAPS-1:0] product_q;
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
-      localparam int unsigned INDEX16 = (lane / 16 * 16 + tap) % LANES;
-
-      logic signed [15:0] coef;
-      sample_t            sample;
-
-      always_comb begin
-        coef   = '0;
-        sample = '0;
-        case (kind_q)
-          KIND_DCT16, KIND_ADST16: begin
-            coef   = fwd_coef(TX_16X16, kind_q == KIND_ADST16, lane % 16, tap);
-            sample = sample_q[INDEX16];
-          end
-          default: begin
-            coef   = fwd_coef(TX_32X32, 1'b0, lane, tap);
-            sample = (lane % 2 == 0) ? fold_sum_q[tap] : fold_diff_q[tap];
-          end
-        endcase
-      end
-
-      assign product[lane][tap] = PROD_W'(sample) * PROD_W'(coef);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      product_q <= product;
-    end
-  end
-
-  // ===========================================================================
-  // Stage 3, partial sums
-  // ===========================================================================
-  partial_t [LANES-1:0][PARTS-1:0] partial;
-  partial_t [LANES-1:0][PARTS-1:0] partial_q;
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int part = 0; part < PARTS; part++) begin
-        partial[lane][part] = '0;
-        for (int tap = 0; tap < TAPS_PER_PART; tap++) begin
-          partial[lane][part] += PART_W'(product_q[lane][part*TAPS_PER_PART+tap]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      partial_q <= partial;
-    end
-  end
-
-  // ===========================================================================
-  // Stage 4, pair sums
-  // ===========================================================================
-  partial_t [LANES-1:0][PAIRS-1:0] pair;
-  partial_t [LANES-1:0][PAIRS-1:0] pair_q;
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int half = 0; half < PAIRS; half++) begin
-        pair[lane][half] = partial_q[lane][2*half] + partial_q[lane][2*half+1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      pair_q <= pair;
-    end
-  end
-
-  // ===========================================================================
-  // Stage 5, sum, rounding shift and saturation
-  // ===========================================================================
+  wv_tx_size_e  last_size;
+  wv_tx_type_e  last_type;
+  logic         last_adst;
   wv_tq_lanes_t result;
   wv_tq_lanes_t result_q;
 
+  assign last_size = meta_q[STAGES-2].tx_size;
+  assign last_type = meta_q[STAGES-2].tx_type;
+  assign last_adst = COLUMN ? vert_adst(last_size, last_type) : horz_adst(last_size, last_type);
+
   always_comb begin
-    int unsigned shift;
-    if (!COLUMN) begin
-      shift = ROW_SHIFT;
-    end else begin
-      case (meta_q[3].tx_size)
-        TX_4X4:   shift = 13;
-        TX_8X8:   shift = 14;
-        TX_16X16: shift = 15;
-        default:  shift = 17;
-      endcase
-    end
     for (int lane = 0; lane < LANES; lane++) begin
-      partial_t scaled;
-      scaled = (pair_q[lane][0] + pair_q[lane][1] + (PART_W'(1) <<< (shift - 1))) >>> shift;
+      value_t value;
+      value_t scaled;
+      if (last_size == TX_32X32) begin
+        value = (lane % 2 == 0) ? $signed(dct_low_q[1][lane/2]) : $signed(odd12[lane/2]);
+      end else if (last_adst) begin
+        value = (lane < HALF) ? $signed(adst_low_q[2][lane]) : $signed(adst_high_q[2][lane-HALF]);
+      end else begin
+        value = (lane < HALF) ? $signed(dct_low_q[1][lane]) : $signed(dct_high_q[1][lane-HALF]);
+      end
+
+      if (last_size == TX_32X32) begin
+        if (COLUMN) begin
+          scaled = (value + value_t'(1) + value_t'(value < 0)) >>> 2;
+        end else begin
+          scaled = (value + value_t'(1) + value_t'(value > 0)) >>> 2;
+        end
+      end else if (COLUMN) begin
+        scaled = value;
+      end else begin
+        scaled = (value + value_t'(1)) >>> 2;
+      end
+
       if (scaled > 32767) begin
         result[lane] = 16'sd32767;
       end else if (scaled < -32767) begin

@@ -26,9 +26,12 @@ package wv_tq_pkg;
   typedef logic [BLOCK_LANES-1:0][ELEM_W-1:0] wv_tq_block_t;
   typedef logic [BLOCK_LANES-1:0][PIX_W-1:0] wv_tq_block_pix_t;
 
-  // Inverse stages a short-path pass needs for 8-point and 4-point vectors
+  // Inverse stages a short-path pass needs for 8-point and 4-point vectors,
+  // and the pipeline stages they take with every multiply stage split in two
   localparam int unsigned SHORT_INV_STAGES = 6;
   localparam int unsigned SHORT_SMALL_STAGES = 2;
+  localparam int unsigned SHORT_INV_PIPE = 9;
+  localparam int unsigned SHORT_SMALL_PIPE = 3;
 
   // Block fields that travel with every beat
   typedef struct packed {

@@ -40,28 +40,29 @@ module wv_tq_short
   // A 4x4 block leaves each inverse pass after two stages and skips the four
   // 8x8 stages behind them.
   localparam int unsigned ST_IN = 0;
-  localparam int unsigned ST_ROW = 3;  // row transform result
-  localparam int unsigned ST_COL_SUM = 5;
-  localparam int unsigned ST_COL = 6;  // column transform result
-  localparam int unsigned ST_Q1 = 7;
-  localparam int unsigned ST_Q2 = 8;
-  localparam int unsigned ST_Q3 = 9;
-  localparam int unsigned ST_Q4 = 10;
-  localparam int unsigned ST_R1 = 12;
-  localparam int unsigned ST_R2 = 13;
-  localparam int unsigned ST_R5 = 16;
-  localparam int unsigned ST_C0 = 17;
-  localparam int unsigned ST_C1 = 18;
-  localparam int unsigned ST_C2 = 19;
-  localparam int unsigned ST_C5 = 22;
-  localparam int unsigned ST_X1 = 23;
-  localparam int unsigned ST_X3 = 25;
-  localparam int unsigned STAGES = 26;
+  localparam int unsigned ST_ROW_SMALL = 2;  // 4x4 row transform result
+  localparam int unsigned ST_COL_SMALL = 4;  // 4x4 column transform result
+  localparam int unsigned ST_ROW = 6;  // 8x8 row transform result
+  localparam int unsigned ST_COL = 13;  // 8x8 column transform result
+  localparam int unsigned ST_Q1 = 14;
+  localparam int unsigned ST_Q2 = 15;
+  localparam int unsigned ST_Q3 = 16;
+  localparam int unsigned ST_Q4 = 17;
+  localparam int unsigned ST_R_SMALL = ST_Q4 + SHORT_SMALL_PIPE;
+  localparam int unsigned ST_R_LARGE = ST_Q4 + SHORT_INV_PIPE;
+  localparam int unsigned ST_C0 = ST_R_LARGE + 1;
+  localparam int unsigned ST_C_SMALL = ST_C0 + SHORT_SMALL_PIPE - 1;
+  localparam int unsigned ST_C_LARGE = ST_C0 + SHORT_INV_PIPE - 1;
+  localparam int unsigned ST_X1 = ST_C_LARGE + 1;
+  localparam int unsigned ST_X3 = ST_X1 + 2;
+  localparam int unsigned STAGES = ST_X3 + 1;
 
-  // A 4x4 block must enter at least GAP + 1 advances after an 8x8 block, so
-  // that it neither overtakes it nor meets it where the short exits merge.
-  localparam int unsigned GAP = 8;
-  localparam int unsigned GAP_W = 4;
+  // A 4x4 block skips the 8x8 stages behind each of its three exits. It must
+  // enter at least GAP advances after an 8x8 block, so that it neither
+  // overtakes it nor meets it where the exits merge.
+  localparam int unsigned GAP = (ST_COL - ST_COL_SMALL) + (ST_R_LARGE - ST_R_SMALL) +
+      (ST_C_LARGE - ST_C_SMALL);
+  localparam int unsigned GAP_W = 5;
 
   localparam int unsigned SAMPLE_DEPTH = 32;
   localparam int unsigned COEF_DEPTH = 32;
@@ -223,32 +224,36 @@ module wv_tq_short
   // ===========================================================================
   // Forward transform
   // ===========================================================================
-  wv_tq_block_t row_data;
-  wv_tq_block_t col_data;
+  wv_tq_block_t fwd_row_small;
+  wv_tq_block_t fwd_row_large;
+  wv_tq_block_t fwd_col_small;
+  wv_tq_block_t fwd_col_large;
 
+  // Residuals fit in 9 bits
   wv_tq_short_fwd #(
-      .COLUMN(1'b0),
-      .IN_W  (9)
+      .COLUMN(1'b0)
   ) u_row_fwd (
-      .clk_i      (clk_i),
-      .advance_i  (advance),
-      .in_large_i (meta_q[ST_IN].block8),
-      .in_adst_i  (horz_adst(meta_q[ST_IN].block8 ? TX_8X8 : TX_4X4, meta_q[ST_IN].tx_type)),
-      .in_data_i  (residual_q),
-      .sum_large_i(meta_q[ST_ROW-1].block8),
-      .out_data_o (row_data)
+      .clk_i       (clk_i),
+      .advance_i   (advance),
+      .in_small_i  (residual_q),
+      .in_large_i  (residual_q),
+      .small_adst_i(horz_adst(TX_4X4, meta_q[ST_ROW_SMALL-1].tx_type)),
+      .large_adst_i(horz_adst(TX_8X8, meta_q[ST_ROW].tx_type)),
+      .small_data_o(fwd_row_small),
+      .large_data_o(fwd_row_large)
   );
 
   wv_tq_short_fwd #(
       .COLUMN(1'b1)
   ) u_col_fwd (
-      .clk_i      (clk_i),
-      .advance_i  (advance),
-      .in_large_i (meta_q[ST_ROW].block8),
-      .in_adst_i  (vert_adst(meta_q[ST_ROW].block8 ? TX_8X8 : TX_4X4, meta_q[ST_ROW].tx_type)),
-      .in_data_i  (transpose_block(meta_q[ST_ROW].block8, row_data)),
-      .sum_large_i(meta_q[ST_COL_SUM].block8),
-      .out_data_o (col_data)
+      .clk_i       (clk_i),
+      .advance_i   (advance),
+      .in_small_i  (transpose_block(1'b0, fwd_row_small)),
+      .in_large_i  (transpose_block(1'b1, fwd_row_large)),
+      .small_adst_i(vert_adst(TX_4X4, meta_q[ST_COL_SMALL-1].tx_type)),
+      .large_adst_i(vert_adst(TX_8X8, meta_q[ST_COL-1].tx_type)),
+      .small_data_o(fwd_col_small),
+      .large_data_o(fwd_col_large)
   );
 
   // ===========================================================================
@@ -270,16 +275,26 @@ module wv_tq_short
   logic         [BLOCK_LANES-1:0]              nonzero4;
   logic         [BLOCK_LANES-1:0]              nonzero4_q;
 
-  // Raster position 0 always sits in lane 0, so the DC step needs no select
-  assign coef = transpose_block(meta_q[ST_COL].block8, col_data);
+  // Raster position 0 always sits in lane 0, so the DC step needs no select.
+  // A 4x4 block joins the 8x8 blocks here, ahead of the quantizer.
+  logic                                        merge_quant_small;
+  block_meta_t                                 quant_in_meta;
+
+  assign merge_quant_small = valid_q[ST_COL_SMALL] && !meta_q[ST_COL_SMALL].block8;
+  assign quant_in_meta = merge_quant_small ? meta_q[ST_COL_SMALL] : meta_q[ST_COL];
+  assign coef = merge_quant_small ? transpose_block(
+      1'b0, fwd_col_small
+  ) : transpose_block(
+      1'b1, fwd_col_large
+  );
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int lane = 0; lane < BLOCK_LANES; lane++) begin
         logic signed [ ELEM_W-1:0] value;
         logic        [ROUND_W-1:0] round;
-        value = (meta_q[ST_COL].block8 || lane < 16) ? $signed(coef[lane]) : '0;
-        round = (lane == 0) ? meta_q[ST_COL].dc_round : meta_q[ST_COL].ac_round;
+        value = (quant_in_meta.block8 || lane < 16) ? $signed(coef[lane]) : '0;
+        round = (lane == 0) ? quant_in_meta.dc_round : quant_in_meta.ac_round;
         neg1_q[lane]   <= value < 0;
         value1_q[lane] <= VALUE_W'(round) + (value < 0 ? -VALUE_W'(value) : VALUE_W'(value));
       end
@@ -361,30 +376,30 @@ module wv_tq_short
   // ===========================================================================
   // Inverse transform
   // ===========================================================================
-  logic                                merge_col_small;
-  logic                                merge_rec_small;
-  logic                                rec_in_valid;
-  logic         [SHORT_INV_STAGES-1:0] row_large;
-  wv_tx_type_e  [SHORT_INV_STAGES-1:0] row_type;
-  logic         [SHORT_INV_STAGES-1:0] col_large;
-  wv_tx_type_e  [SHORT_INV_STAGES-1:0] col_type;
-  block_meta_t                         col_in_meta;
-  block_meta_t                         rec_in_meta;
-  wv_tq_block_t                        row_small;
-  wv_tq_block_t                        row_large_data;
-  wv_tq_block_t                        col_small;
-  wv_tq_block_t                        col_large_data;
-  wv_tq_block_t                        col_in;
-  wv_tq_block_t                        rec_in;
+  logic                              merge_col_small;
+  logic                              merge_rec_small;
+  logic                              rec_in_valid;
+  logic         [SHORT_INV_PIPE-1:0] row_large;
+  wv_tx_type_e  [SHORT_INV_PIPE-1:0] row_type;
+  logic         [SHORT_INV_PIPE-1:0] col_large;
+  wv_tx_type_e  [SHORT_INV_PIPE-1:0] col_type;
+  block_meta_t                       col_in_meta;
+  block_meta_t                       rec_in_meta;
+  wv_tq_block_t                      row_small;
+  wv_tq_block_t                      row_large_data;
+  wv_tq_block_t                      col_small;
+  wv_tq_block_t                      col_large_data;
+  wv_tq_block_t                      col_in;
+  wv_tq_block_t                      rec_in;
 
-  assign merge_col_small = valid_q[ST_R1] && !meta_q[ST_R1].block8;
-  assign merge_rec_small = valid_q[ST_C1] && !meta_q[ST_C1].block8;
-  assign col_in_meta = merge_col_small ? meta_q[ST_R1] : meta_q[ST_R5];
-  assign rec_in_meta = merge_rec_small ? meta_q[ST_C1] : meta_q[ST_C5];
-  assign rec_in_valid = merge_rec_small || valid_q[ST_C5];
+  assign merge_col_small = valid_q[ST_R_SMALL] && !meta_q[ST_R_SMALL].block8;
+  assign merge_rec_small = valid_q[ST_C_SMALL] && !meta_q[ST_C_SMALL].block8;
+  assign col_in_meta = merge_col_small ? meta_q[ST_R_SMALL] : meta_q[ST_R_LARGE];
+  assign rec_in_meta = merge_rec_small ? meta_q[ST_C_SMALL] : meta_q[ST_C_LARGE];
+  assign rec_in_valid = merge_rec_small || valid_q[ST_C_LARGE];
 
   always_comb begin
-    for (int stage = 0; stage < SHORT_INV_STAGES; stage++) begin
+    for (int stage = 0; stage < SHORT_INV_PIPE; stage++) begin
       row_large[stage] = meta_q[ST_Q4+stage].block8;
       row_type[stage]  = meta_q[ST_Q4+stage].tx_type;
       if (stage == 0) begin
@@ -511,13 +526,17 @@ module wv_tq_short
       if (stage == ST_IN) begin
         valid_next[stage] = load;
         meta_next[stage]  = in_meta;
+      end else if (stage == ST_Q1) begin
+        valid_next[stage] = merge_quant_small || valid_q[ST_COL];
+        meta_next[stage]  = quant_in_meta;
       end else if (stage == ST_C0) begin
-        valid_next[stage] = merge_col_small || valid_q[ST_R5];
+        valid_next[stage] = merge_col_small || valid_q[ST_R_LARGE];
         meta_next[stage]  = col_in_meta;
       end else if (stage == ST_X1) begin
         valid_next[stage] = rec_in_valid;
         meta_next[stage]  = rec_in_meta;
-      end else if (stage == ST_R2 || stage == ST_C2) begin
+      end else if (stage == ST_COL_SMALL + 1 || stage == ST_R_SMALL + 1 ||
+                   stage == ST_C_SMALL + 1) begin
         valid_next[stage] = valid_q[stage-1] && meta_q[stage-1].block8;
         meta_next[stage]  = meta_q[stage-1];
       end else begin
@@ -525,8 +544,8 @@ module wv_tq_short
         meta_next[stage]  = meta_q[stage-1];
       end
     end
-    meta_next[ST_R1].group_max = group_max;
-    meta_next[ST_C0].eob       = block_eob;
+    meta_next[ST_Q4+2].group_max = group_max;
+    meta_next[ST_C0].eob         = block_eob;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

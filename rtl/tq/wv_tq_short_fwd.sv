@@ -6,116 +6,121 @@ module wv_tq_short_fwd
   import wv_pkg::*;
   import wv_tq_pkg::*;
 #(
-    parameter bit          COLUMN = 1'b0,
-    parameter int unsigned IN_W   = 16
+    parameter bit COLUMN = 1'b0
 ) (
     input  logic         clk_i,
     input  logic         advance_i,
-    input  logic         in_large_i,
-    input  logic         in_adst_i,
-    input  wv_tq_block_t in_data_i,
-    input  logic         sum_large_i,
-    output wv_tq_block_t out_data_o
+    // The 4x4 and 8x8 vectors enter separately, because the two blocks in
+    // flight at a stage need not be the same
+    input  wv_tq_block_t in_small_i,
+    input  wv_tq_block_t in_large_i,
+    // Kinds of the blocks at the 4x4 and 8x8 outputs
+    input  logic         small_adst_i,
+    input  logic         large_adst_i,
+    // A 4x4 block leaves after two stages, an 8x8 block after six (row) or
+    // seven (column, with its halving stage)
+    output wv_tq_block_t small_data_o,
+    output wv_tq_block_t large_data_o
 );
 
-  localparam int unsigned TAPS = 8;
-  localparam int unsigned PROD_W = IN_W + 16;
-  localparam int unsigned SUM_W = PROD_W + 3;
+  localparam int unsigned VALUE_W = 18;
+  localparam int unsigned SMALL_VECTORS = 4;
+  localparam int unsigned LARGE_VECTORS = 8;
 
-  typedef logic signed [PROD_W-1:0] product_t;
-  typedef logic signed [SUM_W-1:0] sum_t;
+  // The 4x4 column rounding ((v + 8192) >> 14 + 1) >> 2 is one rounding
+  localparam int SMALL_ROUND = COLUMN ? 24576 : 8192;
+  localparam int unsigned SMALL_SHIFT = COLUMN ? 16 : 14;
+  localparam int unsigned SMALL_GAIN = COLUMN ? 0 : 4;
+  localparam int unsigned LARGE_GAIN = COLUMN ? 0 : 2;
+
+  typedef logic signed [VALUE_W-1:0] value_t;
 
   // ===========================================================================
-  // Products
+  // 4x4 vectors in lanes 0 to 15
   // ===========================================================================
-  // Lane v * N + k holds output k of vector v. A 4x4 block uses lanes 0 to 15
-  // and taps 0 to 3, and the other products are forced to zero.
-  product_t [BLOCK_LANES-1:0][TAPS-1:0] product;
-  product_t [BLOCK_LANES-1:0][TAPS-1:0] product_q;
+  for (genvar vector = 0; vector < SMALL_VECTORS; vector++) begin : g_small
+    logic [3:0][VALUE_W-1:0] small_in;
+    logic [3:0][VALUE_W-1:0] small_out;
 
-  for (genvar lane = 0; lane < BLOCK_LANES; lane++) begin : g_lane
-    for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
-      localparam int unsigned INDEX4 = (lane / 4 * 4 + tap) % BLOCK_LANES;
-      localparam int unsigned INDEX8 = lane / 8 * 8 + tap;
+    always_comb begin
+      for (int n = 0; n < 4; n++) begin
+        small_in[n] = VALUE_W'($signed(in_small_i[vector*4+n])) <<< SMALL_GAIN;
+      end
+    end
 
-      logic signed [    15:0] coef;
-      logic signed [IN_W-1:0] sample;
+    wv_tq_fwd4 #(
+        .VALUE_W(VALUE_W),
+        .ROUND  (SMALL_ROUND),
+        .SHIFT  (SMALL_SHIFT)
+    ) u_fwd4 (
+        .clk_i     (clk_i),
+        .advance_i (advance_i),
+        .in_data_i (small_in),
+        .out_adst_i(small_adst_i),
+        .out_data_o(small_out)
+    );
 
-      always_comb begin
-        coef   = '0;
-        sample = '0;
-        if (in_large_i) begin
-          coef   = fwd_coef(TX_8X8, in_adst_i, lane % 8, tap);
-          sample = $signed(in_data_i[INDEX8][IN_W-1:0]);
-        end else if (lane < 16 && tap < 4) begin
-          coef   = fwd_coef(TX_4X4, in_adst_i, lane % 4, tap);
-          sample = $signed(in_data_i[INDEX4][IN_W-1:0]);
+    for (genvar k = 0; k < 4; k++) begin : g_out
+      assign small_data_o[vector*4+k] = ELEM_W'(small_out[k]);
+    end
+  end
+
+  assign small_data_o[BLOCK_LANES-1:16] = '0;
+
+  // ===========================================================================
+  // 8x8 vectors
+  // ===========================================================================
+  for (genvar vector = 0; vector < LARGE_VECTORS; vector++) begin : g_large
+    logic [7:0][VALUE_W-1:0] large_in;
+    logic [7:0][VALUE_W-1:0] dct_out;
+    logic [7:0][VALUE_W-1:0] adst_out;
+
+    always_comb begin
+      for (int n = 0; n < 8; n++) begin
+        large_in[n] = VALUE_W'($signed(in_large_i[vector*8+n])) <<< LARGE_GAIN;
+      end
+    end
+
+    wv_tq_fdct8 #(
+        .VALUE_W(VALUE_W)
+    ) u_dct (
+        .clk_i     (clk_i),
+        .advance_i (advance_i),
+        .in_data_i (large_in),
+        .out_data_o(dct_out)
+    );
+
+    wv_tq_fadst8 #(
+        .VALUE_W(VALUE_W)
+    ) u_adst (
+        .clk_i     (clk_i),
+        .advance_i (advance_i),
+        .in_data_i (large_in),
+        .out_data_o(adst_out)
+    );
+
+    if (COLUMN) begin : g_half
+      // Stage 7, halving toward zero
+      logic [7:0][ELEM_W-1:0] half_q;
+
+      always_ff @(posedge clk_i) begin
+        if (advance_i) begin
+          for (int k = 0; k < 8; k++) begin
+            value_t value;
+            value = large_adst_i ? $signed(adst_out[k]) : $signed(dct_out[k]);
+            half_q[k] <= ELEM_W'((value + value_t'(value < 0)) >>> 1);
+          end
         end
       end
 
-      assign product[lane][tap] = PROD_W'(sample) * PROD_W'(coef);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (advance_i) begin
-      product_q <= product;
-    end
-  end
-
-  // ===========================================================================
-  // Sums
-  // ===========================================================================
-  sum_t [BLOCK_LANES-1:0] sum;
-  sum_t [BLOCK_LANES-1:0] sum_q;
-
-  always_comb begin
-    for (int lane = 0; lane < BLOCK_LANES; lane++) begin
-      sum[lane] = '0;
-      for (int tap = 0; tap < TAPS; tap++) begin
-        sum[lane] += SUM_W'(product_q[lane][tap]);
+      for (genvar k = 0; k < 8; k++) begin : g_out
+        assign large_data_o[vector*8+k] = half_q[k];
+      end
+    end else begin : g_select
+      for (genvar k = 0; k < 8; k++) begin : g_out
+        assign large_data_o[vector*8+k] = ELEM_W'(large_adst_i ? adst_out[k] : dct_out[k]);
       end
     end
   end
-
-  always_ff @(posedge clk_i) begin
-    if (advance_i) begin
-      sum_q <= sum;
-    end
-  end
-
-  // ===========================================================================
-  // Rounding shift and saturation
-  // ===========================================================================
-  wv_tq_block_t result;
-  wv_tq_block_t result_q;
-
-  always_comb begin
-    int unsigned shift;
-    if (!COLUMN) begin
-      shift = 13;
-    end else begin
-      shift = sum_large_i ? 14 : 13;
-    end
-    for (int lane = 0; lane < BLOCK_LANES; lane++) begin
-      sum_t scaled;
-      scaled = (sum_q[lane] + (SUM_W'(1) <<< (shift - 1))) >>> shift;
-      if (scaled > 32767) begin
-        result[lane] = 16'sd32767;
-      end else if (scaled < -32767) begin
-        result[lane] = -16'sd32767;
-      end else begin
-        result[lane] = ELEM_W'(scaled);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (advance_i) begin
-      result_q <= result;
-    end
-  end
-
-  assign out_data_o = result_q;
 
 endmodule : wv_tq_short_fwd
