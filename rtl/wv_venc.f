@@ -6,6 +6,7 @@ rtl/mem/wv_mem_pkg.sv
 rtl/ie/wv_intra_pred_pkg.sv
 rtl/ie/wv_ie_pkg.sv
 rtl/md/wv_md_pkg.sv
+rtl/common/wv_scan_pkg.sv
 rtl/tq/wv_tq_tables_pkg.sv
 rtl/tq/wv_tq_pkg.sv
 rtl/tq/wv_tq_fwd_pkg.sv

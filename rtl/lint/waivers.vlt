@@ -6,6 +6,9 @@
 // The shared package defines constants for every unit and for features built later
 lint_off -rule UNUSEDPARAM -file "*rtl/common/wv_pkg.sv"
 
+// The scan package serves the transform unit and the tokenizer, and each reads only some tables
+lint_off -rule UNUSEDPARAM -file "*rtl/common/wv_scan_pkg.sv"
+
 // The synchronized reset drives asynchronous resets downstream by design
 lint_off -rule SYNCASYNCNET -file "*rtl/common/wv_rst_sync.sv"
 

@@ -1,5 +1,6 @@
 rtl/common/wv_pkg.sv
 rtl/common/wv_quant_pkg.sv
+rtl/common/wv_scan_pkg.sv
 rtl/tq/wv_tq_tables_pkg.sv
 rtl/tq/wv_tq_pkg.sv
 rtl/tq/wv_tq_fwd_pkg.sv

@@ -5,7 +5,7 @@
 package wv_tq_pkg;
 
   import wv_pkg::*;
-  import wv_tq_tables_pkg::*;
+  import wv_scan_pkg::*;
 
   // ===========================================================================
   // Lanes and beats
@@ -76,42 +76,29 @@ package wv_tq_pkg;
   endfunction
 
   // ===========================================================================
-  // Forward matrix entry T[k][n]
-  // ===========================================================================
-  function automatic logic signed [15:0] fwd_coef(wv_tx_size_e size, logic adst, int unsigned k,
-                                                  int unsigned n);
-    case (size)
-      TX_4X4:   return adst ? FWD_ADST4[4'(k*4+n)] : FWD_DCT4[4'(k*4+n)];
-      TX_8X8:   return adst ? FWD_ADST8[6'(k*8+n)] : FWD_DCT8[6'(k*8+n)];
-      TX_16X16: return adst ? FWD_ADST16[8'(k*16+n)] : FWD_DCT16[8'(k*16+n)];
-      default:  return FWD_DCT32[10'(k*32+n)];
-    endcase
-  endfunction
-
-  // ===========================================================================
   // Scan position of a raster index
   // ===========================================================================
   function automatic logic [9:0] scan_pos(wv_tx_size_e size, wv_tx_type_e kind, logic [9:0] raster);
     case (size)
       TX_4X4:
       case (kind)
-        TX_ADST_DCT: return ISCAN_ROW4[raster[3:0]];
-        TX_DCT_ADST: return ISCAN_COL4[raster[3:0]];
-        default:     return ISCAN_DEFAULT4[raster[3:0]];
+        TX_ADST_DCT: return ISCAN_4X4_ROW[raster[3:0]];
+        TX_DCT_ADST: return ISCAN_4X4_COL[raster[3:0]];
+        default:     return ISCAN_4X4_DEFAULT[raster[3:0]];
       endcase
       TX_8X8:
       case (kind)
-        TX_ADST_DCT: return ISCAN_ROW8[raster[5:0]];
-        TX_DCT_ADST: return ISCAN_COL8[raster[5:0]];
-        default:     return ISCAN_DEFAULT8[raster[5:0]];
+        TX_ADST_DCT: return ISCAN_8X8_ROW[raster[5:0]];
+        TX_DCT_ADST: return ISCAN_8X8_COL[raster[5:0]];
+        default:     return ISCAN_8X8_DEFAULT[raster[5:0]];
       endcase
       TX_16X16:
       case (kind)
-        TX_ADST_DCT: return ISCAN_ROW16[raster[7:0]];
-        TX_DCT_ADST: return ISCAN_COL16[raster[7:0]];
-        default:     return ISCAN_DEFAULT16[raster[7:0]];
+        TX_ADST_DCT: return ISCAN_16X16_ROW[raster[7:0]];
+        TX_DCT_ADST: return ISCAN_16X16_COL[raster[7:0]];
+        default:     return ISCAN_16X16_DEFAULT[raster[7:0]];
       endcase
-      default: return ISCAN_DEFAULT32[raster];
+      default: return ISCAN_32X32_DEFAULT[raster];
     endcase
   endfunction
 

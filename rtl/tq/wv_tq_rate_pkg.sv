@@ -5,7 +5,7 @@
 package wv_tq_rate_pkg;
 
   import wv_pkg::*;
-  import wv_tq_tables_pkg::*;
+  import wv_scan_pkg::*;
   import wv_prob_bitcost_pkg::*;
 
   // ===========================================================================
@@ -224,7 +224,7 @@ package wv_tq_rate_pkg;
     raster_table_t table_out;
     for (int position = 0; position < STORE_ENTRIES; position++) table_out[position] = '0;
     for (int raster = 0; raster < 1024; raster++) begin
-      table_out[ISCAN_DEFAULT32[raster]] = SCAN_W'(raster);
+      table_out[ISCAN_32X32_DEFAULT[raster]] = SCAN_W'(raster);
     end
     return table_out;
   endfunction
@@ -234,9 +234,9 @@ package wv_tq_rate_pkg;
     for (int position = 0; position < STORE_ENTRIES; position++) table_out[position] = '0;
     for (int raster = 0; raster < 256; raster++) begin
       unique case (kind)
-        SCAN_ROW: table_out[ISCAN_ROW16[raster]] = SCAN_W'(raster);
-        SCAN_COL: table_out[ISCAN_COL16[raster]] = SCAN_W'(raster);
-        default:  table_out[ISCAN_DEFAULT16[raster]] = SCAN_W'(raster);
+        SCAN_ROW: table_out[ISCAN_16X16_ROW[raster]] = SCAN_W'(raster);
+        SCAN_COL: table_out[ISCAN_16X16_COL[raster]] = SCAN_W'(raster);
+        default:  table_out[ISCAN_16X16_DEFAULT[raster]] = SCAN_W'(raster);
       endcase
     end
     return table_out;
@@ -247,9 +247,9 @@ package wv_tq_rate_pkg;
     for (int position = 0; position < STORE_ENTRIES; position++) table_out[position] = '0;
     for (int raster = 0; raster < 64; raster++) begin
       unique case (kind)
-        SCAN_ROW: table_out[ISCAN_ROW8[raster]] = SCAN_W'(raster);
-        SCAN_COL: table_out[ISCAN_COL8[raster]] = SCAN_W'(raster);
-        default:  table_out[ISCAN_DEFAULT8[raster]] = SCAN_W'(raster);
+        SCAN_ROW: table_out[ISCAN_8X8_ROW[raster]] = SCAN_W'(raster);
+        SCAN_COL: table_out[ISCAN_8X8_COL[raster]] = SCAN_W'(raster);
+        default:  table_out[ISCAN_8X8_DEFAULT[raster]] = SCAN_W'(raster);
       endcase
     end
     return table_out;
@@ -260,9 +260,9 @@ package wv_tq_rate_pkg;
     for (int position = 0; position < STORE_ENTRIES; position++) table_out[position] = '0;
     for (int raster = 0; raster < 16; raster++) begin
       unique case (kind)
-        SCAN_ROW: table_out[ISCAN_ROW4[raster]] = SCAN_W'(raster);
-        SCAN_COL: table_out[ISCAN_COL4[raster]] = SCAN_W'(raster);
-        default:  table_out[ISCAN_DEFAULT4[raster]] = SCAN_W'(raster);
+        SCAN_ROW: table_out[ISCAN_4X4_ROW[raster]] = SCAN_W'(raster);
+        SCAN_COL: table_out[ISCAN_4X4_COL[raster]] = SCAN_W'(raster);
+        default:  table_out[ISCAN_4X4_DEFAULT[raster]] = SCAN_W'(raster);
       endcase
     end
     return table_out;

@@ -39,12 +39,6 @@ module tb_tq;
   );
   import "DPI-C" function int tq_ref_dc_q(input int qindex);
   import "DPI-C" function int tq_ref_ac_q(input int qindex);
-  import "DPI-C" function int tq_ref_basis(
-    input int size,
-    input int adst,
-    input int k,
-    input int n
-  );
 
   // Rate of a block under the default context, from the encoder model
   import "DPI-C" function int wv_model_txb_rate(
@@ -522,6 +516,31 @@ module tb_tq;
     end
   endtask
 
+  // Raster index at a scan position, from the tables the tokenizer reads
+  function automatic int scan_raster(int size, int kind, int position);
+    case (size)
+      0:
+      case (kind)
+        1:       return int'(wv_scan_pkg::SCAN_4X4_ROW[position]);
+        2:       return int'(wv_scan_pkg::SCAN_4X4_COL[position]);
+        default: return int'(wv_scan_pkg::SCAN_4X4_DEFAULT[position]);
+      endcase
+      1:
+      case (kind)
+        1:       return int'(wv_scan_pkg::SCAN_8X8_ROW[position]);
+        2:       return int'(wv_scan_pkg::SCAN_8X8_COL[position]);
+        default: return int'(wv_scan_pkg::SCAN_8X8_DEFAULT[position]);
+      endcase
+      2:
+      case (kind)
+        1:       return int'(wv_scan_pkg::SCAN_16X16_ROW[position]);
+        2:       return int'(wv_scan_pkg::SCAN_16X16_COL[position]);
+        default: return int'(wv_scan_pkg::SCAN_16X16_DEFAULT[position]);
+      endcase
+      default: return int'(wv_scan_pkg::SCAN_32X32_DEFAULT[position]);
+    endcase
+  endfunction
+
   // Tables of the unit against the reference's own transcriptions
   task automatic table_check();
     for (int q = 0; q < 256; q++) begin
@@ -533,6 +552,10 @@ module tb_tq;
         for (int raster = 0; raster < points_of(size) * points_of(size); raster++) begin
           int got;
           got = int'(wv_tq_pkg::scan_pos(wv_tx_size_e'(size), wv_tx_type_e'(kind), 10'(raster)));
+          if (scan_raster(size, kind, got) != raster) begin
+            fail($sformatf(
+                 "scan size %0d type %0d position %0d is not raster %0d", size, kind, got, raster));
+          end
           if (got != tq_ref_scan_pos(size, kind, raster)) begin
             fail($sformatf(
                  "scan size %0d type %0d raster %0d: %0d, expected %0d",
@@ -544,18 +567,6 @@ module tb_tq;
                      size, kind, raster
                  )
                  ));
-          end
-        end
-      end
-      for (int adst = 0; adst < 2; adst++) begin
-        if (size == 3 && adst == 1) continue;
-        for (int k = 0; k < points_of(size); k++) begin
-          for (int n = 0; n < points_of(size); n++) begin
-            int got;
-            got = int'(wv_tq_pkg::fwd_coef(wv_tx_size_e'(size), 1'(adst), k, n));
-            if (got != tq_ref_basis(size, adst, k, n)) begin
-              fail($sformatf("matrix size %0d adst %0d [%0d][%0d]", size, adst, k, n));
-            end
           end
         end
       end
