@@ -22,9 +22,10 @@ distortion plus lambda times rate (section 4) in two tiers. The first tier
 ranks the candidate modes of a block by the intra estimation cost plus
 the table rate, and only the best one of each block goes through the
 transform unit. Pruning and a budget guard, both controlled by
-SEARCH_CTRL, bound the work. The search is specified here but not built in
-this revision, and the RTL codes a descriptor with fixed_part 0 as fixed 4x4
-blocks.
+SEARCH_CTRL, bound the work. The search runs in two walks of the SB. The
+search walk evaluates the options of every node and records the winner of
+each node. The coding walk then visits the chosen tree only and codes it
+into the output bank.
 
 The unit is built from the modules in the following table.
 
@@ -33,7 +34,12 @@ Module            Role
 ================  ==============================================================
 wv_md             top level, line buffer RAMs, predictor and transform instances
 wv_md_seq         SB sequence, input banks, line buffer loads and stores
-wv_md_ctrl        partition walker and block decisions
+wv_md_ctrl        fixed-partition walker and block decisions
+wv_md_srch        search and coding walks, node stack and decisions
+wv_md_node        option order, pruning and guard of the current node
+wv_md_blk         one block of the search: both tiers, rates and cost
+wv_md_tier        first-tier ranking of a merged candidate list
+wv_md_sctx        search contexts with their per-level copies
 wv_md_item        item words
 wv_md_cmd         transform block commands of the current block
 wv_md_ctx         above and left entropy contexts
@@ -51,6 +57,56 @@ predicted and source beats into the transform unit, and, at the head of the
 queue, takes the recon beats, levels and result. A block is complete when
 its result, its last recon beat and its last level beat have all been
 taken, because the transform unit may present the result first.
+
+1.1 Search engine
+-----------------
+
+The search walk holds one stack entry for each level from 64x64 to 8x8.
+An entry keeps the node's option in progress and the options still to
+try, the least cost so far with its option, the running cost and units of
+the option in progress, the costs of NONE and SPLIT and the skip of NONE
+for pruning, the allowance A and the count S of the guard, and for a SPLIT
+the allowance As with the units spent by the children entered so far.
+The node position is a Morton index of its first 8x8 unit, so the next
+node after a finished one follows from the index and the level.
+
+Options are evaluated one after the other in the order of section 7.1.
+Each block of a leaf option goes through wv_md_blk, which ranks the first
+tier (section 5) and then runs the luma and chroma winners through the
+predictor and wv_tq with one transform block in flight, so every
+transform block sees the reconstruction and nonzero flags of the one
+before it. The block returns its J, its units and its skip flag. A SPLIT
+above 8x8 pushes its first visited child, and a finished child adds its
+cost and units to the parent's option before the next child is entered.
+
+The state that an option changes is the reconstruction held in the
+working edges of wv_md_edge (the above row, the left column and the
+corner cells of each plane) and the contexts of wv_md_sctx. Both keep, for
+each of levels 1 to 3, a start copy taken when a node of that level is
+entered and a best copy taken when an option becomes the least cost. An
+option other than the first starts from the start copy, and a node whose
+winner is not the last option tried loads the best copy before the walk
+moves on. Level 0 needs neither copy, because the coding walk starts from
+the SB's committed state, which the edges and contexts keep until the end
+of the SB. The winner of every node is written into a decision table of 85
+entries (one 64x64, four 32x32, 16 16x16 and 64 8x8 nodes).
+
+The coding walk restores the SB's start state and visits the chosen tree
+with one option per node. Its blocks go through the same block engine,
+which now writes the items, the levels, the recon and the filter
+information. Because every block sees the state the decoder sees, the
+first tier chooses the same modes as in the search walk and the second
+tier gives the same results, so no scratch of items, levels or recon is
+kept for the losing options. The price is that the chosen blocks pass
+through the transform unit a second time (section 18.1).
+
+Only the walk state is sequential. The guard arithmetic of section 9.2
+works on 17-bit values with shifts and adds (W[3] = 5 is 4 + 1), the
+pruning test compares ``Jnone << 4`` with ``(Jsplit << 4) - (Jsplit << 1)``,
+and the products of section 4 are registered in a cycle of their own.
+
+1.2 Fixed-partition engine
+--------------------------
 
 In the fixed-partition mode a 64x64 block runs its passes one after the
 other (the three luma candidates, the luma winner, then the three chroma
@@ -661,18 +717,12 @@ read is reset.
 18.1 Search engine
 ------------------
 
-The search is scheduled around the transform unit, which sustains 32
-samples a cycle from 8x8 up and 16 for 4x4, with the latencies of section
-9.1. The first tier costs no transform work, because it uses the IE
-costs and a few rate reads, so every block sends exactly one luma pass and
-one chroma pass to the transform unit. The options of a node are
-independent chains (section 7.1), and luma and chroma of a block are
-independent, so the scheduler keeps the transform unit fed from up to
-four chains while each chain waits for its own reconstruction. Each level
-of the recursion keeps the current best option's reconstruction, levels
-and items in a scratch of its own, and the winner is copied up when its
-node is decided, so no block is encoded twice. The following table gives
-the transform work of an exhaustive SB without frame edges.
+The transform unit sustains 32 samples a cycle from 8x8 up and 16 for
+4x4, with the latencies of section 9.1. The first tier costs no transform
+work, because it uses the IE costs and a few rate reads, so every block
+sends exactly one luma pass and one chroma pass to the transform unit.
+The following table gives the transform work of an exhaustive SB without
+frame edges.
 
 ===========================  ======================  ==========  ==========
 Work                         Samples, luma + chroma  Per cycle   Cycles
@@ -682,34 +732,39 @@ NONE, HORZ, VERT, 64 to 16   9 x 6,144               32          1,728
 8x4, 4x8 and 4x4             3 x 6,144               16          1,152
 ===========================  ======================  ==========  ==========
 
-The throughput bound is therefore about 3,100 cycles. The latency bound
-is set by the 64 8x8 nodes, which must be decided one after the other
-because each predicts from its neighbour's winner. The longest chain of an
-8x8 node is a BLOCK_4X4 or BLOCK_8X4, four dependent 4x4 luma blocks. On
-the transform unit's short path of 20 cycles an 8x8 node takes about 100
-cycles and the SB about 6,400, which leaves too little margin. The sub-8x8
-options therefore run in a loop of their own with three lanes, one for
-each of BLOCK_8X4, BLOCK_4X8 and BLOCK_4X4, beside the transform unit. A
-lane predicts, transforms, quantizes, reconstructs and rates one 4x4 block
-in 8 cycles, so the three options of an 8x8 node take 32 cycles of luma,
-the 8x8 node with its NONE option and chroma about 50, and the 64 nodes
-about 3,200 cycles. The larger levels overlap these on the transform unit.
+The throughput bound is therefore about 3,100 cycles. The engine of this
+revision keeps one transform block in flight, so each transform block
+costs its latency plus a few cycles of issue, and the search walk of an
+SB costs about its guard units (section 9.1) plus about 12 cycles per
+block for the first tier and the rate reads. The coding walk adds the
+latencies of the chosen tree once more. At the production setting
+(section 9.2) an SB charges at most about 20,000 units and a mean of about
+11,000 to 14,000 on the search-quality clips, which is above both budgets
+of stage M (a mean of 8,000 cycles and no SB above 12,000).
 
-Pruning removes most 8x8 subtrees of flat content. The guard closes the
-SPLIT chains that remain once an SB's units run out, which bounds the worst
-SB. Its units charge the transform unit's latencies as if every evaluation
-ran alone, so they overstate the transform cycles of interleaved chains.
-At the production setting (section 9.2) an SB charges at most about
-20,000 units and a mean of about 11,000 to 14,000 on the search-quality
-clips. The engine must therefore run a full allowance in under 12,000
-cycles and the mean in under 8,000, which the chain interleaving and the
-sub-8x8 lanes above are sized for. Neither figure has been measured,
-because the search is not built.
+The budgets need the transform unit kept busy across independent chains.
+The options of a node predict only from the node's outside neighbours, so
+NONE, HORZ, VERT and the SPLIT subtree of a node are independent chains,
+and luma and chroma of a block are independent. A scheduler that keeps up
+to four chains in flight, each with its own working edges, hides the
+latency behind the throughput bound. The latency bound is then set by the
+64 8x8 nodes, which are decided one after the other because each predicts
+from its neighbour's winner. Their longest chain is a BLOCK_4X4 or
+BLOCK_8X4 of four dependent 4x4 luma blocks, about 100 cycles on the
+transform unit's short path, or about 6,400 cycles per SB, so the
+sub-8x8 options need a loop of their own beside the transform unit with
+one lane for each of BLOCK_8X4, BLOCK_4X8 and BLOCK_4X4 to reach the
+budget. Neither the chain scheduler nor the lanes are built in this
+revision.
+
+The guard charges the transform unit's latencies as if every evaluation
+ran alone, so its units match the cycles of this engine's search walk and
+overstate those of interleaved chains.
 
 18.2 Measured
 -------------
 
-The partition search is not built in this revision. The cycles that the
+The search mode has not been measured yet. The cycles that the
 stage spends on each SB in the fixed-partition mode (from taking its banks
 to releasing them, with the output banks always free) are given in the
 following table, as printed by the tests named. The specification's budget
