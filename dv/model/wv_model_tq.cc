@@ -12,60 +12,444 @@
 namespace wv {
 
 // ----------------------------------------------------------------------------
-// Cosine and sine constants
+// Forward 1-D transforms
 // ----------------------------------------------------------------------------
 
-static const int kCos[33] = {
-    16384, 16364, 16305, 16207, 16069, 15893, 15679, 15426,
-    15137, 14811, 14449, 14053, 13623, 13160, 12665, 12140,
-    11585, 11003, 10394,  9760,  9102,  8423,  7723,  7005,
-     6270,  5520,  4756,  3981,  3196,  2404,  1606,   804,
-        0,
+typedef int64_t Wide;
+
+enum CosIndex {
+    C1 = 16364, C2 = 16305, C3 = 16207, C4 = 16069, C5 = 15893, C6 = 15679, C7 = 15426,
+    C8 = 15137, C9 = 14811, C10 = 14449, C11 = 14053, C12 = 13623, C13 = 13160, C14 = 12665,
+    C15 = 12140, C16 = 11585, C17 = 11003, C18 = 10394, C19 = 9760, C20 = 9102, C21 = 8423,
+    C22 = 7723, C23 = 7005, C24 = 6270, C25 = 5520, C26 = 4756, C27 = 3981, C28 = 3196,
+    C29 = 2404, C30 = 1606, C31 = 804,
 };
 
-static const int kSinP[10] = {0, 5283, 9929, 13377, 15212, 15212, 13377, 9929, 5283, 0};
+enum SinIndex {
+    S1 = 5283, S2 = 9929, S3 = 13377, S4 = 15212,
+};
 
-static int cos_term(int m) {
-    m %= 128;
-    if (m < 0) {
-        m += 128;
-    }
-    if (m > 64) {
-        m = 128 - m;
-    }
-    if (m > 32) {
-        return -kCos[64 - m];
-    }
-    return kCos[m];
+static inline Wide rnd14(Wide value) {
+    return (value + 8192) >> 14;
 }
 
-static int sin_p(int j) {
-    j %= 18;
-    if (j >= 10) {
-        return -kSinP[j - 9];
+static void fdct4(const Wide *x, Wide *y) {
+    const Wide s0 = x[0] + x[3];
+    const Wide s1 = x[1] + x[2];
+    const Wide s2 = x[1] - x[2];
+    const Wide s3 = x[0] - x[3];
+    y[0] = rnd14((s0 + s1) * C16);
+    y[2] = rnd14((s0 - s1) * C16);
+    y[1] = rnd14(s3 * C8 + s2 * C24);
+    y[3] = rnd14(s3 * C24 - s2 * C8);
+}
+
+static void fdct8(const Wide *x, Wide *y) {
+    Wide a[4];
+    Wide even[4];
+    for (int i = 0; i < 4; i++) {
+        a[i] = x[i] + x[7 - i];
     }
-    return kSinP[j];
+    const Wide b0 = x[0] - x[7];
+    const Wide b1 = x[1] - x[6];
+    const Wide b2 = x[2] - x[5];
+    const Wide b3 = x[3] - x[4];
+    fdct4(a, even);
+    for (int i = 0; i < 4; i++) {
+        y[2 * i] = even[i];
+    }
+
+    const Wide p = rnd14((b1 - b2) * C16);
+    const Wide q = rnd14((b1 + b2) * C16);
+    const Wide u0 = b3 + p;
+    const Wide u1 = b3 - p;
+    const Wide u2 = b0 - q;
+    const Wide u3 = b0 + q;
+    y[1] = rnd14(u0 * C28 + u3 * C4);
+    y[3] = rnd14(u2 * C12 - u1 * C20);
+    y[5] = rnd14(u1 * C12 + u2 * C20);
+    y[7] = rnd14(u3 * C28 - u0 * C4);
+}
+
+static void fdct16(const Wide *x, Wide *y) {
+    Wide a[8];
+    Wide even[8];
+    Wide s[8];
+    for (int i = 0; i < 8; i++) {
+        a[i] = x[i] + x[15 - i];
+        s[7 - i] = x[i] - x[15 - i];
+    }
+    fdct8(a, even);
+    for (int i = 0; i < 8; i++) {
+        y[2 * i] = even[i];
+    }
+
+    const Wide p2 = rnd14((s[5] - s[2]) * C16);
+    const Wide p3 = rnd14((s[4] - s[3]) * C16);
+    const Wide p4 = rnd14((s[4] + s[3]) * C16);
+    const Wide p5 = rnd14((s[5] + s[2]) * C16);
+    const Wide t0 = s[0] + p3;
+    const Wide t1 = s[1] + p2;
+    const Wide t2 = s[1] - p2;
+    const Wide t3 = s[0] - p3;
+    const Wide t4 = s[7] - p4;
+    const Wide t5 = s[6] - p5;
+    const Wide t6 = s[6] + p5;
+    const Wide t7 = s[7] + p4;
+
+    const Wide q1 = rnd14(t6 * C24 - t1 * C8);
+    const Wide q2 = rnd14(t2 * C24 + t5 * C8);
+    const Wide q5 = rnd14(t2 * C8 - t5 * C24);
+    const Wide q6 = rnd14(t1 * C24 + t6 * C8);
+    const Wide u0 = t0 + q1;
+    const Wide u1 = t0 - q1;
+    const Wide u2 = t3 + q2;
+    const Wide u3 = t3 - q2;
+    const Wide u4 = t4 - q5;
+    const Wide u5 = t4 + q5;
+    const Wide u6 = t7 - q6;
+    const Wide u7 = t7 + q6;
+
+    y[1] = rnd14(u0 * C30 + u7 * C2);
+    y[9] = rnd14(u1 * C14 + u6 * C18);
+    y[5] = rnd14(u2 * C22 + u5 * C10);
+    y[13] = rnd14(u3 * C6 + u4 * C26);
+    y[3] = rnd14(u4 * C6 - u3 * C26);
+    y[11] = rnd14(u5 * C22 - u2 * C10);
+    y[7] = rnd14(u6 * C14 - u1 * C18);
+    y[15] = rnd14(u7 * C30 - u0 * C2);
+}
+
+static void fdct32(const Wide *x, Wide *y) {
+    Wide a[16];
+    Wide even[16];
+    Wide d[16];
+    for (int i = 0; i < 16; i++) {
+        a[i] = x[i] + x[31 - i];
+        d[15 - i] = x[i] - x[31 - i];
+    }
+    fdct16(a, even);
+    for (int i = 0; i < 16; i++) {
+        y[2 * i] = even[i];
+    }
+
+    // Step 1
+    Wide e[16];
+    for (int i = 0; i < 4; i++) {
+        e[i] = d[i];
+        e[12 + i] = d[12 + i];
+    }
+    e[4] = rnd14((d[11] - d[4]) * C16);
+    e[5] = rnd14((d[10] - d[5]) * C16);
+    e[6] = rnd14((d[9] - d[6]) * C16);
+    e[7] = rnd14((d[8] - d[7]) * C16);
+    e[8] = rnd14((d[8] + d[7]) * C16);
+    e[9] = rnd14((d[9] + d[6]) * C16);
+    e[10] = rnd14((d[10] + d[5]) * C16);
+    e[11] = rnd14((d[11] + d[4]) * C16);
+
+    // Step 2
+    Wide f[16];
+    for (int i = 0; i < 4; i++) {
+        f[i] = e[i] + e[7 - i];
+        f[7 - i] = e[i] - e[7 - i];
+        f[15 - i] = e[15 - i] + e[8 + i];
+        f[8 + i] = e[15 - i] - e[8 + i];
+    }
+
+    // Step 3
+    Wide g[16];
+    g[0] = f[0];
+    g[1] = f[1];
+    g[6] = f[6];
+    g[7] = f[7];
+    g[8] = f[8];
+    g[9] = f[9];
+    g[14] = f[14];
+    g[15] = f[15];
+    g[2] = rnd14(f[13] * C24 - f[2] * C8);
+    g[3] = rnd14(f[12] * C24 - f[3] * C8);
+    g[4] = rnd14(0 - f[4] * C24 - f[11] * C8);
+    g[5] = rnd14(0 - f[5] * C24 - f[10] * C8);
+    g[10] = rnd14(f[10] * C24 - f[5] * C8);
+    g[11] = rnd14(f[11] * C24 - f[4] * C8);
+    g[12] = rnd14(f[12] * C8 + f[3] * C24);
+    g[13] = rnd14(f[13] * C8 + f[2] * C24);
+
+    // Step 4
+    Wide h[16];
+    h[0] = g[0] + g[3];
+    h[1] = g[1] + g[2];
+    h[2] = g[1] - g[2];
+    h[3] = g[0] - g[3];
+    h[4] = g[7] - g[4];
+    h[5] = g[6] - g[5];
+    h[6] = g[6] + g[5];
+    h[7] = g[7] + g[4];
+    h[8] = g[8] + g[11];
+    h[9] = g[9] + g[10];
+    h[10] = g[9] - g[10];
+    h[11] = g[8] - g[11];
+    h[12] = g[15] - g[12];
+    h[13] = g[14] - g[13];
+    h[14] = g[14] + g[13];
+    h[15] = g[15] + g[12];
+
+    // Step 5
+    Wide k[16];
+    k[0] = h[0];
+    k[3] = h[3];
+    k[4] = h[4];
+    k[7] = h[7];
+    k[8] = h[8];
+    k[11] = h[11];
+    k[12] = h[12];
+    k[15] = h[15];
+    k[1] = rnd14(h[14] * C28 - h[1] * C4);
+    k[2] = rnd14(0 - h[2] * C28 - h[13] * C4);
+    k[5] = rnd14(h[10] * C12 - h[5] * C20);
+    k[6] = rnd14(0 - h[6] * C12 - h[9] * C20);
+    k[9] = rnd14(h[9] * C12 - h[6] * C20);
+    k[10] = rnd14(h[10] * C20 + h[5] * C12);
+    k[13] = rnd14(h[13] * C28 - h[2] * C4);
+    k[14] = rnd14(h[14] * C4 + h[1] * C28);
+
+    // Step 6
+    Wide m[16];
+    m[0] = k[0] + k[1];
+    m[1] = k[0] - k[1];
+    m[2] = k[3] - k[2];
+    m[3] = k[3] + k[2];
+    m[4] = k[4] + k[5];
+    m[5] = k[4] - k[5];
+    m[6] = k[7] - k[6];
+    m[7] = k[7] + k[6];
+    m[8] = k[8] + k[9];
+    m[9] = k[8] - k[9];
+    m[10] = k[11] - k[10];
+    m[11] = k[11] + k[10];
+    m[12] = k[12] + k[13];
+    m[13] = k[12] - k[13];
+    m[14] = k[15] - k[14];
+    m[15] = k[15] + k[14];
+
+    // Step 7
+    y[1] = rnd14(m[0] * C31 + m[15] * C1);
+    y[3] = rnd14(m[8] * C3 - m[7] * C29);
+    y[5] = rnd14(m[4] * C27 + m[11] * C5);
+    y[7] = rnd14(m[12] * C7 - m[3] * C25);
+    y[9] = rnd14(m[2] * C23 + m[13] * C9);
+    y[11] = rnd14(m[10] * C11 - m[5] * C21);
+    y[13] = rnd14(m[6] * C19 + m[9] * C13);
+    y[15] = rnd14(m[14] * C15 - m[1] * C17);
+    y[17] = rnd14(m[1] * C15 + m[14] * C17);
+    y[19] = rnd14(m[9] * C19 - m[6] * C13);
+    y[21] = rnd14(m[5] * C11 + m[10] * C21);
+    y[23] = rnd14(m[13] * C23 - m[2] * C9);
+    y[25] = rnd14(m[3] * C7 + m[12] * C25);
+    y[27] = rnd14(m[11] * C27 - m[4] * C5);
+    y[29] = rnd14(m[7] * C3 + m[8] * C29);
+    y[31] = rnd14(m[15] * C31 - m[0] * C1);
+}
+
+static void fadst4(const Wide *x, Wide *y) {
+    y[0] = rnd14(x[0] * S1 + x[1] * S2 + x[2] * S3 + x[3] * S4);
+    y[1] = rnd14((x[0] + x[1] - x[3]) * S3);
+    y[2] = rnd14(x[0] * S4 - x[1] * S1 - x[2] * S3 + x[3] * S2);
+    y[3] = rnd14(x[0] * S2 - x[1] * S4 + x[2] * S3 - x[3] * S1);
+}
+
+static void fadst8(const Wide *x, Wide *y) {
+    const Wide p0 = x[7] * C2 + x[0] * C30;
+    const Wide p1 = x[7] * C30 - x[0] * C2;
+    const Wide p2 = x[5] * C10 + x[2] * C22;
+    const Wide p3 = x[5] * C22 - x[2] * C10;
+    const Wide p4 = x[3] * C18 + x[4] * C14;
+    const Wide p5 = x[3] * C14 - x[4] * C18;
+    const Wide p6 = x[1] * C26 + x[6] * C6;
+    const Wide p7 = x[1] * C6 - x[6] * C26;
+    const Wide e0 = rnd14(p0 + p4);
+    const Wide e1 = rnd14(p1 + p5);
+    const Wide e2 = rnd14(p2 + p6);
+    const Wide e3 = rnd14(p3 + p7);
+    const Wide e4 = rnd14(p0 - p4);
+    const Wide e5 = rnd14(p1 - p5);
+    const Wide e6 = rnd14(p2 - p6);
+    const Wide e7 = rnd14(p3 - p7);
+
+    const Wide q4 = e4 * C8 + e5 * C24;
+    const Wide q5 = e4 * C24 - e5 * C8;
+    const Wide q6 = e7 * C8 - e6 * C24;
+    const Wide q7 = e6 * C8 + e7 * C24;
+    const Wide f0 = e0 + e2;
+    const Wide f1 = e1 + e3;
+    const Wide f2 = e0 - e2;
+    const Wide f3 = e1 - e3;
+    const Wide f4 = rnd14(q4 + q6);
+    const Wide f5 = rnd14(q5 + q7);
+    const Wide f6 = rnd14(q4 - q6);
+    const Wide f7 = rnd14(q5 - q7);
+
+    const Wide g2 = rnd14((f2 + f3) * C16);
+    const Wide g3 = rnd14((f2 - f3) * C16);
+    const Wide g6 = rnd14((f6 + f7) * C16);
+    const Wide g7 = rnd14((f6 - f7) * C16);
+    y[0] = f0;
+    y[1] = 0 - f4;
+    y[2] = g6;
+    y[3] = 0 - g2;
+    y[4] = g3;
+    y[5] = 0 - g7;
+    y[6] = f5;
+    y[7] = 0 - f1;
+}
+
+static void fadst16(const Wide *x, Wide *y) {
+    Wide p[16];
+    p[0] = x[15] * C1 + x[0] * C31;
+    p[1] = x[15] * C31 - x[0] * C1;
+    p[2] = x[13] * C5 + x[2] * C27;
+    p[3] = x[13] * C27 - x[2] * C5;
+    p[4] = x[11] * C9 + x[4] * C23;
+    p[5] = x[11] * C23 - x[4] * C9;
+    p[6] = x[9] * C13 + x[6] * C19;
+    p[7] = x[9] * C19 - x[6] * C13;
+    p[8] = x[7] * C17 + x[8] * C15;
+    p[9] = x[7] * C15 - x[8] * C17;
+    p[10] = x[5] * C21 + x[10] * C11;
+    p[11] = x[5] * C11 - x[10] * C21;
+    p[12] = x[3] * C25 + x[12] * C7;
+    p[13] = x[3] * C7 - x[12] * C25;
+    p[14] = x[1] * C29 + x[14] * C3;
+    p[15] = x[1] * C3 - x[14] * C29;
+
+    Wide e[16];
+    for (int i = 0; i < 8; i++) {
+        e[i] = rnd14(p[i] + p[i + 8]);
+        e[i + 8] = rnd14(p[i] - p[i + 8]);
+    }
+
+    const Wide q8 = e[8] * C4 + e[9] * C28;
+    const Wide q9 = e[8] * C28 - e[9] * C4;
+    const Wide q10 = e[10] * C20 + e[11] * C12;
+    const Wide q11 = e[10] * C12 - e[11] * C20;
+    const Wide q12 = e[13] * C4 - e[12] * C28;
+    const Wide q13 = e[12] * C4 + e[13] * C28;
+    const Wide q14 = e[15] * C20 - e[14] * C12;
+    const Wide q15 = e[14] * C20 + e[15] * C12;
+
+    Wide f[16];
+    for (int i = 0; i < 4; i++) {
+        f[i] = e[i] + e[i + 4];
+        f[i + 4] = e[i] - e[i + 4];
+    }
+    f[8] = rnd14(q8 + q12);
+    f[9] = rnd14(q9 + q13);
+    f[10] = rnd14(q10 + q14);
+    f[11] = rnd14(q11 + q15);
+    f[12] = rnd14(q8 - q12);
+    f[13] = rnd14(q9 - q13);
+    f[14] = rnd14(q10 - q14);
+    f[15] = rnd14(q11 - q15);
+
+    const Wide w4 = f[4] * C8 + f[5] * C24;
+    const Wide w5 = f[4] * C24 - f[5] * C8;
+    const Wide w6 = f[7] * C8 - f[6] * C24;
+    const Wide w7 = f[6] * C8 + f[7] * C24;
+    const Wide w12 = f[12] * C8 + f[13] * C24;
+    const Wide w13 = f[12] * C24 - f[13] * C8;
+    const Wide w14 = f[15] * C8 - f[14] * C24;
+    const Wide w15 = f[14] * C8 + f[15] * C24;
+
+    Wide g[16];
+    g[0] = f[0] + f[2];
+    g[1] = f[1] + f[3];
+    g[2] = f[0] - f[2];
+    g[3] = f[1] - f[3];
+    g[8] = f[8] + f[10];
+    g[9] = f[9] + f[11];
+    g[10] = f[8] - f[10];
+    g[11] = f[9] - f[11];
+    g[4] = rnd14(w4 + w6);
+    g[5] = rnd14(w5 + w7);
+    g[6] = rnd14(w4 - w6);
+    g[7] = rnd14(w5 - w7);
+    g[12] = rnd14(w12 + w14);
+    g[13] = rnd14(w13 + w15);
+    g[14] = rnd14(w12 - w14);
+    g[15] = rnd14(w13 - w15);
+
+    const Wide h2 = rnd14(0 - (g[2] + g[3]) * C16);
+    const Wide h3 = rnd14((g[2] - g[3]) * C16);
+    const Wide h6 = rnd14((g[6] + g[7]) * C16);
+    const Wide h7 = rnd14((g[7] - g[6]) * C16);
+    const Wide h10 = rnd14((g[10] + g[11]) * C16);
+    const Wide h11 = rnd14((g[11] - g[10]) * C16);
+    const Wide h14 = rnd14(0 - (g[14] + g[15]) * C16);
+    const Wide h15 = rnd14((g[14] - g[15]) * C16);
+
+    y[0] = g[0];
+    y[1] = 0 - g[8];
+    y[2] = g[12];
+    y[3] = 0 - g[4];
+    y[4] = h6;
+    y[5] = h14;
+    y[6] = h10;
+    y[7] = h2;
+    y[8] = h3;
+    y[9] = h11;
+    y[10] = h15;
+    y[11] = h7;
+    y[12] = g[5];
+    y[13] = 0 - g[13];
+    y[14] = g[9];
+    y[15] = 0 - g[1];
+}
+
+static void forward_1d(bool adst, int n, const Wide *x, Wide *y) {
+    switch (n) {
+    case 4:
+        adst ? fadst4(x, y) : fdct4(x, y);
+        break;
+    case 8:
+        adst ? fadst8(x, y) : fdct8(x, y);
+        break;
+    case 16:
+        adst ? fadst16(x, y) : fdct16(x, y);
+        break;
+    default:
+        fdct32(x, y);
+        break;
+    }
 }
 
 // ----------------------------------------------------------------------------
-// Forward transform
+// Forward 2-D transform
 // ----------------------------------------------------------------------------
 
-static int64_t matrix_entry(bool adst, int length, int k, int n) {
-    if (!adst) {
-        if (k == 0) {
-            return 11585;
-        }
-        return cos_term((2 * n + 1) * k * 32 / length);
+// Scaling between the passes, by size
+static Wide row_input(int tx_size, int residual) {
+    return static_cast<Wide>(residual) * (tx_size == kTx4x4 ? 16 : 4);
+}
+
+static Wide column_input(int tx_size, Wide t) {
+    switch (tx_size) {
+    case kTx16x16: return (t + 1) >> 2;
+    case kTx32x32: return (t + 1 + (t > 0)) >> 2;
+    default:       return t;
     }
-    if (length == 4) {
-        return sin_p((n + 1) * (2 * k + 1));
+}
+
+static Wide coefficient(int tx_size, Wide v) {
+    switch (tx_size) {
+    case kTx4x4:   return (v + 1) >> 2;
+    case kTx8x8:   return (v + (v < 0)) >> 1;
+    case kTx16x16: return v;
+    default:       return (v + 1 + (v < 0)) >> 2;
     }
-    return cos_term(32 - (2 * n + 1) * (2 * k + 1) * 16 / length);
 }
 
 void forward_transform(const int *residual, int tx_size, int tx_type, int *coef) {
-    static const int kColumnShift[4] = {13, 14, 15, 17};
     const int n = 4 << tx_size;
     bool vertical_adst = tx_type == kAdstDct || tx_type == kAdstAdst;
     bool horizontal_adst = tx_type == kDctAdst || tx_type == kAdstAdst;
@@ -74,46 +458,26 @@ void forward_transform(const int *residual, int tx_size, int tx_type, int *coef)
         horizontal_adst = false;
     }
 
-    // Matrices are built once per size and kind
-    static int64_t matrices[4][2][32][32];
-    static bool built = false;
-    if (!built) {
-        for (int size = 0; size < 4; size++) {
-            for (int adst = 0; adst < 2; adst++) {
-                const int length = 4 << size;
-                for (int k = 0; k < length; k++) {
-                    for (int i = 0; i < length; i++) {
-                        matrices[size][adst][k][i] = matrix_entry(adst != 0, length, k, i);
-                    }
-                }
-            }
-        }
-        built = true;
-    }
-    const int64_t (*horizontal)[32] = matrices[tx_size][horizontal_adst ? 1 : 0];
-    const int64_t (*vertical)[32] = matrices[tx_size][vertical_adst ? 1 : 0];
-
-    static int64_t row_out[32][32];
+    // Rows with the horizontal kind
+    Wide columns[32][32];
+    Wide in[32];
+    Wide out[32];
     for (int r = 0; r < n; r++) {
+        for (int i = 0; i < n; i++) {
+            in[i] = row_input(tx_size, residual[r * n + i]);
+        }
+        forward_1d(horizontal_adst, n, in, out);
         for (int k = 0; k < n; k++) {
-            int64_t sum = 0;
-            for (int i = 0; i < n; i++) {
-                sum += horizontal[k][i] * residual[r * n + i];
-            }
-            row_out[r][k] = (sum + 4096) >> 13;
+            columns[k][r] = column_input(tx_size, out[k]);
         }
     }
 
-    const int shift = kColumnShift[tx_size];
+    // Columns with the vertical kind
     for (int c = 0; c < n; c++) {
+        forward_1d(vertical_adst, n, columns[c], out);
         for (int k = 0; k < n; k++) {
-            int64_t sum = 0;
-            for (int i = 0; i < n; i++) {
-                sum += vertical[k][i] * row_out[i][c];
-            }
-            int64_t value = (sum + (int64_t(1) << (shift - 1))) >> shift;
-            value = std::min<int64_t>(32767, std::max<int64_t>(-32767, value));
-            coef[k * n + c] = static_cast<int>(value);
+            const Wide value = coefficient(tx_size, out[k]);
+            coef[k * n + c] = static_cast<int>(std::min<Wide>(32767, std::max<Wide>(-32767, value)));
         }
     }
 }
@@ -141,12 +505,6 @@ int dequantize(int level, int step, int scale_k) {
 // ----------------------------------------------------------------------------
 // Inverse 1-D transforms
 // ----------------------------------------------------------------------------
-
-typedef int64_t Wide;
-
-static inline Wide rnd14(Wide value) {
-    return (value + 8192) >> 14;
-}
 
 static inline int wrap16(Wide value) {
     return static_cast<int16_t>(static_cast<uint16_t>(value & 0xFFFF));

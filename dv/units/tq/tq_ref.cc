@@ -145,7 +145,7 @@ const int16_t kScan32[1024] = {
     923,  954,  985,  1016, 831,  862,  893,  955,  986,  1017, 863,  894,  987,  1018, 895,  1019, 924,  925,  956,  926,  957,  988,  927,  958,  989,  1020, 959,  990,  1021, 991,  1022, 1023};
 
 // =============================================================================
-// Forward transform, quantizer and dequantizer as the unit document defines
+// Basis of the forward transforms, for the testbench's table check
 // =============================================================================
 int cos64(int m) {
   m = std::abs(m) % 128;
@@ -166,8 +166,256 @@ int fwd_basis(int n_pts, bool adst, int k, int n) {
   return cos64(32 - (2 * n + 1) * (2 * k + 1) * 16 / n_pts);
 }
 
-int64_t round_shift(int64_t value, int shift) {
-  return (value + (int64_t(1) << (shift - 1))) >> shift;
+// =============================================================================
+// Forward butterflies as the unit document defines them
+// =============================================================================
+typedef long long w64;
+
+inline w64 cs(int m) { return kCos[m]; }
+
+inline w64 sn(int j) { return kSinpi[j]; }
+
+inline w64 r14(w64 v) { return (v + 8192) >> 14; }
+
+void fwd_dct4(const w64 *x, w64 *y) {
+  w64 s0 = x[0] + x[3], s1 = x[1] + x[2], s2 = x[1] - x[2], s3 = x[0] - x[3];
+  y[0] = r14((s0 + s1) * cs(16));
+  y[2] = r14((s0 - s1) * cs(16));
+  y[1] = r14(s3 * cs(8) + s2 * cs(24));
+  y[3] = r14(s3 * cs(24) - s2 * cs(8));
+}
+
+void fwd_dct8(const w64 *x, w64 *y) {
+  w64 a[4], ev[4];
+  for (int i = 0; i < 4; i++) a[i] = x[i] + x[7 - i];
+  w64 b0 = x[0] - x[7], b1 = x[1] - x[6], b2 = x[2] - x[5], b3 = x[3] - x[4];
+  fwd_dct4(a, ev);
+  for (int i = 0; i < 4; i++) y[2 * i] = ev[i];
+  w64 p = r14((b1 - b2) * cs(16)), q = r14((b1 + b2) * cs(16));
+  w64 u0 = b3 + p, u1 = b3 - p, u2 = b0 - q, u3 = b0 + q;
+  y[1] = r14(u0 * cs(28) + u3 * cs(4));
+  y[3] = r14(u2 * cs(12) - u1 * cs(20));
+  y[5] = r14(u1 * cs(12) + u2 * cs(20));
+  y[7] = r14(u3 * cs(28) - u0 * cs(4));
+}
+
+void fwd_dct16(const w64 *x, w64 *y) {
+  w64 a[8], ev[8], s[8];
+  for (int i = 0; i < 8; i++) {
+    a[i] = x[i] + x[15 - i];
+    s[7 - i] = x[i] - x[15 - i];
+  }
+  fwd_dct8(a, ev);
+  for (int i = 0; i < 8; i++) y[2 * i] = ev[i];
+  w64 p2 = r14((s[5] - s[2]) * cs(16)), p3 = r14((s[4] - s[3]) * cs(16));
+  w64 p4 = r14((s[4] + s[3]) * cs(16)), p5 = r14((s[5] + s[2]) * cs(16));
+  w64 t[8] = {s[0] + p3, s[1] + p2, s[1] - p2, s[0] - p3,
+              s[7] - p4, s[6] - p5, s[6] + p5, s[7] + p4};
+  w64 q1 = r14(t[6] * cs(24) - t[1] * cs(8)), q2 = r14(t[2] * cs(24) + t[5] * cs(8));
+  w64 q5 = r14(t[2] * cs(8) - t[5] * cs(24)), q6 = r14(t[1] * cs(24) + t[6] * cs(8));
+  w64 u[8] = {t[0] + q1, t[0] - q1, t[3] + q2, t[3] - q2,
+              t[4] - q5, t[4] + q5, t[7] - q6, t[7] + q6};
+  y[1] = r14(u[0] * cs(30) + u[7] * cs(2));
+  y[9] = r14(u[1] * cs(14) + u[6] * cs(18));
+  y[5] = r14(u[2] * cs(22) + u[5] * cs(10));
+  y[13] = r14(u[3] * cs(6) + u[4] * cs(26));
+  y[3] = r14(u[4] * cs(6) - u[3] * cs(26));
+  y[11] = r14(u[5] * cs(22) - u[2] * cs(10));
+  y[7] = r14(u[6] * cs(14) - u[1] * cs(18));
+  y[15] = r14(u[7] * cs(30) - u[0] * cs(2));
+}
+
+void fwd_dct32(const w64 *x, w64 *y) {
+  w64 a[16], ev[16], d[16];
+  for (int i = 0; i < 16; i++) {
+    a[i] = x[i] + x[31 - i];
+    d[15 - i] = x[i] - x[31 - i];
+  }
+  fwd_dct16(a, ev);
+  for (int i = 0; i < 16; i++) y[2 * i] = ev[i];
+
+  w64 e[16] = {d[0], d[1], d[2], d[3],
+               r14((d[11] - d[4]) * cs(16)), r14((d[10] - d[5]) * cs(16)),
+               r14((d[9] - d[6]) * cs(16)), r14((d[8] - d[7]) * cs(16)),
+               r14((d[8] + d[7]) * cs(16)), r14((d[9] + d[6]) * cs(16)),
+               r14((d[10] + d[5]) * cs(16)), r14((d[11] + d[4]) * cs(16)),
+               d[12], d[13], d[14], d[15]};
+  w64 f[16] = {e[0] + e[7],   e[1] + e[6],   e[2] + e[5],   e[3] + e[4],
+               e[3] - e[4],   e[2] - e[5],   e[1] - e[6],   e[0] - e[7],
+               e[15] - e[8],  e[14] - e[9],  e[13] - e[10], e[12] - e[11],
+               e[12] + e[11], e[13] + e[10], e[14] + e[9],  e[15] + e[8]};
+  w64 g[16] = {f[0],
+               f[1],
+               r14(f[13] * cs(24) - f[2] * cs(8)),
+               r14(f[12] * cs(24) - f[3] * cs(8)),
+               r14(0 - f[4] * cs(24) - f[11] * cs(8)),
+               r14(0 - f[5] * cs(24) - f[10] * cs(8)),
+               f[6],
+               f[7],
+               f[8],
+               f[9],
+               r14(f[10] * cs(24) - f[5] * cs(8)),
+               r14(f[11] * cs(24) - f[4] * cs(8)),
+               r14(f[12] * cs(8) + f[3] * cs(24)),
+               r14(f[13] * cs(8) + f[2] * cs(24)),
+               f[14],
+               f[15]};
+  w64 h[16] = {g[0] + g[3],   g[1] + g[2],   g[1] - g[2],   g[0] - g[3],
+               g[7] - g[4],   g[6] - g[5],   g[6] + g[5],   g[7] + g[4],
+               g[8] + g[11],  g[9] + g[10],  g[9] - g[10],  g[8] - g[11],
+               g[15] - g[12], g[14] - g[13], g[14] + g[13], g[15] + g[12]};
+  w64 k[16] = {h[0],
+               r14(h[14] * cs(28) - h[1] * cs(4)),
+               r14(0 - h[2] * cs(28) - h[13] * cs(4)),
+               h[3],
+               h[4],
+               r14(h[10] * cs(12) - h[5] * cs(20)),
+               r14(0 - h[6] * cs(12) - h[9] * cs(20)),
+               h[7],
+               h[8],
+               r14(h[9] * cs(12) - h[6] * cs(20)),
+               r14(h[10] * cs(20) + h[5] * cs(12)),
+               h[11],
+               h[12],
+               r14(h[13] * cs(28) - h[2] * cs(4)),
+               r14(h[14] * cs(4) + h[1] * cs(28)),
+               h[15]};
+  w64 m[16] = {k[0] + k[1],   k[0] - k[1],   k[3] - k[2],   k[3] + k[2],
+               k[4] + k[5],   k[4] - k[5],   k[7] - k[6],   k[7] + k[6],
+               k[8] + k[9],   k[8] - k[9],   k[11] - k[10], k[11] + k[10],
+               k[12] + k[13], k[12] - k[13], k[15] - k[14], k[15] + k[14]};
+  y[1] = r14(m[0] * cs(31) + m[15] * cs(1));
+  y[3] = r14(m[8] * cs(3) - m[7] * cs(29));
+  y[5] = r14(m[4] * cs(27) + m[11] * cs(5));
+  y[7] = r14(m[12] * cs(7) - m[3] * cs(25));
+  y[9] = r14(m[2] * cs(23) + m[13] * cs(9));
+  y[11] = r14(m[10] * cs(11) - m[5] * cs(21));
+  y[13] = r14(m[6] * cs(19) + m[9] * cs(13));
+  y[15] = r14(m[14] * cs(15) - m[1] * cs(17));
+  y[17] = r14(m[1] * cs(15) + m[14] * cs(17));
+  y[19] = r14(m[9] * cs(19) - m[6] * cs(13));
+  y[21] = r14(m[5] * cs(11) + m[10] * cs(21));
+  y[23] = r14(m[13] * cs(23) - m[2] * cs(9));
+  y[25] = r14(m[3] * cs(7) + m[12] * cs(25));
+  y[27] = r14(m[11] * cs(27) - m[4] * cs(5));
+  y[29] = r14(m[7] * cs(3) + m[8] * cs(29));
+  y[31] = r14(m[15] * cs(31) - m[0] * cs(1));
+}
+
+void fwd_adst4(const w64 *x, w64 *y) {
+  y[0] = r14(x[0] * sn(1) + x[1] * sn(2) + x[2] * sn(3) + x[3] * sn(4));
+  y[1] = r14((x[0] + x[1] - x[3]) * sn(3));
+  y[2] = r14(x[0] * sn(4) - x[1] * sn(1) - x[2] * sn(3) + x[3] * sn(2));
+  y[3] = r14(x[0] * sn(2) - x[1] * sn(4) + x[2] * sn(3) - x[3] * sn(1));
+}
+
+void fwd_adst8(const w64 *x, w64 *y) {
+  w64 p[8] = {x[7] * cs(2) + x[0] * cs(30),  x[7] * cs(30) - x[0] * cs(2),
+              x[5] * cs(10) + x[2] * cs(22), x[5] * cs(22) - x[2] * cs(10),
+              x[3] * cs(18) + x[4] * cs(14), x[3] * cs(14) - x[4] * cs(18),
+              x[1] * cs(26) + x[6] * cs(6),  x[1] * cs(6) - x[6] * cs(26)};
+  w64 e[8];
+  for (int i = 0; i < 4; i++) {
+    e[i] = r14(p[i] + p[i + 4]);
+    e[i + 4] = r14(p[i] - p[i + 4]);
+  }
+  w64 q4 = e[4] * cs(8) + e[5] * cs(24), q5 = e[4] * cs(24) - e[5] * cs(8);
+  w64 q6 = e[7] * cs(8) - e[6] * cs(24), q7 = e[6] * cs(8) + e[7] * cs(24);
+  w64 f0 = e[0] + e[2], f1 = e[1] + e[3], f2 = e[0] - e[2], f3 = e[1] - e[3];
+  w64 f4 = r14(q4 + q6), f5 = r14(q5 + q7), f6 = r14(q4 - q6), f7 = r14(q5 - q7);
+  w64 g2 = r14((f2 + f3) * cs(16)), g3 = r14((f2 - f3) * cs(16));
+  w64 g6 = r14((f6 + f7) * cs(16)), g7 = r14((f6 - f7) * cs(16));
+  y[0] = f0;
+  y[1] = -f4;
+  y[2] = g6;
+  y[3] = -g2;
+  y[4] = g3;
+  y[5] = -g7;
+  y[6] = f5;
+  y[7] = -f1;
+}
+
+void fwd_adst16(const w64 *x, w64 *y) {
+  w64 p[16];
+  // Input pairs (x[15 - 2i], x[2i]) with angles 4i + 1 and 31 - 4i
+  for (int i = 0; i < 8; i++) {
+    w64 hi = x[15 - 2 * i], lo = x[2 * i];
+    p[2 * i] = hi * cs(4 * i + 1) + lo * cs(31 - 4 * i);
+    p[2 * i + 1] = hi * cs(31 - 4 * i) - lo * cs(4 * i + 1);
+  }
+  w64 e[16];
+  for (int i = 0; i < 8; i++) {
+    e[i] = r14(p[i] + p[i + 8]);
+    e[i + 8] = r14(p[i] - p[i + 8]);
+  }
+  w64 q8 = e[8] * cs(4) + e[9] * cs(28), q9 = e[8] * cs(28) - e[9] * cs(4);
+  w64 q10 = e[10] * cs(20) + e[11] * cs(12), q11 = e[10] * cs(12) - e[11] * cs(20);
+  w64 q12 = e[13] * cs(4) - e[12] * cs(28), q13 = e[12] * cs(4) + e[13] * cs(28);
+  w64 q14 = e[15] * cs(20) - e[14] * cs(12), q15 = e[14] * cs(20) + e[15] * cs(12);
+  w64 f[16];
+  for (int i = 0; i < 4; i++) {
+    f[i] = e[i] + e[i + 4];
+    f[i + 4] = e[i] - e[i + 4];
+  }
+  f[8] = r14(q8 + q12);
+  f[9] = r14(q9 + q13);
+  f[10] = r14(q10 + q14);
+  f[11] = r14(q11 + q15);
+  f[12] = r14(q8 - q12);
+  f[13] = r14(q9 - q13);
+  f[14] = r14(q10 - q14);
+  f[15] = r14(q11 - q15);
+  w64 w4 = f[4] * cs(8) + f[5] * cs(24), w5 = f[4] * cs(24) - f[5] * cs(8);
+  w64 w6 = f[7] * cs(8) - f[6] * cs(24), w7 = f[6] * cs(8) + f[7] * cs(24);
+  w64 w12 = f[12] * cs(8) + f[13] * cs(24), w13 = f[12] * cs(24) - f[13] * cs(8);
+  w64 w14 = f[15] * cs(8) - f[14] * cs(24), w15 = f[14] * cs(8) + f[15] * cs(24);
+  w64 g[16];
+  g[0] = f[0] + f[2];
+  g[1] = f[1] + f[3];
+  g[2] = f[0] - f[2];
+  g[3] = f[1] - f[3];
+  g[8] = f[8] + f[10];
+  g[9] = f[9] + f[11];
+  g[10] = f[8] - f[10];
+  g[11] = f[9] - f[11];
+  g[4] = r14(w4 + w6);
+  g[5] = r14(w5 + w7);
+  g[6] = r14(w4 - w6);
+  g[7] = r14(w5 - w7);
+  g[12] = r14(w12 + w14);
+  g[13] = r14(w13 + w15);
+  g[14] = r14(w12 - w14);
+  g[15] = r14(w13 - w15);
+  w64 h2 = r14(0 - (g[2] + g[3]) * cs(16)), h3 = r14((g[2] - g[3]) * cs(16));
+  w64 h6 = r14((g[6] + g[7]) * cs(16)), h7 = r14((g[7] - g[6]) * cs(16));
+  w64 h10 = r14((g[10] + g[11]) * cs(16)), h11 = r14((g[11] - g[10]) * cs(16));
+  w64 h14 = r14(0 - (g[14] + g[15]) * cs(16)), h15 = r14((g[14] - g[15]) * cs(16));
+  w64 out[16] = {g[0], -g[8], g[12], -g[4], h6, h14, h10, h2,
+                 h3,   h11,   h15,   h7,    g[5], -g[13], g[9], -g[1]};
+  for (int i = 0; i < 16; i++) y[i] = out[i];
+}
+
+void fwd_1d(int n_pts, bool adst, const w64 *x, w64 *y) {
+  if (n_pts == 4) return adst ? fwd_adst4(x, y) : fwd_dct4(x, y);
+  if (n_pts == 8) return adst ? fwd_adst8(x, y) : fwd_dct8(x, y);
+  if (n_pts == 16) return adst ? fwd_adst16(x, y) : fwd_dct16(x, y);
+  fwd_dct32(x, y);
+}
+
+// Scaling into the row pass, between the passes and out of the column pass
+w64 scale_in(int size, int x) { return w64(x) * (size == 0 ? 16 : 4); }
+
+w64 scale_mid(int size, w64 t) {
+  if (size == 2) return (t + 1) >> 2;
+  if (size == 3) return (t + 1 + (t > 0 ? 1 : 0)) >> 2;
+  return t;
+}
+
+w64 scale_out(int size, w64 v) {
+  if (size == 0) return (v + 1) >> 2;
+  if (size == 1) return (v + (v < 0 ? 1 : 0)) >> 1;
+  if (size == 2) return v;
+  return (v + 1 + (v < 0 ? 1 : 0)) >> 2;
 }
 
 // =============================================================================
@@ -535,26 +783,25 @@ void encode(Block &b) {
   const bool big = b.size == 3;
   const bool vert_adst = !big && (b.type & 1);
   const bool horz_adst = !big && (b.type & 2);
-  const int col_shift = b.size == 0 ? 13 : b.size == 1 ? 14 : b.size == 2 ? 15 : 17;
-  static i64 rows[1024];
-  for (int r = 0; r < n_pts; r++)
-    for (int k = 0; k < n_pts; k++) {
-      i64 acc = 0;
-      for (int n = 0; n < n_pts; n++)
-        acc += i64(fwd_basis(n_pts, horz_adst, k, n)) *
-               (b.src[r * n_pts + n] - b.pred[r * n_pts + n]);
-      rows[r * n_pts + k] = round_shift(acc, 13);
-    }
+  static w64 mid[32][32], coef[1024];
+  w64 in[32], out[32];
+  for (int r = 0; r < n_pts; r++) {
+    for (int n = 0; n < n_pts; n++)
+      in[n] = scale_in(b.size, b.src[r * n_pts + n] - b.pred[r * n_pts + n]);
+    fwd_1d(n_pts, horz_adst, in, out);
+    for (int k = 0; k < n_pts; k++) mid[k][r] = scale_mid(b.size, out[k]);
+  }
+  for (int j = 0; j < n_pts; j++) {
+    fwd_1d(n_pts, vert_adst, mid[j], out);
+    for (int k = 0; k < n_pts; k++) coef[k * n_pts + j] = scale_out(b.size, out[k]);
+  }
   const int dc_step = kDcQ[b.qindex], ac_step = kAcQ[b.qindex];
   const int factor = big ? 2 : 1;
   const int limit = 32767 * factor + factor - 1;
   b.eob = 0;
   for (int k = 0; k < n_pts; k++)
     for (int j = 0; j < n_pts; j++) {
-      i64 acc = 0;
-      for (int r = 0; r < n_pts; r++)
-        acc += i64(fwd_basis(n_pts, vert_adst, k, r)) * rows[r * n_pts + j];
-      i64 c = round_shift(acc, col_shift);
+      i64 c = coef[k * n_pts + j];
       if (c > 32767) c = 32767;
       if (c < -32767) c = -32767;
       const int i = k * n_pts + j;
