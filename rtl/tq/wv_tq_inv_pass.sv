@@ -22,9 +22,9 @@ module wv_tq_inv_pass
     output wv_tq_lanes_t out_data_o
 );
 
-  // Each multiply stage of the package takes two pipeline stages here, one
-  // for its terms and one for their sum, and each add stage takes one.
-  localparam int unsigned PIPE_STAGES = INV_STAGES + INV_STAGES / 2;
+  // Each stage of the package takes two pipeline stages here, one that
+  // selects and forms its terms and one for their sum.
+  localparam int unsigned PIPE_STAGES = 2 * INV_STAGES;
 
   logic                          advance;
   logic        [PIPE_STAGES-1:0] valid_q;
@@ -45,7 +45,7 @@ module wv_tq_inv_pass
 
   // Pipeline position of the result of each package stage
   function automatic int unsigned result_pos(int unsigned stage);
-    return stage + (stage + 2) / 2;
+    return 2 * stage + 1;
   endfunction
 
   // ===========================================================================
@@ -70,30 +70,17 @@ module wv_tq_inv_pass
       assign state_in = state_q[stage-1];
     end
 
-    if (stage % 2 == 0) begin : g_multiply
-      inv_part_t terms;
-      inv_part_t terms_q;
+    inv_part_t terms;
+    inv_part_t terms_q;
 
-      always_comb begin
-        terms = inv_stage_terms(stage, size, adst, state_in);
-      end
+    always_comb begin
+      terms = inv_stage_terms(stage, size, adst, state_in);
+    end
 
-      always_ff @(posedge clk_i) begin
-        if (advance) begin
-          terms_q <= terms;
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        if (advance) begin
-          state_q[stage] <= inv_stage_sum(terms_q);
-        end
-      end
-    end else begin : g_add
-      always_ff @(posedge clk_i) begin
-        if (advance) begin
-          state_q[stage] <= inv_stage(stage, size, adst, state_in);
-        end
+    always_ff @(posedge clk_i) begin
+      if (advance) begin
+        terms_q        <= terms;
+        state_q[stage] <= inv_stage_sum(terms_q);
       end
     end
   end

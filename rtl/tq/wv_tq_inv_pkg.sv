@@ -29,10 +29,15 @@ package wv_tq_inv_pkg;
   // rounds. Add stages leave their second term at zero.
   typedef logic [31:0][31:0] lanes_t;
 
+  // Add stages subtract by inverting an operand and adding the carry, so
+  // that the terms need no adder, and the ADST's shifts without rounding
+  // are marked in shift.
   typedef struct packed {
-    lanes_t      x;
-    lanes_t      y;
-    logic [31:0] round;
+    lanes_t           x;
+    lanes_t           y;
+    logic [31:0][1:0] carry;
+    logic [31:0]      round;
+    logic [31:0]      shift;
   } inv_part_t;
 
   function automatic inv_part_t pass_through(vec_t s);
@@ -66,10 +71,22 @@ package wv_tq_inv_pkg;
         p.round[3] = 1'b1;
       end
       1: begin
-        p.x[0] = s[0] + s[3];
-        p.x[1] = s[1] + s[2];
-        p.x[2] = s[1] - s[2];
-        p.x[3] = s[0] - s[3];
+        p.x[0] = s[0];
+        p.y[0] = s[3];
+        p.carry[0] = 2'd0;
+        p.shift[0] = 1'b0;
+        p.x[1] = s[1];
+        p.y[1] = s[2];
+        p.carry[1] = 2'd0;
+        p.shift[1] = 1'b0;
+        p.x[2] = s[1];
+        p.y[2] = ~s[2];
+        p.carry[2] = 2'd1;
+        p.shift[2] = 1'b0;
+        p.x[3] = s[0];
+        p.y[3] = ~s[3];
+        p.carry[3] = 2'd1;
+        p.shift[3] = 1'b0;
       end
       default: ;
     endcase
@@ -109,10 +126,22 @@ package wv_tq_inv_pkg;
         p.round[7] = 1'b1;
       end
       1: begin
-        p.x[4] = s[4] + s[5];
-        p.x[5] = s[4] - s[5];
-        p.x[6] = s[7] - s[6];
-        p.x[7] = s[7] + s[6];
+        p.x[4] = s[4];
+        p.y[4] = s[5];
+        p.carry[4] = 2'd0;
+        p.shift[4] = 1'b0;
+        p.x[5] = s[4];
+        p.y[5] = ~s[5];
+        p.carry[5] = 2'd1;
+        p.shift[5] = 1'b0;
+        p.x[6] = s[7];
+        p.y[6] = ~s[6];
+        p.carry[6] = 2'd1;
+        p.shift[6] = 1'b0;
+        p.x[7] = s[7];
+        p.y[7] = s[6];
+        p.carry[7] = 2'd0;
+        p.shift[7] = 1'b0;
       end
       2: begin
         p.x[5] = s[6] * 32'sd11585;
@@ -124,8 +153,14 @@ package wv_tq_inv_pkg;
       end
       3: begin
         for (int k = 0; k < 4; k++) begin
-          p.x[k]   = s[k] + s[7-k];
-          p.x[7-k] = s[k] - s[7-k];
+          p.x[k] = s[k];
+          p.y[k] = s[7-k];
+          p.carry[k] = 2'd0;
+          p.shift[k] = 1'b0;
+          p.x[7-k] = s[k];
+          p.y[7-k] = ~s[7-k];
+          p.carry[7-k] = 2'd1;
+          p.shift[7-k] = 1'b0;
         end
       end
       default: ;
@@ -166,14 +201,38 @@ package wv_tq_inv_pkg;
         p.round[12] = 1'b1;
       end
       1: begin
-        p.x[8]  = s[8] + s[9];
-        p.x[9]  = s[8] - s[9];
-        p.x[10] = s[11] - s[10];
-        p.x[11] = s[11] + s[10];
-        p.x[12] = s[12] + s[13];
-        p.x[13] = s[12] - s[13];
-        p.x[14] = s[15] - s[14];
-        p.x[15] = s[15] + s[14];
+        p.x[8] = s[8];
+        p.y[8] = s[9];
+        p.carry[8] = 2'd0;
+        p.shift[8] = 1'b0;
+        p.x[9] = s[8];
+        p.y[9] = ~s[9];
+        p.carry[9] = 2'd1;
+        p.shift[9] = 1'b0;
+        p.x[10] = s[11];
+        p.y[10] = ~s[10];
+        p.carry[10] = 2'd1;
+        p.shift[10] = 1'b0;
+        p.x[11] = s[11];
+        p.y[11] = s[10];
+        p.carry[11] = 2'd0;
+        p.shift[11] = 1'b0;
+        p.x[12] = s[12];
+        p.y[12] = s[13];
+        p.carry[12] = 2'd0;
+        p.shift[12] = 1'b0;
+        p.x[13] = s[12];
+        p.y[13] = ~s[13];
+        p.carry[13] = 2'd1;
+        p.shift[13] = 1'b0;
+        p.x[14] = s[15];
+        p.y[14] = ~s[14];
+        p.carry[14] = 2'd1;
+        p.shift[14] = 1'b0;
+        p.x[15] = s[15];
+        p.y[15] = s[14];
+        p.carry[15] = 2'd0;
+        p.shift[15] = 1'b0;
       end
       2: begin
         p.x[9] = s[14] * 32'sd6270;
@@ -190,14 +249,38 @@ package wv_tq_inv_pkg;
         p.round[13] = 1'b1;
       end
       3: begin
-        p.x[8]  = s[8] + s[11];
-        p.x[9]  = s[9] + s[10];
-        p.x[10] = s[9] - s[10];
-        p.x[11] = s[8] - s[11];
-        p.x[12] = s[15] - s[12];
-        p.x[13] = s[14] - s[13];
-        p.x[14] = s[14] + s[13];
-        p.x[15] = s[15] + s[12];
+        p.x[8] = s[8];
+        p.y[8] = s[11];
+        p.carry[8] = 2'd0;
+        p.shift[8] = 1'b0;
+        p.x[9] = s[9];
+        p.y[9] = s[10];
+        p.carry[9] = 2'd0;
+        p.shift[9] = 1'b0;
+        p.x[10] = s[9];
+        p.y[10] = ~s[10];
+        p.carry[10] = 2'd1;
+        p.shift[10] = 1'b0;
+        p.x[11] = s[8];
+        p.y[11] = ~s[11];
+        p.carry[11] = 2'd1;
+        p.shift[11] = 1'b0;
+        p.x[12] = s[15];
+        p.y[12] = ~s[12];
+        p.carry[12] = 2'd1;
+        p.shift[12] = 1'b0;
+        p.x[13] = s[14];
+        p.y[13] = ~s[13];
+        p.carry[13] = 2'd1;
+        p.shift[13] = 1'b0;
+        p.x[14] = s[14];
+        p.y[14] = s[13];
+        p.carry[14] = 2'd0;
+        p.shift[14] = 1'b0;
+        p.x[15] = s[15];
+        p.y[15] = s[12];
+        p.carry[15] = 2'd0;
+        p.shift[15] = 1'b0;
       end
       4: begin
         p.x[10] = s[13] * 32'sd11585;
@@ -215,8 +298,14 @@ package wv_tq_inv_pkg;
       end
       5: begin
         for (int k = 0; k < 8; k++) begin
-          p.x[k] = s[k] + s[15-k];
-          p.x[15-k] = s[k] - s[15-k];
+          p.x[k] = s[k];
+          p.y[k] = s[15-k];
+          p.carry[k] = 2'd0;
+          p.shift[k] = 1'b0;
+          p.x[15-k] = s[k];
+          p.y[15-k] = ~s[15-k];
+          p.carry[15-k] = 2'd1;
+          p.shift[15-k] = 1'b0;
         end
       end
       default: ;
@@ -281,22 +370,70 @@ package wv_tq_inv_pkg;
         p.round[24] = 1'b1;
       end
       1: begin
-        p.x[16] = s[16] + s[17];
-        p.x[17] = s[16] - s[17];
-        p.x[18] = s[19] - s[18];
-        p.x[19] = s[19] + s[18];
-        p.x[20] = s[20] + s[21];
-        p.x[21] = s[20] - s[21];
-        p.x[22] = s[23] - s[22];
-        p.x[23] = s[23] + s[22];
-        p.x[24] = s[24] + s[25];
-        p.x[25] = s[24] - s[25];
-        p.x[26] = s[27] - s[26];
-        p.x[27] = s[27] + s[26];
-        p.x[28] = s[28] + s[29];
-        p.x[29] = s[28] - s[29];
-        p.x[30] = s[31] - s[30];
-        p.x[31] = s[31] + s[30];
+        p.x[16] = s[16];
+        p.y[16] = s[17];
+        p.carry[16] = 2'd0;
+        p.shift[16] = 1'b0;
+        p.x[17] = s[16];
+        p.y[17] = ~s[17];
+        p.carry[17] = 2'd1;
+        p.shift[17] = 1'b0;
+        p.x[18] = s[19];
+        p.y[18] = ~s[18];
+        p.carry[18] = 2'd1;
+        p.shift[18] = 1'b0;
+        p.x[19] = s[19];
+        p.y[19] = s[18];
+        p.carry[19] = 2'd0;
+        p.shift[19] = 1'b0;
+        p.x[20] = s[20];
+        p.y[20] = s[21];
+        p.carry[20] = 2'd0;
+        p.shift[20] = 1'b0;
+        p.x[21] = s[20];
+        p.y[21] = ~s[21];
+        p.carry[21] = 2'd1;
+        p.shift[21] = 1'b0;
+        p.x[22] = s[23];
+        p.y[22] = ~s[22];
+        p.carry[22] = 2'd1;
+        p.shift[22] = 1'b0;
+        p.x[23] = s[23];
+        p.y[23] = s[22];
+        p.carry[23] = 2'd0;
+        p.shift[23] = 1'b0;
+        p.x[24] = s[24];
+        p.y[24] = s[25];
+        p.carry[24] = 2'd0;
+        p.shift[24] = 1'b0;
+        p.x[25] = s[24];
+        p.y[25] = ~s[25];
+        p.carry[25] = 2'd1;
+        p.shift[25] = 1'b0;
+        p.x[26] = s[27];
+        p.y[26] = ~s[26];
+        p.carry[26] = 2'd1;
+        p.shift[26] = 1'b0;
+        p.x[27] = s[27];
+        p.y[27] = s[26];
+        p.carry[27] = 2'd0;
+        p.shift[27] = 1'b0;
+        p.x[28] = s[28];
+        p.y[28] = s[29];
+        p.carry[28] = 2'd0;
+        p.shift[28] = 1'b0;
+        p.x[29] = s[28];
+        p.y[29] = ~s[29];
+        p.carry[29] = 2'd1;
+        p.shift[29] = 1'b0;
+        p.x[30] = s[31];
+        p.y[30] = ~s[30];
+        p.carry[30] = 2'd1;
+        p.shift[30] = 1'b0;
+        p.x[31] = s[31];
+        p.y[31] = s[30];
+        p.carry[31] = 2'd0;
+        p.shift[31] = 1'b0;
       end
       2: begin
         p.x[17] = s[30] * 32'sd3196;
@@ -325,22 +462,70 @@ package wv_tq_inv_pkg;
         p.round[25] = 1'b1;
       end
       3: begin
-        p.x[16] = s[16] + s[19];
-        p.x[17] = s[17] + s[18];
-        p.x[18] = s[17] - s[18];
-        p.x[19] = s[16] - s[19];
-        p.x[20] = s[23] - s[20];
-        p.x[21] = s[22] - s[21];
-        p.x[22] = s[22] + s[21];
-        p.x[23] = s[23] + s[20];
-        p.x[24] = s[24] + s[27];
-        p.x[25] = s[25] + s[26];
-        p.x[26] = s[25] - s[26];
-        p.x[27] = s[24] - s[27];
-        p.x[28] = s[31] - s[28];
-        p.x[29] = s[30] - s[29];
-        p.x[30] = s[30] + s[29];
-        p.x[31] = s[31] + s[28];
+        p.x[16] = s[16];
+        p.y[16] = s[19];
+        p.carry[16] = 2'd0;
+        p.shift[16] = 1'b0;
+        p.x[17] = s[17];
+        p.y[17] = s[18];
+        p.carry[17] = 2'd0;
+        p.shift[17] = 1'b0;
+        p.x[18] = s[17];
+        p.y[18] = ~s[18];
+        p.carry[18] = 2'd1;
+        p.shift[18] = 1'b0;
+        p.x[19] = s[16];
+        p.y[19] = ~s[19];
+        p.carry[19] = 2'd1;
+        p.shift[19] = 1'b0;
+        p.x[20] = s[23];
+        p.y[20] = ~s[20];
+        p.carry[20] = 2'd1;
+        p.shift[20] = 1'b0;
+        p.x[21] = s[22];
+        p.y[21] = ~s[21];
+        p.carry[21] = 2'd1;
+        p.shift[21] = 1'b0;
+        p.x[22] = s[22];
+        p.y[22] = s[21];
+        p.carry[22] = 2'd0;
+        p.shift[22] = 1'b0;
+        p.x[23] = s[23];
+        p.y[23] = s[20];
+        p.carry[23] = 2'd0;
+        p.shift[23] = 1'b0;
+        p.x[24] = s[24];
+        p.y[24] = s[27];
+        p.carry[24] = 2'd0;
+        p.shift[24] = 1'b0;
+        p.x[25] = s[25];
+        p.y[25] = s[26];
+        p.carry[25] = 2'd0;
+        p.shift[25] = 1'b0;
+        p.x[26] = s[25];
+        p.y[26] = ~s[26];
+        p.carry[26] = 2'd1;
+        p.shift[26] = 1'b0;
+        p.x[27] = s[24];
+        p.y[27] = ~s[27];
+        p.carry[27] = 2'd1;
+        p.shift[27] = 1'b0;
+        p.x[28] = s[31];
+        p.y[28] = ~s[28];
+        p.carry[28] = 2'd1;
+        p.shift[28] = 1'b0;
+        p.x[29] = s[30];
+        p.y[29] = ~s[29];
+        p.carry[29] = 2'd1;
+        p.shift[29] = 1'b0;
+        p.x[30] = s[30];
+        p.y[30] = s[29];
+        p.carry[30] = 2'd0;
+        p.shift[30] = 1'b0;
+        p.x[31] = s[31];
+        p.y[31] = s[28];
+        p.carry[31] = 2'd0;
+        p.shift[31] = 1'b0;
       end
       4: begin
         p.x[18] = s[29] * 32'sd6270;
@@ -369,22 +554,70 @@ package wv_tq_inv_pkg;
         p.round[26] = 1'b1;
       end
       5: begin
-        p.x[16] = s[16] + s[23];
-        p.x[17] = s[17] + s[22];
-        p.x[18] = s[18] + s[21];
-        p.x[19] = s[19] + s[20];
-        p.x[20] = s[19] - s[20];
-        p.x[21] = s[18] - s[21];
-        p.x[22] = s[17] - s[22];
-        p.x[23] = s[16] - s[23];
-        p.x[24] = s[31] - s[24];
-        p.x[25] = s[30] - s[25];
-        p.x[26] = s[29] - s[26];
-        p.x[27] = s[28] - s[27];
-        p.x[28] = s[28] + s[27];
-        p.x[29] = s[29] + s[26];
-        p.x[30] = s[30] + s[25];
-        p.x[31] = s[31] + s[24];
+        p.x[16] = s[16];
+        p.y[16] = s[23];
+        p.carry[16] = 2'd0;
+        p.shift[16] = 1'b0;
+        p.x[17] = s[17];
+        p.y[17] = s[22];
+        p.carry[17] = 2'd0;
+        p.shift[17] = 1'b0;
+        p.x[18] = s[18];
+        p.y[18] = s[21];
+        p.carry[18] = 2'd0;
+        p.shift[18] = 1'b0;
+        p.x[19] = s[19];
+        p.y[19] = s[20];
+        p.carry[19] = 2'd0;
+        p.shift[19] = 1'b0;
+        p.x[20] = s[19];
+        p.y[20] = ~s[20];
+        p.carry[20] = 2'd1;
+        p.shift[20] = 1'b0;
+        p.x[21] = s[18];
+        p.y[21] = ~s[21];
+        p.carry[21] = 2'd1;
+        p.shift[21] = 1'b0;
+        p.x[22] = s[17];
+        p.y[22] = ~s[22];
+        p.carry[22] = 2'd1;
+        p.shift[22] = 1'b0;
+        p.x[23] = s[16];
+        p.y[23] = ~s[23];
+        p.carry[23] = 2'd1;
+        p.shift[23] = 1'b0;
+        p.x[24] = s[31];
+        p.y[24] = ~s[24];
+        p.carry[24] = 2'd1;
+        p.shift[24] = 1'b0;
+        p.x[25] = s[30];
+        p.y[25] = ~s[25];
+        p.carry[25] = 2'd1;
+        p.shift[25] = 1'b0;
+        p.x[26] = s[29];
+        p.y[26] = ~s[26];
+        p.carry[26] = 2'd1;
+        p.shift[26] = 1'b0;
+        p.x[27] = s[28];
+        p.y[27] = ~s[27];
+        p.carry[27] = 2'd1;
+        p.shift[27] = 1'b0;
+        p.x[28] = s[28];
+        p.y[28] = s[27];
+        p.carry[28] = 2'd0;
+        p.shift[28] = 1'b0;
+        p.x[29] = s[29];
+        p.y[29] = s[26];
+        p.carry[29] = 2'd0;
+        p.shift[29] = 1'b0;
+        p.x[30] = s[30];
+        p.y[30] = s[25];
+        p.carry[30] = 2'd0;
+        p.shift[30] = 1'b0;
+        p.x[31] = s[31];
+        p.y[31] = s[24];
+        p.carry[31] = 2'd0;
+        p.shift[31] = 1'b0;
       end
       6: begin
         p.x[20] = s[27] * 32'sd11585;
@@ -414,8 +647,14 @@ package wv_tq_inv_pkg;
       end
       7: begin
         for (int k = 0; k < 16; k++) begin
-          p.x[k] = s[k] + s[31-k];
-          p.x[31-k] = s[k] - s[31-k];
+          p.x[k] = s[k];
+          p.y[k] = s[31-k];
+          p.carry[k] = 2'd0;
+          p.shift[k] = 1'b0;
+          p.x[31-k] = s[k];
+          p.y[31-k] = ~s[31-k];
+          p.carry[31-k] = 2'd1;
+          p.shift[31-k] = 1'b0;
         end
       end
       default: ;
@@ -445,9 +684,18 @@ package wv_tq_inv_pkg;
         p.round[3] = 1'b0;
       end
       1: begin
-        p.x[0] = (s[0] + s[3]) >>> 14;
-        p.x[1] = (s[1] + s[3]) >>> 14;
-        p.x[2] = s[2] >>> 14;
+        p.x[0] = s[0];
+        p.y[0] = s[3];
+        p.carry[0] = 2'd0;
+        p.shift[0] = 1'b1;
+        p.x[1] = s[1];
+        p.y[1] = s[3];
+        p.carry[1] = 2'd0;
+        p.shift[1] = 1'b1;
+        p.x[2] = s[2];
+        p.y[2] = '0;
+        p.carry[2] = 2'd0;
+        p.shift[2] = 1'b1;
         p.x[3] = (s[0] + s[1] - s[3] + 32'sd16384) >>> 14;
       end
       default: ;
@@ -487,8 +735,14 @@ package wv_tq_inv_pkg;
       end
       1: begin
         for (int k = 0; k < 4; k++) begin
-          p.x[k]   = (s[k] + s[k+4]) >>> 14;
-          p.x[k+4] = (s[k] - s[k+4]) >>> 14;
+          p.x[k] = s[k];
+          p.y[k] = s[k+4];
+          p.carry[k] = 2'd0;
+          p.shift[k] = 1'b1;
+          p.x[k+4] = s[k];
+          p.y[k+4] = ~s[k+4];
+          p.carry[k+4] = 2'd1;
+          p.shift[k+4] = 1'b1;
         end
       end
       2: begin
@@ -507,14 +761,38 @@ package wv_tq_inv_pkg;
       end
       3: begin
         // outputs 0, 1, 6, 7 are final, slots 2 to 5 hold v2, v3, v6, v7
-        p.x[0] = s[0] + s[2];
-        p.x[7] = -(s[1] + s[3]);
-        p.x[2] = s[0] - s[2];
-        p.x[3] = s[1] - s[3];
-        p.x[1] = (s[4] + s[6]) >>> 14;
-        p.x[6] = (s[5] + s[7]) >>> 14;
-        p.x[4] = (s[4] - s[6]) >>> 14;
-        p.x[5] = (s[5] - s[7]) >>> 14;
+        p.x[0] = s[0];
+        p.y[0] = s[2];
+        p.carry[0] = 2'd0;
+        p.shift[0] = 1'b0;
+        p.x[7] = ~s[1];
+        p.y[7] = ~s[3];
+        p.carry[7] = 2'd2;
+        p.shift[7] = 1'b0;
+        p.x[2] = s[0];
+        p.y[2] = ~s[2];
+        p.carry[2] = 2'd1;
+        p.shift[2] = 1'b0;
+        p.x[3] = s[1];
+        p.y[3] = ~s[3];
+        p.carry[3] = 2'd1;
+        p.shift[3] = 1'b0;
+        p.x[1] = s[4];
+        p.y[1] = s[6];
+        p.carry[1] = 2'd0;
+        p.shift[1] = 1'b1;
+        p.x[6] = s[5];
+        p.y[6] = s[7];
+        p.carry[6] = 2'd0;
+        p.shift[6] = 1'b1;
+        p.x[4] = s[4];
+        p.y[4] = ~s[6];
+        p.carry[4] = 2'd1;
+        p.shift[4] = 1'b1;
+        p.x[5] = s[5];
+        p.y[5] = ~s[7];
+        p.carry[5] = 2'd1;
+        p.shift[5] = 1'b1;
       end
       4: begin
         p.x[3] = s[2] * 32'sd11585;
@@ -532,9 +810,18 @@ package wv_tq_inv_pkg;
       end
       5: begin
         // negations left over from the stages before
-        p.x[1] = -s[1];
-        p.x[3] = -s[3];
-        p.x[5] = -s[5];
+        p.x[1] = ~s[1];
+        p.y[1] = '0;
+        p.carry[1] = 2'd1;
+        p.shift[1] = 1'b0;
+        p.x[3] = ~s[3];
+        p.y[3] = '0;
+        p.carry[3] = 2'd1;
+        p.shift[3] = 1'b0;
+        p.x[5] = ~s[5];
+        p.y[5] = '0;
+        p.carry[5] = 2'd1;
+        p.shift[5] = 1'b0;
       end
       default: ;
     endcase
@@ -597,8 +884,14 @@ package wv_tq_inv_pkg;
       end
       1: begin
         for (int k = 0; k < 8; k++) begin
-          p.x[k]   = (s[k] + s[k+8]) >>> 14;
-          p.x[k+8] = (s[k] - s[k+8]) >>> 14;
+          p.x[k] = s[k];
+          p.y[k] = s[k+8];
+          p.carry[k] = 2'd0;
+          p.shift[k] = 1'b1;
+          p.x[k+8] = s[k];
+          p.y[k+8] = ~s[k+8];
+          p.carry[k+8] = 2'd1;
+          p.shift[k+8] = 1'b1;
         end
       end
       2: begin
@@ -629,10 +922,22 @@ package wv_tq_inv_pkg;
       end
       3: begin
         for (int k = 0; k < 4; k++) begin
-          p.x[k] = s[k] + s[k+4];
-          p.x[k+4] = s[k] - s[k+4];
-          p.x[k+8] = (s[k+8] + s[k+12]) >>> 14;
-          p.x[k+12] = (s[k+8] - s[k+12]) >>> 14;
+          p.x[k] = s[k];
+          p.y[k] = s[k+4];
+          p.carry[k] = 2'd0;
+          p.shift[k] = 1'b0;
+          p.x[k+4] = s[k];
+          p.y[k+4] = ~s[k+4];
+          p.carry[k+4] = 2'd1;
+          p.shift[k+4] = 1'b0;
+          p.x[k+8] = s[k+8];
+          p.y[k+8] = s[k+12];
+          p.carry[k+8] = 2'd0;
+          p.shift[k+8] = 1'b1;
+          p.x[k+12] = s[k+8];
+          p.y[k+12] = ~s[k+12];
+          p.carry[k+12] = 2'd1;
+          p.shift[k+12] = 1'b1;
         end
       end
       4: begin
@@ -664,22 +969,70 @@ package wv_tq_inv_pkg;
       5: begin
         // outputs 0 to 3 and 12 to 15 are final, slots 4 to 11 hold the
         // differences e6, e7, e10, e11, e2, e3, e14, e15
-        p.x[0]  = s[0] + s[2];
-        p.x[15] = -(s[1] + s[3]);
-        p.x[8]  = s[0] - s[2];
-        p.x[9]  = s[1] - s[3];
-        p.x[3]  = (s[4] + s[6]) >>> 14;
-        p.x[12] = (s[5] + s[7]) >>> 14;
-        p.x[4]  = (s[4] - s[6]) >>> 14;
-        p.x[5]  = (s[5] - s[7]) >>> 14;
-        p.x[1]  = -(s[8] + s[10]);
-        p.x[14] = s[9] + s[11];
-        p.x[6]  = s[8] - s[10];
-        p.x[7]  = s[9] - s[11];
-        p.x[2]  = (s[12] + s[14]) >>> 14;
-        p.x[13] = (s[13] + s[15]) >>> 14;
-        p.x[10] = (s[12] - s[14]) >>> 14;
-        p.x[11] = (s[13] - s[15]) >>> 14;
+        p.x[0] = s[0];
+        p.y[0] = s[2];
+        p.carry[0] = 2'd0;
+        p.shift[0] = 1'b0;
+        p.x[15] = ~s[1];
+        p.y[15] = ~s[3];
+        p.carry[15] = 2'd2;
+        p.shift[15] = 1'b0;
+        p.x[8] = s[0];
+        p.y[8] = ~s[2];
+        p.carry[8] = 2'd1;
+        p.shift[8] = 1'b0;
+        p.x[9] = s[1];
+        p.y[9] = ~s[3];
+        p.carry[9] = 2'd1;
+        p.shift[9] = 1'b0;
+        p.x[3] = s[4];
+        p.y[3] = s[6];
+        p.carry[3] = 2'd0;
+        p.shift[3] = 1'b1;
+        p.x[12] = s[5];
+        p.y[12] = s[7];
+        p.carry[12] = 2'd0;
+        p.shift[12] = 1'b1;
+        p.x[4] = s[4];
+        p.y[4] = ~s[6];
+        p.carry[4] = 2'd1;
+        p.shift[4] = 1'b1;
+        p.x[5] = s[5];
+        p.y[5] = ~s[7];
+        p.carry[5] = 2'd1;
+        p.shift[5] = 1'b1;
+        p.x[1] = ~s[8];
+        p.y[1] = ~s[10];
+        p.carry[1] = 2'd2;
+        p.shift[1] = 1'b0;
+        p.x[14] = s[9];
+        p.y[14] = s[11];
+        p.carry[14] = 2'd0;
+        p.shift[14] = 1'b0;
+        p.x[6] = s[8];
+        p.y[6] = ~s[10];
+        p.carry[6] = 2'd1;
+        p.shift[6] = 1'b0;
+        p.x[7] = s[9];
+        p.y[7] = ~s[11];
+        p.carry[7] = 2'd1;
+        p.shift[7] = 1'b0;
+        p.x[2] = s[12];
+        p.y[2] = s[14];
+        p.carry[2] = 2'd0;
+        p.shift[2] = 1'b1;
+        p.x[13] = s[13];
+        p.y[13] = s[15];
+        p.carry[13] = 2'd0;
+        p.shift[13] = 1'b1;
+        p.x[10] = s[12];
+        p.y[10] = ~s[14];
+        p.carry[10] = 2'd1;
+        p.shift[10] = 1'b1;
+        p.x[11] = s[13];
+        p.y[11] = ~s[15];
+        p.carry[11] = 2'd1;
+        p.shift[11] = 1'b1;
       end
       6: begin
         p.x[7] = -(s[8] * 32'sd11585);
@@ -709,8 +1062,14 @@ package wv_tq_inv_pkg;
       end
       7: begin
         // negations left over from stage 5
-        p.x[3]  = -s[3];
-        p.x[13] = -s[13];
+        p.x[3] = ~s[3];
+        p.y[3] = '0;
+        p.carry[3] = 2'd1;
+        p.shift[3] = 1'b0;
+        p.x[13] = ~s[13];
+        p.y[13] = '0;
+        p.carry[13] = 2'd1;
+        p.shift[13] = 1'b0;
       end
       default: ;
     endcase
@@ -736,6 +1095,8 @@ package wv_tq_inv_pkg;
             out.x[group*4+n]     = part_out.x[n];
             out.y[group*4+n]     = part_out.y[n];
             out.round[group*4+n] = part_out.round[n];
+            out.carry[group*4+n] = part_out.carry[n];
+            out.shift[group*4+n] = part_out.shift[n];
           end
         end
       end
@@ -748,6 +1109,8 @@ package wv_tq_inv_pkg;
             out.x[group*8+n]     = part_out.x[n];
             out.y[group*8+n]     = part_out.y[n];
             out.round[group*8+n] = part_out.round[n];
+            out.carry[group*8+n] = part_out.carry[n];
+            out.shift[group*8+n] = part_out.shift[n];
           end
         end
       end
@@ -760,6 +1123,8 @@ package wv_tq_inv_pkg;
             out.x[group*16+n]     = part_out.x[n];
             out.y[group*16+n]     = part_out.y[n];
             out.round[group*16+n] = part_out.round[n];
+            out.carry[group*16+n] = part_out.carry[n];
+            out.shift[group*16+n] = part_out.shift[n];
           end
         end
       end
@@ -772,8 +1137,14 @@ package wv_tq_inv_pkg;
     vec_t out;
     for (int k = 0; k < 32; k++) begin
       word_t sum;
-      sum    = $signed(terms.x[k]) + $signed(terms.y[k]);
-      out[k] = terms.round[k] ? rs(sum) : sum;
+      sum = $signed(terms.x[k]) + $signed(terms.y[k]) + word_t'(terms.carry[k]);
+      if (terms.round[k]) begin
+        out[k] = rs(sum);
+      end else if (terms.shift[k]) begin
+        out[k] = sum >>> 14;
+      end else begin
+        out[k] = sum;
+      end
     end
     return out;
   endfunction
