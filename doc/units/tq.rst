@@ -30,11 +30,16 @@ The long path is a chain of 32-lane stages with four transpose buffers::
 
 Each stage takes one beat a cycle and holds it while its output is not taken.
 A beat holds 32 / N whole rows (or columns, after a transpose), so every 1-D
-pass works inside the beat. The forward passes multiply each lane's matrix row
-against its vector and add the products in wide integers, with 16 multipliers
-a lane. The inverse passes follow the decoder's butterfly network in
-eight steps, which alternate between multiplication (with its rounding) and
-addition.
+pass works inside the beat. The forward passes compute the butterfly networks
+of section 3.4. Each holds two 16-point DCTs and two 16-point ADSTs, one of
+each for either row of a 16x16 beat, and the odd half of the 32-point DCT. For
+a 32x32 row the first stage folds the row, and the low 16-point DCT takes the
+sums as the even half of the 32-point DCT. Every rotation of a network takes
+two stages (the constant products, then their sum with the rounding of
+section 3.3) and every add step one. The shorter networks wait in registers
+for the longest, so all kinds leave the pass together. The inverse passes
+follow the decoder's butterfly network in eight steps, which alternate
+between multiplication (with its rounding) and addition.
 
 Each step of the long path is cut into pipeline stages that fit the clock of
 600 MHz. The stages of each part are given in the following table.
@@ -42,17 +47,21 @@ Each step of the long path is cut into pipeline stages that fit the clock of
 ==================  ======  ===================================================
 Part                Stages  Work
 ==================  ======  ===================================================
-Forward pass        5       inputs and folded 32-point inputs, products, sums
-                            of four products, sums of pairs, final sum with
-                            rounding shift and saturation
+Forward pass        13      input scale and 32-point fold, eleven butterfly
+                            stages (the 16-point ADST ends after eight and the
+                            16-point DCT after nine, the odd half of the
+                            32-point DCT after eleven), kind select with the
+                            scale of section 3.2 and saturation
 Quantizer           10      magnitude and step lookups, rounded magnitude, two
                             partial products of the reciprocal, their sum,
                             level and dequantized value, 16-bit limit and
                             signs, scan position, largest position of four
                             lanes, of sixteen lanes, running end of block
-Inverse pass        12      each of the four multiply steps in two stages (the
-                            two products of each output, then their sum and
-                            rounding), each of the four add steps in one
+Inverse pass        16      each of the eight steps in two stages, first the
+                            terms of each output (the two products of a
+                            multiply step, or the selected operands of an add
+                            step with a subtrahend inverted), then their sum
+                            with its carry and rounding
 ==================  ======  ===================================================
 
 The quantizer puts its level beat into the level FIFO ten cycles after the
@@ -78,36 +87,44 @@ error of its block.
 The short path (wv_tq_short) holds a whole 4x4 or 8x8 block in one word of
 64 lanes, so every transpose is wiring and no transpose memory is needed. The
 first beat of an 8x8 block waits in a register, and the block enters with its
-second beat. Each forward pass multiplies every lane's matrix row against its
-vector with 8 multipliers a lane, and each inverse pass runs the decoder's
-butterfly stages of section 5. The stages are listed in the following table.
+second beat. Each forward pass runs the 4-point networks of section 3.4 on
+lanes 0 to 15 and the 8-point networks on all 64 lanes. Both kinds of each
+size run, and the last stage of a network picks the block's kind. A 4-point
+transform rounds once, so its pass is a product stage and a sum stage, and
+the column pass folds the final ``(v + 1) >> 2`` of a 4x4 block into that one
+rounding as ``(v + 24576) >> 16``. Each inverse pass runs the decoder's
+butterfly stages of section 5, with each multiply step in two stages (the
+terms, then their sum and rounding) and each add step in one. The stages are
+listed in the following table.
 
 ========  ==============================================================
 Stage     Work
 ========  ==============================================================
 1         residual, steps, reciprocals and rounding terms of qindex
-2 to 4    row forward transform: products, sum, rounding shift
-5 to 7    column forward transform: products, sum, rounding shift
-8 to 11   rounded magnitude, reciprocal product, level and dequantized
+2 to 7    row forward transform (a 4x4 block uses 2 and 3 only)
+8 to 14   column forward transform, six butterfly stages and the
+          halving of an 8x8 block (a 4x4 block uses 4 and 5 instead)
+15 to 18  rounded magnitude, reciprocal product, level and dequantized
           value, 16-bit limit and signs
-12 to 17  row inverse transform (a 4x4 block uses 12 and 13 only)
-18 to 23  column inverse transform (a 4x4 block uses 18 and 19 only)
-24 to 26  reconstruction and clip, squares, two half sums
+19 to 27  row inverse transform (a 4x4 block uses 19 to 21 only)
+28 to 36  column inverse transform (a 4x4 block uses 28 to 30 only)
+37 to 39  reconstruction and clip, squares, two half sums
 ========  ==============================================================
 
-A 4x4 block leaves each inverse pass after two stages. To keep the order
-and to avoid a collision where the paths rejoin, a 4x4 block enters no
-earlier than nine stage advances after the last 8x8 block. The stages advance
-together and stall only when an output queue is full or the kept samples of
-the arriving block are not yet read.
+A 4x4 block leaves the forward transform after stage 5 and enters the
+quantizer at stage 15, and it leaves each inverse pass after three stages.
+It skips 21 stages in all. To keep the order and to avoid a collision where
+the paths rejoin, a 4x4 block enters no earlier than 22 stage advances after
+the last 8x8 block. The stages advance together and stall only when an output
+queue is full or the kept samples of the arriving block are not yet read.
 
-The levels leave stage 11 for a RAM FIFO of 32 blocks. It must hold the
+The levels leave stage 18 for a RAM FIFO of 32 blocks. It must hold the
 levels of every block behind the quantizer, because the consumer takes the
 levels of a block only after the outputs of every older block. The source and
 prediction wait in a RAM FIFO of 32 blocks, and the reconstruction and result
 in queues of 8 blocks each. These queues let short blocks finish behind a long
 block without holding up the beats of later blocks. The end of block is found
-in stages 12 and 13 and in the first column inverse stage.
+in stages 19 and 20 and in the first column inverse stage.
 
 1.3 Output order
 ----------------
@@ -610,14 +627,23 @@ The following table gives the measured figures.
 =========  ===============  ===========================
 Size       Latency, cycles  Throughput, samples a cycle
 =========  ===============  ===========================
-4x4        22               16.0
-8x8        30               32.0
-16x16      97               32.0
-32x32      217              32.0
+4x4        20               16.0
+8x8        43               32.0
+16x16      121              32.0
+32x32      241              32.0
 =========  ===============  ===========================
 
-The measurement runs every block on one slice of the cost tables. The result
-of a 4x4 block waits two cycles for its rate, which sets its latency. A
+Against the matrix forward transforms, the butterfly passes and the split
+inverse steps lengthen the latency of an 8x8 block by 13 cycles and of the
+long path by 24 cycles (8 stages in each forward pass, 4 in each inverse
+pass). The stages of a 4x4 block did not change in number, because its
+forward passes lost one stage each and its inverse passes gained one each.
+Its levels now leave the quantizer further ahead of its reconstruction, so
+its result no longer waits two cycles for its rate. The guard units of mode
+decision (20, 30, 85 and 205 for the four sizes) are constants of its own
+specification and do not follow these figures.
+
+The measurement runs every block on one slice of the cost tables. A
 4x4 block fills only half a beat, so 16 samples a cycle is its bound. In a
 mixed stream a 4x4 block behind an 8x8 block waits for the gap of section
 1.2, and its result then follows the result of the 8x8 block closely.
