@@ -26,8 +26,14 @@ The following table lists the failing tests and the targets that the block misse
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
        next, so the transform unit's short path sets the pace, and each sub-block adds its rate and
-       distortion choice (five cycles): 12,837 cycles per SB in ``md_tq_p4_128x128`` against the stage's
-       8,000 mean and 12,000 bound. Larger fixed sizes are within budget.
+       distortion choice (five cycles): a mean of 12,197 cycles per SB and at most 12,201 in
+       ``md_tq_p4_128x128`` against the stage's 8,000 mean and 12,000 bound. Larger fixed sizes are within
+       budget.
+   * - Mode decision tests with the transform unit (``md_tq_*``)
+     - Their file list ``dv/units/md/tb_md_tq.f`` names the transform unit's files one by one and lacks
+       ``rtl/common/wv_scan_pkg.sv``, ``rtl/tq/wv_tq_fwd_pkg.sv`` and the six forward network modules, so
+       the tests do not build until the list names them as ``rtl/tq/tq.f`` does. With the list completed,
+       all ten ``md_tq_*`` tests pass.
    * - Clock of 600 MHz (1,667 ps) in the transform unit, after two attempts
      - ``make synth`` meets the period register to register in every unit but wv_md, whose best figure
        is -532 ps, all of it in the transform unit. The short path (4x4 and 8x8) still forms the products
@@ -158,8 +164,8 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - The unit references of the cost tables take their keyframe and Pareto tables from the same
        typed-in source as the RTL.
    * - Scan tables held twice
-     - The transform unit and the tokenizer each carry their own generated copy of the VP9 scan tables.
-       One shared package would serve both.
+     - The transform unit reads the shared generated package ``rtl/common/wv_scan_pkg.sv``. The tokenizer
+       still reads its own copy (``rtl/tok/wv_tok_scan_pkg.sv``) until it is switched to the shared one.
    * - Rate-control accuracy
      - ``make rc-figures`` measures the bitrate over 90 frames on the model, with keyframes and hidden
        intra-only frames only. The rate model of 16 qindex steps per doubling of bits and the keyframe

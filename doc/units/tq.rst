@@ -656,11 +656,11 @@ mean of 8,000 cycles per SB with no SB above 12,000.
 ==========  ================
 Fixed size  Cycles per SB
 ==========  ================
-64x64       6,914
-32x32       3,349
-16x16       4,709
-8x8         5,989
-4x4         12,837
+64x64       7,490
+32x32       3,541
+16x16       5,541
+8x8         6,693
+4x4         12,197
 ==========  ================
 
 The 4x4 partition misses the mean budget and the 12,000 cycle bound, because
