@@ -31,7 +31,8 @@ The following table lists the failing tests and the targets that the block misse
        budget.
    * - Mode decision tests with the transform unit (``md_tq_*``)
      - Their file list ``dv/units/md/tb_md_tq.f`` names the transform unit's files one by one and lacks
-       ``rtl/common/wv_scan_pkg.sv``, ``rtl/tq/wv_tq_fwd_pkg.sv`` and the six forward network modules, so
+       ``rtl/common/wv_scan_pkg.sv``, ``rtl/tq/wv_tq_fwd_pkg.sv``, the six forward network modules and
+       ``rtl/tq/wv_tq_inv4.sv``, so
        the tests do not build until the list names them as ``rtl/tq/tq.f`` does. With the list completed,
        all ten ``md_tq_*`` tests pass.
    * - Clock of 600 MHz (1,667 ps) in the transform unit, after two attempts

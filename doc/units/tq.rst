@@ -93,9 +93,12 @@ size run, and the last stage of a network picks the block's kind. A 4-point
 transform rounds once, so its pass is a product stage and a sum stage, and
 the column pass folds the final ``(v + 1) >> 2`` of a 4x4 block into that one
 rounding as ``(v + 24576) >> 16``. Each inverse pass runs the decoder's
-butterfly stages of section 5, with each multiply step in two stages (the
-terms, then their sum and rounding) and each add step in one. The stages are
-listed in the following table.
+transforms of section 5. The 8-point ones take every step in two stages
+(the terms of each output, then their sum and rounding), as in the long path.
+A 4x4 block has its own 4-point inverse networks on lanes 0 to 15, which form
+every product in one stage, the decoder's sums and roundings in the next and
+its last add step in the third. The stages are listed in the following
+table.
 
 ========  ==============================================================
 Stage     Work
@@ -106,15 +109,15 @@ Stage     Work
           halving of an 8x8 block (a 4x4 block uses 4 and 5 instead)
 15 to 18  rounded magnitude, reciprocal product, level and dequantized
           value, 16-bit limit and signs
-19 to 27  row inverse transform (a 4x4 block uses 19 to 21 only)
-28 to 36  column inverse transform (a 4x4 block uses 28 to 30 only)
-37 to 39  reconstruction and clip, squares, two half sums
+19 to 30  row inverse transform (a 4x4 block uses 19 to 21 only)
+31 to 42  column inverse transform (a 4x4 block uses 31 to 33 only)
+43 to 45  reconstruction and clip, squares, two half sums
 ========  ==============================================================
 
 A 4x4 block leaves the forward transform after stage 5 and enters the
 quantizer at stage 15, and it leaves each inverse pass after three stages.
-It skips 21 stages in all. To keep the order and to avoid a collision where
-the paths rejoin, a 4x4 block enters no earlier than 22 stage advances after
+It skips 27 stages in all. To keep the order and to avoid a collision where
+the paths rejoin, a 4x4 block enters no earlier than 28 stage advances after
 the last 8x8 block. The stages advance together and stall only when an output
 queue is full or the kept samples of the arriving block are not yet read.
 
@@ -628,14 +631,15 @@ The following table gives the measured figures.
 Size       Latency, cycles  Throughput, samples a cycle
 =========  ===============  ===========================
 4x4        20               16.0
-8x8        43               32.0
+8x8        49               32.0
 16x16      121              32.0
 32x32      241              32.0
 =========  ===============  ===========================
 
 Against the matrix forward transforms, the butterfly passes and the split
-inverse steps lengthen the latency of an 8x8 block by 13 cycles and of the
-long path by 24 cycles (8 stages in each forward pass, 4 in each inverse
+inverse steps lengthen the latency of an 8x8 block by 19 cycles (3 stages in
+each forward pass, one more for the halving, 6 in each inverse pass) and of
+the long path by 24 cycles (8 stages in each forward pass, 4 in each inverse
 pass). The stages of a 4x4 block did not change in number, because its
 forward passes lost one stage each and its inverse passes gained one each.
 Its levels now leave the quantizer further ahead of its reconstruction, so
@@ -658,8 +662,8 @@ Fixed size  Cycles per SB
 ==========  ================
 64x64       7,490
 32x32       3,541
-16x16       5,541
-8x8         6,693
+16x16       5,637
+8x8         7,077
 4x4         12,197
 ==========  ================
 

@@ -18,7 +18,7 @@ module wv_tq_short_chk
     input logic               merge_col_small,
     input logic               merge_rec_small,
     input logic        [ 4:0] since_large_q,
-    input logic        [38:0] valid_q,
+    input logic        [44:0] valid_q,
     input logic               rec_in_valid,
     input logic               sample_valid
 );
@@ -36,13 +36,13 @@ module wv_tq_short_chk
   a_quant_merge :
   assert property (merge_quant_small |-> !valid_q[13]);
   a_column_merge :
-  assert property (merge_col_small |-> !valid_q[26]);
+  assert property (merge_col_small |-> !valid_q[29]);
   a_recon_merge :
-  assert property (merge_rec_small |-> !valid_q[35]);
+  assert property (merge_rec_small |-> !valid_q[41]);
 
   // A 4x4 block enters only after the gap behind an 8x8 block
   a_small_gap :
-  assert property (load && in_meta_i.tx_size == TX_4X4 |-> since_large_q >= 5'd21);
+  assert property (load && in_meta_i.tx_size == TX_4X4 |-> since_large_q >= 5'd27);
 
   // The kept source and prediction are there when a block reaches them
   a_sample_ready :

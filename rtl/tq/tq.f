@@ -23,6 +23,7 @@ rtl/tq/wv_tq_transpose.sv
 rtl/tq/wv_tq_quant.sv
 rtl/tq/wv_tq_recon.sv
 rtl/tq/wv_tq_short_fwd.sv
+rtl/tq/wv_tq_inv4.sv
 rtl/tq/wv_tq_short_inv.sv
 rtl/tq/wv_tq_short.sv
 rtl/tq/wv_tq_order.sv

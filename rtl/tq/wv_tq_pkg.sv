@@ -26,11 +26,10 @@ package wv_tq_pkg;
   typedef logic [BLOCK_LANES-1:0][ELEM_W-1:0] wv_tq_block_t;
   typedef logic [BLOCK_LANES-1:0][PIX_W-1:0] wv_tq_block_pix_t;
 
-  // Inverse stages a short-path pass needs for 8-point and 4-point vectors,
-  // and the pipeline stages they take with every multiply stage split in two
+  // Inverse stages a short-path pass needs for 8-point vectors, and the
+  // pipeline stages of a pass for 8x8 and 4x4 blocks
   localparam int unsigned SHORT_INV_STAGES = 6;
-  localparam int unsigned SHORT_SMALL_STAGES = 2;
-  localparam int unsigned SHORT_INV_PIPE = 9;
+  localparam int unsigned SHORT_INV_PIPE = 2 * SHORT_INV_STAGES;
   localparam int unsigned SHORT_SMALL_PIPE = 3;
 
   // Block fields that travel with every beat

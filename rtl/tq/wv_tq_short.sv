@@ -379,9 +379,7 @@ module wv_tq_short
   logic                              merge_col_small;
   logic                              merge_rec_small;
   logic                              rec_in_valid;
-  logic         [SHORT_INV_PIPE-1:0] row_large;
   wv_tx_type_e  [SHORT_INV_PIPE-1:0] row_type;
-  logic         [SHORT_INV_PIPE-1:0] col_large;
   wv_tx_type_e  [SHORT_INV_PIPE-1:0] col_type;
   block_meta_t                       col_in_meta;
   block_meta_t                       rec_in_meta;
@@ -400,14 +398,11 @@ module wv_tq_short
 
   always_comb begin
     for (int stage = 0; stage < SHORT_INV_PIPE; stage++) begin
-      row_large[stage] = meta_q[ST_Q4+stage].block8;
-      row_type[stage]  = meta_q[ST_Q4+stage].tx_type;
+      row_type[stage] = meta_q[ST_Q4+stage].tx_type;
       if (stage == 0) begin
-        col_large[stage] = col_in_meta.block8;
-        col_type[stage]  = col_in_meta.tx_type;
+        col_type[stage] = col_in_meta.tx_type;
       end else begin
-        col_large[stage] = meta_q[ST_C0+stage-1].block8;
-        col_type[stage]  = meta_q[ST_C0+stage-1].tx_type;
+        col_type[stage] = meta_q[ST_C0+stage-1].tx_type;
       end
     end
   end
@@ -415,13 +410,12 @@ module wv_tq_short
   wv_tq_short_inv #(
       .COLUMN(1'b0)
   ) u_row_inv (
-      .clk_i        (clk_i),
-      .advance_i    (advance),
-      .stage_large_i(row_large),
-      .stage_type_i (row_type),
-      .in_data_i    (deq4_q),
-      .small_data_o (row_small),
-      .large_data_o (row_large_data)
+      .clk_i       (clk_i),
+      .advance_i   (advance),
+      .stage_type_i(row_type),
+      .in_data_i   (deq4_q),
+      .small_data_o(row_small),
+      .large_data_o(row_large_data)
   );
 
   assign col_in = merge_col_small ? transpose_block(
@@ -433,13 +427,12 @@ module wv_tq_short
   wv_tq_short_inv #(
       .COLUMN(1'b1)
   ) u_col_inv (
-      .clk_i        (clk_i),
-      .advance_i    (advance),
-      .stage_large_i(col_large),
-      .stage_type_i (col_type),
-      .in_data_i    (col_in),
-      .small_data_o (col_small),
-      .large_data_o (col_large_data)
+      .clk_i       (clk_i),
+      .advance_i   (advance),
+      .stage_type_i(col_type),
+      .in_data_i   (col_in),
+      .small_data_o(col_small),
+      .large_data_o(col_large_data)
   );
 
   assign rec_in = merge_rec_small ? transpose_block(
@@ -551,7 +544,9 @@ module wv_tq_short
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-      meta_q  <= '0;
+      for (int stage = 0; stage < STAGES; stage++) begin
+        meta_q[stage] <= '0;
+      end
     end else if (clear_i) begin
       valid_q <= '0;
     end else if (advance) begin
