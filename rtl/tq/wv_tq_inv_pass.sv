@@ -43,6 +43,12 @@ module wv_tq_inv_pass
       in_meta_i.tx_size, in_meta_i.tx_type
   );
 
+  // Only 16x16 and 32x32 blocks take this pass, so the 4-point and 8-point
+  // cases of the package are left out here
+  function automatic wv_tx_size_e long_size(wv_tx_size_e size);
+    return (size == TX_32X32) ? TX_32X32 : TX_16X16;
+  endfunction
+
   // Pipeline position of the result of each package stage
   function automatic int unsigned result_pos(int unsigned stage);
     return 2 * stage + 1;
@@ -57,7 +63,7 @@ module wv_tq_inv_pass
     logic        adst;
 
     if (stage == 0) begin : g_first
-      assign size = in_meta_i.tx_size;
+      assign size = long_size(in_meta_i.tx_size);
       assign adst = in_adst;
       always_comb begin
         for (int lane = 0; lane < LANES; lane++) begin
@@ -65,7 +71,7 @@ module wv_tq_inv_pass
         end
       end
     end else begin : g_next
-      assign size     = meta_q[result_pos(stage-1)].tx_size;
+      assign size     = long_size(meta_q[result_pos(stage-1)].tx_size);
       assign adst     = adst_q[result_pos(stage-1)];
       assign state_in = state_q[stage-1];
     end
