@@ -35,11 +35,12 @@ The following table lists the failing tests and the targets that the block misse
        ``rtl/tq/wv_tq_inv4.sv``, so
        the tests do not build until the list names them as ``rtl/tq/tq.f`` does. With the list completed,
        all ten ``md_tq_*`` tests pass.
-   * - Clock of 600 MHz (1,667 ps) in the transform unit, after two attempts
-     - ``make synth`` meets the period register to register in every unit but wv_md, whose best figure
-       is -532 ps, all of it in the transform unit. The short path (4x4 and 8x8) still forms the products
-       of a multiply step and their sum in one stage (-532 ps, row inverse), and the long path's inverse
-       add steps miss by 492 ps. The paths are listed in the synthesis document.
+   * - Clock of 600 MHz (1,667 ps) in the transform unit
+     - ``make build/syn/wv_tq/run.json`` misses the period register to register by 49 ps, in four groups of
+       paths listed in the synthesis document (section 3.2), against -532 ps in the earlier run of wv_md.
+       The worst group, the 4-point ADST terms of the short inverse, was reworked afterwards with the 4x4
+       inverse networks but has not been synthesized again. The products of the 4-point DCT inside the long
+       column pass (-41 ps) and the dequantized limit and sign of the short path (-33 ps) were not changed.
    * - Clock of 600 MHz in wv_bsw
      - The input ``fctl_bsw_wr_cfg_i`` reaches the boolean coder's range register with -93 ps under the
        port budget of the top (500 ps), and the register paths met the period by 69 ps with the synthesis
@@ -112,10 +113,12 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Weakness
      - Detail
    * - Transform unit area
-     - The forward transforms are defined as exact integer matrix products. wv_md, which holds the
-       transform unit, synthesizes to 2,668,660 cells and 410,453 square micrometres (``make synth``),
-       most of it in the forward passes. Butterfly transforms would be far smaller but change the results,
-       so they need a change of the transform document and the model together.
+     - wv_tq alone synthesizes to 2,461,348 cells, 391,881 of them registers, and 352,704 square
+       micrometres (``make build/syn/wv_tq/run.json``). The transform unit was not run alone with the matrix
+       forward transforms, so its own figure before the butterflies is not known. The whole of wv_md then
+       took 2,668,660 cells and 410,453 square micrometres. The transpose buffers are flop arrays (128 of
+       64 words by 16 bits, a third of the registers), and by the rough count of synthesis the two short
+       path inverse passes hold about a quarter of the gates.
    * - Synthesis margin
      - Synthesis aims at 85% of the period, because its own estimate and the netlist's timing report
        differed by up to about 200 ps. The margin costs area (wv_lf grew by 3.5%). The wv_ctrl and wv_rc
