@@ -37,8 +37,6 @@ module wv_tq_short
   // ===========================================================================
   // Stages
   // ===========================================================================
-  // A 4x4 block leaves each inverse pass after two stages and skips the four
-  // 8x8 stages behind them.
   localparam int unsigned ST_IN = 0;
   localparam int unsigned ST_ROW_SMALL = 2;  // 4x4 row transform result
   localparam int unsigned ST_COL_SMALL = 4;  // 4x4 column transform result
