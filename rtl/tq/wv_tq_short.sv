@@ -324,22 +324,42 @@ module wv_tq_short
     end
   end
 
-  // Dequantization limit and signs
+  // Dequantization limit and signs. The four signed results of both limit
+  // cases are formed side by side and the compare picks one, which keeps a
+  // single adder on the path.
   always_comb begin
     for (int lane = 0; lane < BLOCK_LANES; lane++) begin
       logic      [ELEM_W-1:0] level_mag;
-      logic      [ DEQ_W-1:0] deq_mag;
-      wv_qstep_t              step;
-      step      = (lane == 0) ? meta_q[ST_Q3].dc_step : meta_q[ST_Q3].ac_step;
+      logic      [ELEM_W-1:0] deq_mag;
+      logic      [ELEM_W-1:0] step;
+      logic                   over;
+      wv_qstep_t              lane_step;
+      lane_step = (lane == 0) ? meta_q[ST_Q3].dc_step : meta_q[ST_Q3].ac_step;
+      step      = ELEM_W'(lane_step);
       level_mag = level3_q[lane];
-      deq_mag   = deq3_q[lane];
-      if (deq_mag > DEQ_W'(32767)) begin
-        level_mag = level_mag - 1'b1;
-        deq_mag   = deq_mag - DEQ_W'(step);
-      end
-      level4[lane]   = neg3_q[lane] ? -level_mag : level_mag;
-      deq4[lane]     = neg3_q[lane] ? -ELEM_W'(deq_mag) : ELEM_W'(deq_mag);
-      nonzero4[lane] = (level_mag != '0);
+      deq_mag   = deq3_q[lane][ELEM_W-1:0];
+      over      = deq3_q[lane] > DEQ_W'(32767);
+      case ({
+        over, neg3_q[lane]
+      })
+        2'b00: begin
+          level4[lane] = level_mag;
+          deq4[lane]   = deq_mag;
+        end
+        2'b01: begin
+          level4[lane] = -level_mag;
+          deq4[lane]   = -deq_mag;
+        end
+        2'b10: begin
+          level4[lane] = level_mag - 1'b1;
+          deq4[lane]   = deq_mag - step;
+        end
+        default: begin
+          level4[lane] = ELEM_W'(1) - level_mag;
+          deq4[lane]   = step - deq_mag;
+        end
+      endcase
+      nonzero4[lane] = over ? (level_mag != ELEM_W'(1)) : (level_mag != '0);
     end
   end
 
