@@ -39,9 +39,9 @@ The following table lists the failing tests and the targets that the block misse
      - ``make build/syn/wv_tq/run.json`` misses the period register to register by 49 ps, in four groups of
        paths listed in the synthesis document (section 3.2), against -532 ps in the earlier run of wv_md.
        The worst group, the 4-point ADST terms of the short inverse, was reworked afterwards with the 4x4
-       inverse networks, and the dequantized limit and sign of the short path (-33 ps) was rewritten with a
-       single adder on each result. Neither has been synthesized again. The products of the 4-point DCT
-       inside the long column pass (-41 ps) were not changed.
+       inverse networks, the products of the 4-point DCT inside the long column pass (-41 ps) were halved by
+       one more fold, and the dequantized limit and sign of the short path (-33 ps) was rewritten with a
+       single adder on each result. None of these has been synthesized again.
    * - Clock of 600 MHz in wv_bsw
      - The input ``fctl_bsw_wr_cfg_i`` reaches the boolean coder's range register with -93 ps under the
        port budget of the top (500 ps), and the register paths met the period by 69 ps with the synthesis

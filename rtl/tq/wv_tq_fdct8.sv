@@ -44,19 +44,34 @@ module wv_tq_fdct8
   end
 
   // ===========================================================================
-  // Even half, stages 2 and 3
+  // Even half, stages 2 to 4
   // ===========================================================================
-  logic [3:0][VALUE_W-1:0] even3;
+  // The 4-point DCT of the sums takes its own fold first, which halves the
+  // products and their fan-in against the one-rounding form of wv_tq_fwd4.
+  value_t   [3:0] fold2_q;
+  product_t [5:0] even_prod3_q;
+  value_t   [3:0] even4_q;
 
-  wv_tq_fwd4 #(
-      .VALUE_W(VALUE_W)
-  ) u_even (
-      .clk_i     (clk_i),
-      .advance_i (advance_i),
-      .in_data_i (sum1_q),
-      .out_adst_i(1'b0),
-      .out_data_o(even3)
-  );
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      fold2_q[0]      <= $signed(sum1_q[0]) + $signed(sum1_q[3]);
+      fold2_q[1]      <= $signed(sum1_q[1]) + $signed(sum1_q[2]);
+      fold2_q[2]      <= $signed(sum1_q[1]) - $signed(sum1_q[2]);
+      fold2_q[3]      <= $signed(sum1_q[0]) - $signed(sum1_q[3]);
+
+      even_prod3_q[0] <= mul(fold2_q[0], COS_16);
+      even_prod3_q[1] <= mul(fold2_q[1], COS_16);
+      even_prod3_q[2] <= mul(fold2_q[3], COS_8);
+      even_prod3_q[3] <= mul(fold2_q[2], COS_24);
+      even_prod3_q[4] <= mul(fold2_q[3], COS_24);
+      even_prod3_q[5] <= mul(fold2_q[2], COS_8);
+
+      even4_q[0]      <= scale(sum_t'(even_prod3_q[0]) + sum_t'(even_prod3_q[1]));
+      even4_q[1]      <= scale(sum_t'(even_prod3_q[2]) + sum_t'(even_prod3_q[3]));
+      even4_q[2]      <= scale(sum_t'(even_prod3_q[0]) - sum_t'(even_prod3_q[1]));
+      even4_q[3]      <= scale(sum_t'(even_prod3_q[4]) - sum_t'(even_prod3_q[5]));
+    end
+  end
 
   // ===========================================================================
   // Odd half
@@ -72,7 +87,6 @@ module wv_tq_fdct8
   value_t   [3:0]              u4_q;
   product_t [7:0]              prod5_q;
   value_t   [3:0]              odd6_q;
-  logic     [3:0][VALUE_W-1:0] even4_q;
   logic     [3:0][VALUE_W-1:0] even5_q;
   logic     [3:0][VALUE_W-1:0] even6_q;
 
@@ -95,7 +109,6 @@ module wv_tq_fdct8
       u4_q[1]    <= b3_3_q - p3_q;
       u4_q[2]    <= b0_3_q - q3_q;
       u4_q[3]    <= b0_3_q + q3_q;
-      even4_q    <= even3;
 
       // Stage 5
       prod5_q[0] <= mul(u4_q[0], COS_28);
