@@ -1083,8 +1083,10 @@ use the frame's shadow and the speculative view.
   PATTERN word from 0 to period_m1 has a layer of at most layers_m1, and
   with rc_mode 1 or 2 LAYER_KBPS0 to LAYER_KBPS(layers_m1) are 1 to
   1,048,575 and do not decrease.
-* An inter frame enables at least one reference, and every enabled reference
-  slot holds a buffer of exactly the frame's width and height.
+* An inter frame enables at least one reference, and each of its LAST,
+  GOLDEN and ALTREF slots, enabled or not, holds a buffer of exactly the
+  frame's width and height. The header codes all three slots and the
+  decoder checks all three, and the block does not scale references.
 * OUT_SIZE, RECON_BUF_SIZE, MVF_BUF_SIZE, SYM_HALF_SIZE and STG_SIZE meet
   their minimum sizes (section 7).
 
@@ -1160,3 +1162,12 @@ The stream uses the following subset of VP9.
 * Segmentation for ROI only, coded explicitly on every frame that enables it.
 * Loop filter sharpness 0 and mode_ref_delta_enabled 0.
 * No lossless mode.
+
+An inter frame codes ref_frame_idx from its LAST, GOLDEN and ALTREF slots
+(REF_CTRL or the pattern phase, section 3.8) with sign_bias 0 for each, so
+reference_select is never coded. It takes its size from LAST (found_ref 1),
+codes render_and_frame_size_different 0, allow_high_precision_mv 0 and the
+fixed EIGHTTAP filter. In this build every block of an inter frame is an
+intra block. The frame still codes intra_inter for each block and adapts
+the frame context from its counts. It writes no MV field, which no frame
+reads while no block is inter.

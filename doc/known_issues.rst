@@ -76,8 +76,11 @@ The following features of the requirements are not built yet.
        partition only, and a descriptor with fixed_part 0 is coded as fixed 4x4 blocks. The chain
        scheduler and the sub-8x8 lanes of the unit document are not built either. The design review rows
        R1-3, R1-4, R3-1, R3-2 and S-4 are therefore not covered by a test.
-   * - Inter frames, motion estimation and the window fills
-     - The memory engine has the window and MV field clients and their IDs, tied off at the top.
+   * - Inter blocks, motion estimation, the window fills and the MV field
+     - An inter frame codes intra blocks only (Tokenizer and counts, section 2.3), with its
+       uncompressed header, intra_inter and the frame context's mode and partition probabilities.
+       The records of inter blocks are not defined, and no frame writes an MV field. The memory
+       engine has the window and MV field clients and their IDs, tied off at the top.
    * - References of the layer pattern
      - Layers, phases, per-layer buckets and forced error resilience reach the top level through
        intra-only frames (``top_seq_vbr_layers_64``). Inter frames are not built, so the references

@@ -169,6 +169,13 @@ the committed last field or by the write-slot frame are excluded likewise.
 use_prev_mvs is set for inter frames that are not error-resilient when the
 last frame had the same size, was shown and was not intra-only.
 
+An inter frame ends with CONFIG_ERROR unless it enables a reference and each
+of its LAST, GOLDEN and ALTREF slots holds a valid buffer of the frame's
+size, whether that reference is enabled or not, because the header codes all
+three. Every change of size makes the frame a keyframe, which refreshes all
+eight slots, so a stream that follows these rules never holds a slot of
+another size. The check guards the rule.
+
 The layer pattern phase is kept beside the committed state, because a drop
 changes it as well as a commit. The view's phase is the write-phase frame's
 next phase while there is one, and the committed phase otherwise. The last

@@ -35,13 +35,98 @@ records of each item are listed below in the order they are written.
        value = partition, unless code is ``PART_CODE_NONE``. The partition is
        counted in every case.
    * - ``ITEM_BLOCK``
-     - ``SYM_SEG_ID`` (only when ``seg_enable``), ``SYM_SKIP``, the y modes,
-       ``SYM_UV_MODE``.
+     - ``SYM_SEG_ID`` (only when ``seg_enable``), ``SYM_SKIP``,
+       ``SYM_INTRA_INTER`` (inter frames only), the y modes, ``SYM_UV_MODE``.
    * - ``ITEM_TXB``
      - The coefficient records of section 3.
    * - ``ITEM_SB_END``
      - None. On the last superblock of a tile in the frame's last SB row a
        ``SYM_TILE_END`` record follows.
+
+The ``ref`` bit of the coefficient context is taken from the ``ref_frame``
+field of the last ``ITEM_BLOCK`` (1 unless ``REF_INTRA``).
+
+2.1 Records
+-----------
+
+Every record is 32 bits: kind in bits [3:0], ctx in bits [15:4] and value in
+bits [31:16]. The kinds, their fields and the count word each one increments
+(section 5) are given below. A record carries the syntax element and its
+context only. The writer takes the probabilities from the frame type, as
+Bitstream Writer Unit, section 4, gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 36 18 18
+
+   * - Kind
+     - Code
+     - ctx
+     - value
+     - Count word
+   * - ``SYM_PAD``
+     - 0
+     - 0
+     - 0
+     - none
+   * - ``SYM_PARTITION``
+     - 1
+     - [3:0] partition context, [5:4] edge code
+     - partition
+     - 579 + ctx[3:0]
+   * - ``SYM_SKIP``
+     - 2
+     - skip context 0 to 2
+     - skip
+     - 576 + ctx
+   * - ``SYM_KF_Y_MODE``
+     - 3
+     - above mode * 10 + left mode
+     - intra mode
+     - none
+   * - ``SYM_UV_MODE``
+     - 4
+     - y mode (0 to 9)
+     - intra mode
+     - 603 + 2 * ctx + value / 5
+   * - ``SYM_SEG_ID``
+     - 5
+     - 0
+     - segment id
+     - 623 + value / 5
+   * - ``SYM_COEF``
+     - 6
+     - section 3
+     - absolute level
+     - ctx[9:0]
+   * - ``SYM_EOB``
+     - 7
+     - section 3
+     - 0
+     - ctx[9:0]
+   * - ``SYM_TILE_END``
+     - 8
+     - 0
+     - 0
+     - none
+   * - ``SYM_Y_MODE``
+     - 9
+     - size group 0 to 3
+     - intra mode
+     - 595 + 2 * ctx + value / 5
+   * - ``SYM_INTRA_INTER``
+     - 10
+     - intra_inter context 0 to 3
+     - 1 for an inter block
+     - 625 + ctx
+
+Kinds 11 to 14 (``SYM_REF_FRAME``, ``SYM_INTER_MODE``, ``SYM_MV``,
+``SYM_TX_SIZE``) are reserved for inter blocks and are never written. Intra
+modes are numbered in the specification's order (DC 0, V 1, H 2, D45 3,
+D135 4, D117 5, D153 6, D207 7, D63 8, TM 9).
+
+2.2 Keyframes and intra-only frames
+-----------------------------------
 
 The y modes of a block are ``SYM_KF_Y_MODE`` records with ctx =
 above_mode * 10 + left_mode and value = mode. A block of 8x8 or larger gives
@@ -49,11 +134,53 @@ one record from entry 0 of the above, left and sub-block mode fields.
 ``BLOCK_4X4`` gives four records for sub-blocks 0 to 3, ``BLOCK_4X8`` two for
 sub-blocks 0 and 1, and ``BLOCK_8X4`` two for sub-blocks 0 and 2, each from
 its own entry. The ctx of ``SYM_UV_MODE`` is entry 0 of the sub-block modes
-for blocks of 8x8 and larger and entry 3 for smaller blocks. Inter frames are
-not tokenized yet. Their records (kinds 9 to 14) have the count words of section 5.
+for blocks of 8x8 and larger and entry 3 for smaller blocks.
 
-The ``ref`` bit of the coefficient context is taken from the ``ref_frame``
-field of the last ``ITEM_BLOCK`` (1 unless ``REF_INTRA``).
+2.3 Inter frames
+----------------
+
+An inter frame codes the block's ``SYM_INTRA_INTER`` after ``SYM_SKIP``. Its
+value is 1 when the block's ``ref_frame`` is not ``REF_INTRA``. Its context
+is formed from two availability flags and two neighbour flags:
+
+* A is 1 when the block has a mi row above it in the frame, that is when the
+  superblock is not in SB row 0 or mi_row is not 0;
+* L is 1 when the block has a mi column to its left in its tile, that is
+  when the superblock is not the first of its tile in its SB row or mi_col
+  is not 0;
+* a is 1 when the above neighbour is intra (``block.above_inter`` is 0), and
+  l likewise from ``block.left_inter``.
+
+The context is a + l + (a AND l) when A and L are both 1, 2 * a when only A
+is 1, 2 * l when only L is 1, and 0 when neither is. The two neighbour flags
+come from mode decision, which writes them as 0 while it codes intra blocks
+only, so every context is then 3, 2 or 0.
+
+The y modes are ``SYM_Y_MODE`` records with ctx = the size group and value =
+mode, in the order of section 2.2, from the ``sub_mode`` entries only. The
+size group is given below. Every sub-block mode of a block below 8x8 is
+coded with group 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Block size
+     - Size group
+   * - ``BLOCK_4X4``, ``BLOCK_4X8``, ``BLOCK_8X4``
+     - 0
+   * - ``BLOCK_8X8``, ``BLOCK_8X16``, ``BLOCK_16X8``
+     - 1
+   * - ``BLOCK_16X16``, ``BLOCK_16X32``, ``BLOCK_32X16``
+     - 2
+   * - ``BLOCK_32X32``, ``BLOCK_32X64``, ``BLOCK_64X32``, ``BLOCK_64X64``
+     - 3
+
+``SYM_UV_MODE``, ``SYM_PARTITION``, ``SYM_SKIP``, ``SYM_SEG_ID`` and the
+coefficient records are formed as on keyframes. A block whose ``ref_frame``
+is not ``REF_INTRA`` gives its ``SYM_INTRA_INTER`` of 1 and no mode records,
+because the records of inter blocks are not defined yet. Mode decision does
+not produce such blocks.
 
 3 Coefficient tokens
 ====================
@@ -198,9 +325,12 @@ A coefficient record increments field 4 and its level or EOB field in one
 write. These are the decoder's counting rules: every token counts its level
 class, the EOB branch counts each more-coefficients bin that is coded (so
 never the position after a zero token), and a block that fills all n * n
-positions counts no EOB. UV modes are counted on every frame. The frame end
-of keyframes and intra-only frames reads the coefficient and skip words
-(Probability Engine Unit, section 4.3). Counts do not saturate. A 24-bit
+positions counts no EOB. Partitions and uv modes are counted on every
+frame, y modes and intra_inter only on inter frames, where they are coded
+with the frame context. The frame end of keyframes and intra-only frames
+reads the coefficient and skip words, and the frame end of inter frames also
+reads the words from 579 to 672 (Probability Engine Unit, sections 4.3 and
+4.5). Counts do not saturate. A 24-bit
 field holds every count of a 4096x2304 frame.
 
 The probability engine reads the store through the port below. The read
