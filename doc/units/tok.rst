@@ -180,7 +180,8 @@ coded with group 0.
 coefficient records are formed as on keyframes. A block whose ``ref_frame``
 is not ``REF_INTRA`` gives its ``SYM_INTRA_INTER`` of 1 and no mode records,
 because the records of inter blocks are not defined yet. Mode decision does
-not produce such blocks.
+not produce such blocks. On keyframes and intra-only frames every block is
+coded as intra whatever its ``ref_frame``.
 
 3 Coefficient tokens
 ====================
@@ -390,12 +391,14 @@ Port                            Dir    Meaning
 8 Verification
 ==============
 
-``make test`` runs the testbench ``dv/units/tok/tb_tok.sv`` in three cases,
+``make test`` runs the testbench ``dv/units/tok/tb_tok.sv`` in four cases,
 in the simulator and in Verilator. The C++ reference ``dv/units/tok/tok_ref.cc``
 builds random superblocks (partition items of every code, blocks of every
 size with random skip, modes, segment ids and references, and transform
 blocks of every size, type and plane with eob 0, full and random) and
-tokenizes them by sections 2 to 4.
+tokenizes them by sections 2 to 4. Blocks carry random positions inside the
+superblock and random neighbour flags, and one block in five has a reference
+other than ``REF_INTRA``.
 
 ================  =============================================================
 Test              Checks
@@ -405,6 +408,10 @@ Test              Checks
                   beat counts and all 1,024 count words are compared. The
                   frame written without back-pressure must reach 0.9 records
                   a cycle while an item waits (0.96 is logged).
+``tok_inter``     Three inter frames (1, 2 and 4 tiles, with and without
+                  segment ids) between two keyframes, compared as in
+                  ``tok_random``, which checks the intra_inter contexts at SB
+                  row 0, at tile starts and inside superblocks.
 ``tok_overflow``  A 2 KB symbol half overflows. The pulse must come once, no
                   write may leave the region, stop must end all traffic, and
                   the next frame must pass.

@@ -568,13 +568,15 @@ package wv_pkg;
   } wv_item_part_t;
 
   typedef struct packed {
-    logic [22:0]     reserved;
+    logic [20:0]     reserved;
+    logic            left_inter;   // left neighbour exists and is an inter block
+    logic            above_inter;  // above neighbour likewise
     wv_mv_t          mv;
     wv_ref_frame_e   ref_frame;
     logic [2:0]      seg_id;
-    logic [3:0][3:0] left_mode;   // left neighbour mode for each 4x4 of an 8x8 (or [0])
-    logic [3:0][3:0] above_mode;  // above neighbour mode likewise
-    logic [3:0][3:0] sub_mode;    // y modes of the four 4x4 blocks, or [0] for the block
+    logic [3:0][3:0] left_mode;    // left neighbour mode for each 4x4 of an 8x8 (or [0])
+    logic [3:0][3:0] above_mode;   // above neighbour mode likewise
+    logic [3:0][3:0] sub_mode;     // y modes of the four 4x4 blocks, or [0] for the block
     wv_pred_mode_e   uv_mode;
     wv_tx_size_e     tx_size;
     logic [1:0]      skip_ctx;

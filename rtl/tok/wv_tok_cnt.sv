@@ -64,6 +64,10 @@ module wv_tok_cnt
         update_addr = CNT_ADDR_W'(CNT_BASE_UV_MODE) + CNT_ADDR_W'({elem_i.rec.ctx[3:0], split[3]});
         update_fields[split[2:0]] = 1'b1;
       end
+      SYM_INTRA_INTER: begin
+        update_addr = CNT_ADDR_W'(CNT_BASE_INTRA_INTER) + CNT_ADDR_W'(elem_i.rec.ctx[1:0]);
+        update_fields[3'(elem_i.rec.value[0])] = 1'b1;
+      end
       SYM_SEG_ID: begin
         split = split_five({1'b0, elem_i.rec.value[2:0]});
         update_addr = CNT_ADDR_W'(CNT_BASE_SEG) + CNT_ADDR_W'(split[3]);

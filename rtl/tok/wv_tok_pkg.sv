@@ -34,6 +34,7 @@ package wv_tok_pkg;
   localparam int unsigned CNT_BASE_Y_MODE = 595;
   localparam int unsigned CNT_BASE_UV_MODE = 603;
   localparam int unsigned CNT_BASE_SEG = 623;
+  localparam int unsigned CNT_BASE_INTRA_INTER = 625;
 
   localparam int unsigned CNT_FIELD_ZERO = 0;
   localparam int unsigned CNT_FIELD_ONE = 1;
@@ -99,6 +100,18 @@ package wv_tok_pkg;
 
   function automatic logic [7:0] morton4(input logic [3:0] row4, input logic [3:0] col4);
     return {row4[3], col4[3], row4[2], col4[2], row4[1], col4[1], row4[0], col4[0]};
+  endfunction
+
+  // Probability row of the y modes of a block in an inter frame
+  function automatic logic [1:0] size_group(input wv_bsize_e bsize);
+    logic [1:0] group;
+    unique case (bsize)
+      BLOCK_4X4, BLOCK_4X8, BLOCK_8X4: group = 2'd0;
+      BLOCK_8X8, BLOCK_8X16, BLOCK_16X8: group = 2'd1;
+      BLOCK_16X16, BLOCK_16X32, BLOCK_32X16: group = 2'd2;
+      default: group = 2'd3;
+    endcase
+    return group;
   endfunction
 
   // Splits a mode or segment value 0..9 into word (0, 1) and field (0..4)

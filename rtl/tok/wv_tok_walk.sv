@@ -78,6 +78,7 @@ module wv_tok_walk
   logic                          frame_last;
   logic                          sb_advance;
   logic                          frame_last_q;
+  logic                          tile_first_q;
 
   assign tile_end_product = 10'({1'b0, tile_q} + 4'd1) * 10'(fctl_tok_enc_cfg_i.sb_cols);
   assign tile_end_col = (SB_COL_W + 1)'(tile_end_product >> fctl_tok_enc_cfg_i.tile_cols_log2);
@@ -88,14 +89,17 @@ module wv_tok_walk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sb_col_q <= '0;
-      sb_row_q <= '0;
-      tile_q   <= '0;
+      sb_col_q     <= '0;
+      sb_row_q     <= '0;
+      tile_q       <= '0;
+      tile_first_q <= 1'b1;
     end else if (fctl_tok_stop_i || fctl_tok_pipe_start_i) begin
-      sb_col_q <= '0;
-      sb_row_q <= '0;
-      tile_q   <= '0;
+      sb_col_q     <= '0;
+      sb_row_q     <= '0;
+      tile_q       <= '0;
+      tile_first_q <= 1'b1;
     end else if (sb_advance) begin
+      tile_first_q <= col_last || tile_last;
       if (col_last) begin
         sb_col_q <= '0;
         sb_row_q <= sb_row_q + 1'b1;
@@ -221,12 +225,13 @@ module wv_tok_walk
   assign item_txb   = wv_item_txb_t'(item_data);
   assign dispatch   = item_valid && walk_room_i;
 
-  // Block slots: segment, skip, four y modes, uv mode
-  localparam int unsigned SLOTS = 7;
+  // Block slots: segment, skip, intra_inter, four y modes, uv mode
+  localparam int unsigned SLOTS = 8;
   localparam int unsigned SLOT_SEG = 0;
   localparam int unsigned SLOT_SKIP = 1;
-  localparam int unsigned SLOT_Y0 = 2;
-  localparam int unsigned SLOT_UV = 6;
+  localparam int unsigned SLOT_INTRA_INTER = 2;
+  localparam int unsigned SLOT_Y0 = 3;
+  localparam int unsigned SLOT_UV = 7;
 
   logic [SLOTS-1:0] slot_done_q;
   logic [SLOTS-1:0] slot_mask;
@@ -239,19 +244,50 @@ module wv_tok_walk
   logic [      3:0] y_left;
   logic [      3:0] y_mode;
   logic [      3:0] uv_ctx_mode;
+  logic             inter_frame;
+  logic             block_intra;
+  logic             have_above;
+  logic             have_left;
+  logic             above_intra;
+  logic             left_intra;
+  logic [      1:0] intra_inter_ctx;
+
+  assign inter_frame = (fctl_tok_enc_cfg_i.frame_type == FRAME_INTER);
+  assign block_intra = !inter_frame || (item_block.ref_frame == REF_INTRA);
 
   assign block_sub8 = (item_block.bsize == BLOCK_4X4) || (item_block.bsize == BLOCK_4X8) ||
       (item_block.bsize == BLOCK_8X4);
 
   always_comb begin
-    slot_mask            = '0;
-    slot_mask[SLOT_SEG]  = fctl_tok_enc_cfg_i.seg_enable;
+    slot_mask = '0;
+    slot_mask[SLOT_SEG] = fctl_tok_enc_cfg_i.seg_enable;
     slot_mask[SLOT_SKIP] = 1'b1;
-    slot_mask[SLOT_Y0]   = 1'b1;
-    slot_mask[SLOT_Y0+1] = (item_block.bsize == BLOCK_4X4) || (item_block.bsize == BLOCK_4X8);
-    slot_mask[SLOT_Y0+2] = (item_block.bsize == BLOCK_4X4) || (item_block.bsize == BLOCK_8X4);
-    slot_mask[SLOT_Y0+3] = (item_block.bsize == BLOCK_4X4);
-    slot_mask[SLOT_UV]   = 1'b1;
+    slot_mask[SLOT_INTRA_INTER] = inter_frame;
+    slot_mask[SLOT_Y0] = block_intra;
+    slot_mask[SLOT_Y0+1] = block_intra &&
+        ((item_block.bsize == BLOCK_4X4) || (item_block.bsize == BLOCK_4X8));
+    slot_mask[SLOT_Y0+2] = block_intra &&
+        ((item_block.bsize == BLOCK_4X4) || (item_block.bsize == BLOCK_8X4));
+    slot_mask[SLOT_Y0+3] = block_intra && (item_block.bsize == BLOCK_4X4);
+    slot_mask[SLOT_UV] = block_intra;
+  end
+
+  // intra_inter context from availability and the neighbours' kind
+  assign have_above  = (sb_row_q != '0) || (item_block.mi_row != '0);
+  assign have_left   = !tile_first_q || (item_block.mi_col != '0);
+  assign above_intra = !item_block.above_inter;
+  assign left_intra  = !item_block.left_inter;
+
+  always_comb begin
+    if (have_above && have_left) begin
+      intra_inter_ctx = 2'(above_intra) + 2'(left_intra) + 2'(above_intra && left_intra);
+    end else if (have_above) begin
+      intra_inter_ctx = {above_intra, 1'b0};
+    end else if (have_left) begin
+      intra_inter_ctx = {left_intra, 1'b0};
+    end else begin
+      intra_inter_ctx = 2'd0;
+    end
   end
 
   assign slot_left = slot_mask & ~slot_done_q;
@@ -360,10 +396,18 @@ module wv_tok_walk
           d_stage.elem.rec.kind  = SYM_SKIP;
           d_stage.elem.rec.ctx   = 12'(item_block.skip_ctx);
           d_stage.elem.rec.value = 16'(item_block.skip);
+        end else if (slot_pick[SLOT_INTRA_INTER]) begin
+          d_stage.elem.rec.kind  = SYM_INTRA_INTER;
+          d_stage.elem.rec.ctx   = 12'(intra_inter_ctx);
+          d_stage.elem.rec.value = 16'(!block_intra);
         end else if (slot_pick[SLOT_UV]) begin
           d_stage.elem.rec.kind  = SYM_UV_MODE;
           d_stage.elem.rec.ctx   = 12'(uv_ctx_mode);
           d_stage.elem.rec.value = 16'(item_block.uv_mode);
+        end else if (inter_frame) begin
+          d_stage.elem.rec.kind  = SYM_Y_MODE;
+          d_stage.elem.rec.ctx   = 12'(size_group(item_block.bsize));
+          d_stage.elem.rec.value = 16'(y_mode);
         end else begin
           d_stage.elem.rec.kind  = SYM_KF_Y_MODE;
           d_stage.elem.rec.ctx   = 12'(y_above) * 12'd10 + 12'(y_left);

@@ -13,6 +13,7 @@ module tb_tok;
     input int sb_rows,
     input int tile_log2,
     input int seg_enable,
+    input int inter,
     input int max_blocks
   );
   import "DPI-C" function int tok_ref_item_count(input int sb);
@@ -233,18 +234,19 @@ module tb_tok;
 
   task automatic start_frame(input int seed, input int sb_cols, input int sb_rows,
                              input int tile_log2, input int seg_enable, input int max_blocks,
-                             input logic [31:0] half_size);
-    sbs_total          = tok_ref_frame(seed, sb_cols, sb_rows, tile_log2, seg_enable, max_blocks);
-    cfg                = '0;
-    cfg.frame_type     = FRAME_KEY;
-    cfg.sb_cols        = (SB_COL_W + 1)'(sb_cols);
-    cfg.sb_rows        = (SB_ROW_W + 1)'(sb_rows);
+                             input logic [31:0] half_size, input bit inter = 1'b0);
+    sbs_total =
+        tok_ref_frame(seed, sb_cols, sb_rows, tile_log2, seg_enable, int'(inter), max_blocks);
+    cfg = '0;
+    cfg.frame_type = inter ? FRAME_INTER : FRAME_KEY;
+    cfg.sb_cols = (SB_COL_W + 1)'(sb_cols);
+    cfg.sb_rows = (SB_ROW_W + 1)'(sb_rows);
     cfg.tile_cols_log2 = TILE_LOG2_W'(tile_log2);
-    cfg.seg_enable     = seg_enable[0];
-    cfg.sym_base       = axi_addr_t'(40'h12_3450_0000);
-    cfg.sym_half_size  = half_size;
-    region_low         = cfg.sym_base;
-    region_high        = cfg.sym_base + half_size;
+    cfg.seg_enable = seg_enable[0];
+    cfg.sym_base = axi_addr_t'(40'h12_3450_0000);
+    cfg.sym_half_size = half_size;
+    region_low = cfg.sym_base;
+    region_high = cfg.sym_base + half_size;
     dram.delete();
     sb_filled     = 0;
     sb_head       = 0;
@@ -308,8 +310,9 @@ module tb_tok;
   endtask
 
   task automatic run_frame(input int seed, input int sb_cols, input int sb_rows,
-                           input int tile_log2, input int seg_enable, input int max_blocks);
-    start_frame(seed, sb_cols, sb_rows, tile_log2, seg_enable, max_blocks, 32'h0010_0000);
+                           input int tile_log2, input int seg_enable, input int max_blocks,
+                           input bit inter = 1'b0);
+    start_frame(seed, sb_cols, sb_rows, tile_log2, seg_enable, max_blocks, 32'h0010_0000, inter);
     wait (done_seen != 0);
     feeding <= 1'b0;
     repeat (4) @(posedge clk);
@@ -317,8 +320,9 @@ module tb_tok;
     if (overflow_seen != 0) fail("overflow on a frame that fits");
     if (sb_head != sbs_total) fail($sformatf("%0d of %0d banks released", sb_head, sbs_total));
     check_frame(tile_log2);
-    $display("frame %0dx%0d tiles %0d seg %0d checked, %0d records in %0d busy cycles", sb_cols,
-             sb_rows, 1 << tile_log2, seg_enable, elem_cycles, busy_cycles);
+    $display("%s frame %0dx%0d tiles %0d seg %0d checked, %0d records in %0d busy cycles",
+             inter ? "inter" : "key", sb_cols, sb_rows, 1 << tile_log2, seg_enable, elem_cycles,
+             busy_cycles);
     if (ready_percent == 100 && elem_cycles * 10 < busy_cycles * 9) begin
       fail("fewer than 0.9 records a cycle with an item waiting");
     end
@@ -343,6 +347,16 @@ module tb_tok;
       run_frame(13, 2, 1, 0, 0, 12);
       ready_percent = 30;
       run_frame(14, 16, 1, 2, 0, 2);
+    end else if (test_case == "inter") begin
+      // Inter frames between keyframes, so the count store and the walk
+      // state cannot carry anything from one frame type to the next
+      run_frame(41, 5, 3, 0, 1, 6, 1'b1);
+      run_frame(42, 3, 2, 0, 0, 6);
+      ready_percent = 100;
+      run_frame(43, 9, 2, 1, 0, 5, 1'b1);
+      ready_percent = 40;
+      run_frame(44, 17, 2, 2, 1, 3, 1'b1);
+      run_frame(45, 2, 1, 0, 0, 4);
     end else if (test_case == "overflow") begin
       // 2 KB split over two tiles leaves 64 beats a region
       start_frame(21, 8, 2, 1, 0, 8, 32'd2048);

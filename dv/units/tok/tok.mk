@@ -1,4 +1,4 @@
-TESTS += tok_random tok_overflow tok_stop
+TESTS += tok_random tok_inter tok_overflow tok_stop
 tok_random_FILES   := dv/units/tok/tb_tok.f
 tok_random_TOP     := tb_tok
 tok_random_CSRC    := dv/units/tok/tok_ref.cc
@@ -14,3 +14,8 @@ tok_stop_TOP       := tb_tok
 tok_stop_CSRC      := dv/units/tok/tok_ref.cc
 tok_stop_ARGS      := +case=stop
 tok_stop_SEED      := 1
+tok_inter_FILES    := dv/units/tok/tb_tok.f
+tok_inter_TOP      := tb_tok
+tok_inter_CSRC     := dv/units/tok/tok_ref.cc
+tok_inter_ARGS     := +case=inter
+tok_inter_SEED     := 1

@@ -19,7 +19,8 @@ namespace {
 enum { KIND_PART = 0, KIND_BLOCK = 1, KIND_TXB = 2, KIND_SB_END = 3 };
 enum {
   SYM_PAD = 0, SYM_PARTITION = 1, SYM_SKIP = 2, SYM_KF_Y_MODE = 3, SYM_UV_MODE = 4,
-  SYM_SEG_ID = 5, SYM_COEF = 6, SYM_EOB = 7, SYM_TILE_END = 8
+  SYM_SEG_ID = 5, SYM_COEF = 6, SYM_EOB = 7, SYM_TILE_END = 8, SYM_Y_MODE = 9,
+  SYM_INTRA_INTER = 10
 };
 enum { BLOCK_4X4 = 0, BLOCK_4X8 = 1, BLOCK_8X4 = 2 };
 constexpr int kCountWords = 1024;
@@ -39,6 +40,7 @@ struct Frame {
   int sb_rows = 0;
   int tile_log2 = 0;
   int seg_enable = 0;
+  int inter = 0;
   std::vector<Superblock> sbs;
   std::vector<std::vector<uint32_t>> tile_recs;  // beats flattened, four a beat
   uint32_t counts[kCountWords][5];
@@ -165,6 +167,8 @@ void add_block(Superblock &sb) {
   int bsize = rand_range(0, 3) == 0 ? rand_range(0, 2) : rand_range(3, 12);
   int skip = rand_range(0, 4) == 0;
   put_bits(block, 0, 2, KIND_BLOCK);
+  put_bits(block, 2, 3, rand_range(0, 3) == 0 ? 0 : rand_range(0, 7));
+  put_bits(block, 5, 3, rand_range(0, 3) == 0 ? 0 : rand_range(0, 7));
   put_bits(block, 8, 4, bsize);
   put_bits(block, 12, 1, skip);
   put_bits(block, 13, 2, rand_range(0, 2));
@@ -177,6 +181,8 @@ void add_block(Superblock &sb) {
   }
   put_bits(block, 69, 3, rand_range(0, 7));
   put_bits(block, 72, 2, rand_range(0, 4) == 0 ? rand_range(1, 3) : 0);
+  put_bits(block, 102, 1, rand_range(0, 2) == 0);
+  put_bits(block, 103, 1, rand_range(0, 2) == 0);
   sb.items.push_back(block);
 
   if (!skip) {
@@ -268,7 +274,28 @@ void tokenize_txb(const Superblock &sb, const Item &item, int ref, std::vector<u
   }
 }
 
-void tokenize_sb(const Superblock &sb, bool tile_last, bool tile_end, std::vector<uint32_t> &out) {
+// Size group of the y mode probabilities in an inter frame
+int size_group(int bsize) {
+  if (bsize <= BLOCK_8X4) return 0;
+  if (bsize <= 5) return 1;   // 8x8, 8x16, 16x8
+  if (bsize <= 8) return 2;   // 16x16, 16x32, 32x16
+  return 3;
+}
+
+// intra_inter context: a and l are the neighbours' intra flags, counted only
+// where the neighbour is available
+int intra_inter_ctx(bool have_above, bool have_left, int above_intra, int left_intra) {
+  if (have_above && have_left) {
+    int sum = above_intra + left_intra;
+    return sum == 2 ? 3 : sum;
+  }
+  if (have_above) return 2 * above_intra;
+  if (have_left) return 2 * left_intra;
+  return 0;
+}
+
+void tokenize_sb(const Superblock &sb, int sb_row, bool tile_first, bool tile_last, bool tile_end,
+                 std::vector<uint32_t> &out) {
   int ref = 0;
   for (const Item &item : sb.items) {
     int kind = get_bits(item, 0, 2);
@@ -284,6 +311,8 @@ void tokenize_sb(const Superblock &sb, bool tile_last, bool tile_end, std::vecto
       int skip_ctx = get_bits(item, 13, 2);
       int uv_mode = get_bits(item, 17, 4);
       int seg_id = get_bits(item, 69, 3);
+      int mi_row = get_bits(item, 2, 3);
+      int mi_col = get_bits(item, 5, 3);
       ref = get_bits(item, 72, 2) != 0;
       if (frame.seg_enable) {
         out.push_back(record(SYM_SEG_ID, 0, seg_id));
@@ -291,6 +320,15 @@ void tokenize_sb(const Superblock &sb, bool tile_last, bool tile_end, std::vecto
       }
       out.push_back(record(SYM_SKIP, skip_ctx, skip));
       count(576 + skip_ctx, skip);
+      if (frame.inter) {
+        bool have_above = sb_row > 0 || mi_row > 0;
+        bool have_left = !tile_first || mi_col > 0;
+        int ctx = intra_inter_ctx(have_above, have_left, !get_bits(item, 102, 1),
+                                  !get_bits(item, 103, 1));
+        out.push_back(record(SYM_INTRA_INTER, ctx, ref));
+        count(625 + ctx, ref);
+        if (ref) continue;
+      }
       std::vector<int> subs;
       if (bsize == BLOCK_4X4) subs = {0, 1, 2, 3};
       else if (bsize == BLOCK_4X8) subs = {0, 1};
@@ -300,7 +338,13 @@ void tokenize_sb(const Superblock &sb, bool tile_last, bool tile_end, std::vecto
         int mode = get_bits(item, 21 + 4 * sub, 4);
         int above = get_bits(item, 37 + 4 * sub, 4);
         int left = get_bits(item, 53 + 4 * sub, 4);
-        out.push_back(record(SYM_KF_Y_MODE, above * 10 + left, mode));
+        if (frame.inter) {
+          int group = size_group(bsize);
+          out.push_back(record(SYM_Y_MODE, group, mode));
+          count(595 + group * 2 + mode / 5, mode % 5);
+        } else {
+          out.push_back(record(SYM_KF_Y_MODE, above * 10 + left, mode));
+        }
       }
       int y_mode = get_bits(item, 21 + 4 * (bsize <= BLOCK_8X4 ? 3 : 0), 4);
       out.push_back(record(SYM_UV_MODE, y_mode, uv_mode));
@@ -323,13 +367,14 @@ void tokenize_sb(const Superblock &sb, bool tile_last, bool tile_end, std::vecto
 // DPI entry points
 // -----------------------------------------------------------------------------
 extern "C" int tok_ref_frame(int seed, int sb_cols, int sb_rows, int tile_log2, int seg_enable,
-                             int max_blocks) {
+                             int inter, int max_blocks) {
   rng.seed(uint32_t(seed));
   frame = Frame();
   frame.sb_cols = sb_cols;
   frame.sb_rows = sb_rows;
   frame.tile_log2 = tile_log2;
   frame.seg_enable = seg_enable;
+  frame.inter = inter;
   std::memset(frame.counts, 0, sizeof(frame.counts));
   int tiles = 1 << tile_log2;
   frame.tile_recs.assign(8, {});
@@ -349,10 +394,12 @@ extern "C" int tok_ref_frame(int seed, int sb_cols, int sb_rows, int tile_log2, 
       for (int t = 1; t < tiles; t++) {
         if (col >= (t * sb_cols) >> tile_log2) tile = t;
       }
+      int tile_start_col = (tile * sb_cols) >> tile_log2;
       int tile_end_col = ((tile + 1) * sb_cols) >> tile_log2;
       bool tile_last = col + 1 == tile_end_col;
       bool tile_end = tile_last && row == sb_rows - 1;
-      tokenize_sb(frame.sbs.back(), tile_last, tile_end, frame.tile_recs[tile]);
+      tokenize_sb(frame.sbs.back(), row, col == tile_start_col, tile_last, tile_end,
+                  frame.tile_recs[tile]);
     }
   }
   return int(frame.sbs.size());
