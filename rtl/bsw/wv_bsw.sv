@@ -105,6 +105,7 @@ module wv_bsw
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .clear_i       (clear),
+        .inter_i       (!intra_frame),
         .tile_start_i  (tile_start[coder]),
         .beat_valid_i  (sym_beat_valid[coder]),
         .beat_ready_o  (sym_beat_ready[coder]),

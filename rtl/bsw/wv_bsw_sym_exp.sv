@@ -10,6 +10,8 @@ module wv_bsw_sym_exp
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           clear_i,
+    // Frame type, selects the tree probabilities
+    input  logic                           inter_i,
     // Tile start, emits the marker bin
     input  logic                           tile_start_i,
     // Record beats of the current tile
@@ -30,37 +32,164 @@ module wv_bsw_sym_exp
   localparam int unsigned REC_DEPTH = 4;
   localparam int unsigned PQ_DEPTH = 8;
   localparam int unsigned PQ_CNT_W = $clog2(PQ_DEPTH + 1);
-  localparam int unsigned REC_W = $bits(wv_sym_rec_t) + 3;
   localparam int unsigned PATH_MAX = 8;  // a power of two, so every index stays in range
+  localparam int unsigned READS_W = 3;
+
+  // Record as queued for the bin generator
+  typedef struct packed {
+    logic               tree;   // tree probabilities read from the working set
+    logic [READS_W-1:0] reads;
+    logic [2:0]         mask;   // coefficient, skip and intra_inter slots
+    wv_sym_rec_t        rec;
+  } queued_rec_t;
+
+  localparam int unsigned REC_W = $bits(queued_rec_t);
+
+  // ===========================================================================
+  // Tree paths
+  // ===========================================================================
+  // Intra mode tree path, modes in the specification's order
+  function automatic void mode_path(input logic [3:0] mode, output logic [2:0] len,
+                                    output logic [PATH_MAX-1:0][3:0] nodes,
+                                    output logic [PATH_MAX-1:0] bits);
+    nodes = '0;
+    bits  = '0;
+    unique case (mode)
+      4'd0: begin  // DC
+        len = 3'd1;
+        nodes[0] = 4'd0;
+      end
+      4'd9: begin  // TM
+        len = 3'd2;
+        nodes[1:0] = {4'd1, 4'd0};
+        bits[1:0] = 2'b01;
+      end
+      4'd1: begin  // V
+        len = 3'd3;
+        nodes[2:0] = {4'd2, 4'd1, 4'd0};
+        bits[2:0] = 3'b011;
+      end
+      4'd2: begin  // H
+        len = 3'd5;
+        nodes[4:0] = {4'd4, 4'd3, 4'd2, 4'd1, 4'd0};
+        bits[4:0] = 5'b00111;
+      end
+      4'd4, 4'd5: begin  // D135, D117
+        len = 3'd6;
+        nodes[5:0] = {4'd5, 4'd4, 4'd3, 4'd2, 4'd1, 4'd0};
+        bits[5:0] = {(mode == 4'd5), 5'b10111};
+      end
+      4'd3: begin  // D45
+        len = 3'd5;
+        nodes[4:0] = {4'd6, 4'd3, 4'd2, 4'd1, 4'd0};
+        bits[4:0] = 5'b01111;
+      end
+      4'd8: begin  // D63
+        len = 3'd6;
+        nodes[5:0] = {4'd7, 4'd6, 4'd3, 4'd2, 4'd1, 4'd0};
+        bits[5:0] = 6'b011111;
+      end
+      default: begin  // D153, D207
+        len = 3'd7;
+        nodes[6:0] = {4'd8, 4'd7, 4'd6, 4'd3, 4'd2, 4'd1, 4'd0};
+        bits[6:0] = {(mode == 4'd7), 6'b111111};
+      end
+    endcase
+  endfunction
+
+  // Partition tree path, or the single split bit of an edge code
+  function automatic void partition_path(
+      input wv_part_code_e code, input wv_partition_e partition, output logic [2:0] len,
+      output logic [PATH_MAX-1:0][3:0] nodes, output logic [PATH_MAX-1:0] bits);
+    nodes = '0;
+    bits  = '0;
+    unique case (code)
+      PART_CODE_HORZ: begin
+        len      = 3'd1;
+        nodes[0] = 4'd1;
+        bits[0]  = (partition == PARTITION_SPLIT);
+      end
+      PART_CODE_VERT: begin
+        len      = 3'd1;
+        nodes[0] = 4'd2;
+        bits[0]  = (partition == PARTITION_SPLIT);
+      end
+      default: begin
+        len = (partition == PARTITION_NONE) ? 3'd1 : (partition == PARTITION_HORZ) ? 3'd2 : 3'd3;
+        nodes[2:0] = {4'd2, 4'd1, 4'd0};
+        bits[2:0] = {
+          (partition == PARTITION_SPLIT),
+          (partition != PARTITION_HORZ),
+          (partition != PARTITION_NONE)
+        };
+      end
+    endcase
+  endfunction
 
   // ===========================================================================
   // Fetch: one record a cycle, one probability read a cycle
   // ===========================================================================
-  wv_sym_rec_t                   fetch_rec;
-  logic        [            1:0] lane_q;
-  logic        [            1:0] read_index_q;
-  logic        [            2:0] fetch_mask;
-  logic        [            1:0] fetch_reads;
-  logic        [            1:0] fetch_slot;
-  logic        [PROB_ADDR_W-1:0] fetch_base;
-  logic                          fetch_is_pad;
-  logic                          fetch_read;
-  logic                          fetch_done_rec;
-  logic                          fetch_advance;
-  logic                          rec_push_ready;
-  logic                          rec_push;
-  logic        [   PQ_CNT_W-1:0] pq_count_q;
-  logic        [            1:0] inflight_q;
-  logic        [            1:0] inflight_count;
-  logic                          pq_room;
+  wv_sym_rec_t                        fetch_rec;
+  logic        [            1:0]      lane_q;
+  logic        [    READS_W-1:0]      read_index_q;
+  logic        [            2:0]      fetch_mask;
+  logic        [    READS_W-1:0]      fetch_reads;
+  logic        [            1:0]      fetch_slot;
+  logic        [PROB_ADDR_W-1:0]      fetch_base;
+  logic                               fetch_tree;
+  logic        [            2:0]      fetch_len;
+  logic        [   PATH_MAX-1:0][3:0] fetch_nodes;
+  /* verilator lint_off UNUSEDSIGNAL */  // the bins are formed again at load
+  logic        [   PATH_MAX-1:0]      fetch_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [PROB_ADDR_W-1:0]      fetch_tree_base;
+  logic        [PROB_ADDR_W-1:0]      fetch_addr;
+  logic                               fetch_is_pad;
+  logic                               fetch_read;
+  logic                               fetch_done_rec;
+  logic                               fetch_advance;
+  logic                               rec_push_ready;
+  logic                               rec_push;
+  logic        [   PQ_CNT_W-1:0]      pq_count_q;
+  logic        [            1:0]      inflight_q;
+  logic        [            1:0]      inflight_count;
+  logic                               pq_room;
 
   assign fetch_rec    = wv_sym_rec_t'(beat_i[lane_q*32+:32]);
   assign fetch_is_pad = (fetch_rec.kind == SYM_PAD);
 
-  // Probability slots a record needs: p0, p1, p2 of the coefficient context
+  // Probability slots a record needs: p0, p1, p2 of the coefficient context,
+  // or the nodes on the tree path of a context-coded tree
   always_comb begin
     fetch_mask = 3'b000;
     fetch_base = '0;
+    fetch_tree = 1'b0;
+    fetch_tree_base = '0;
+    fetch_len = '0;
+    fetch_nodes = '0;
+    fetch_bits = '0;
+    if ((fetch_rec.kind == SYM_Y_MODE) || (inter_i && (fetch_rec.kind == SYM_UV_MODE))) begin
+      fetch_tree = 1'b1;
+      mode_path(fetch_rec.value[3:0], fetch_len, fetch_nodes, fetch_bits);
+    end else if (inter_i && (fetch_rec.kind == SYM_PARTITION)) begin
+      fetch_tree = 1'b1;
+      partition_path(wv_part_code_e'(fetch_rec.ctx[5:4]), wv_partition_e'(fetch_rec.value[1:0]),
+                     fetch_len, fetch_nodes, fetch_bits);
+    end
+    unique case (fetch_rec.kind)
+      SYM_Y_MODE: begin
+        fetch_tree_base = PROB_ADDR_W'(PROB_OFS_Y_MODE + 32'(fetch_rec.ctx[1:0]) * 9);
+      end
+      SYM_UV_MODE: begin
+        fetch_tree_base = PROB_ADDR_W'(PROB_OFS_UV_MODE + 32'(fetch_rec.ctx[3:0]) * 9);
+      end
+      SYM_PARTITION: begin
+        fetch_tree_base = PROB_ADDR_W'(PROB_OFS_PARTITION + 32'(fetch_rec.ctx[3:0]) * 3);
+      end
+      default: begin
+        fetch_tree_base = '0;
+      end
+    endcase
     unique case (fetch_rec.kind)
       SYM_COEF: begin
         fetch_mask = {(fetch_rec.value != '0), 1'b1, !fetch_rec.ctx[10]};
@@ -74,6 +203,10 @@ module wv_bsw_sym_exp
         fetch_mask = 3'b001;
         fetch_base = PROB_ADDR_W'(PROB_OFS_SKIP + 32'(fetch_rec.ctx[1:0]));
       end
+      SYM_INTRA_INTER: begin
+        fetch_mask = 3'b001;
+        fetch_base = PROB_ADDR_W'(PROB_OFS_INTRA_INTER + 32'(fetch_rec.ctx[1:0]));
+      end
       default: begin
         fetch_mask = 3'b000;
         fetch_base = '0;
@@ -81,12 +214,13 @@ module wv_bsw_sym_exp
     endcase
   end
 
-  assign fetch_reads = 2'(fetch_mask[0]) + 2'(fetch_mask[1]) + 2'(fetch_mask[2]);
+  assign fetch_reads = fetch_tree ? fetch_len :
+      READS_W'(fetch_mask[0]) + READS_W'(fetch_mask[1]) + READS_W'(fetch_mask[2]);
 
   // Slot of the read_index_q-th set bit of the mask
   always_comb begin
     fetch_slot = 2'd0;
-    unique case (read_index_q)
+    unique case (read_index_q[1:0])
       2'd0: fetch_slot = fetch_mask[0] ? 2'd0 : (fetch_mask[1] ? 2'd1 : 2'd2);
       2'd1: fetch_slot = (fetch_mask[0] && fetch_mask[1]) ? 2'd1 : 2'd2;
       default: fetch_slot = 2'd2;
@@ -98,13 +232,15 @@ module wv_bsw_sym_exp
   assign fetch_read = beat_valid_i && !fetch_is_pad && (read_index_q != fetch_reads) && pq_room;
   assign fetch_done_rec = beat_valid_i && !fetch_is_pad && rec_push_ready &&
                           ((read_index_q == fetch_reads) ||
-                           (fetch_read && (read_index_q + 2'd1 == fetch_reads)));
+                           (fetch_read && (read_index_q + 1'b1 == fetch_reads)));
   assign rec_push = fetch_done_rec;
   assign fetch_advance = beat_valid_i && (fetch_is_pad || fetch_done_rec);
   assign beat_ready_o = fetch_advance && (lane_q == 2'(LANES - 1));
 
+  assign fetch_addr = fetch_tree ? fetch_tree_base + PROB_ADDR_W'(fetch_nodes[read_index_q]) :
+      fetch_base + PROB_ADDR_W'(fetch_slot);
   assign prob_rd_en_o = fetch_read && rec_push_ready;
-  assign prob_rd_addr_o = fetch_base + PROB_ADDR_W'(fetch_slot);
+  assign prob_rd_addr_o = fetch_addr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,14 +280,23 @@ module wv_bsw_sym_exp
   // Record queue and probability queue
   // ===========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [      2:0] rec_level;  // the show-ahead valid is enough here
+  logic        [        2:0] rec_level;  // the show-ahead valid is enough here
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                    rec_pop_valid;
-  logic                    rec_pop_ready;
-  logic        [REC_W-1:0] rec_pop_data;
-  wv_sym_rec_t             head_rec;
-  logic        [      2:0] head_mask;
-  logic        [      1:0] head_reads;
+  logic                      rec_pop_valid;
+  logic                      rec_pop_ready;
+  queued_rec_t               rec_push_data;
+  queued_rec_t               rec_pop_data;
+  wv_sym_rec_t               head_rec;
+  logic        [        2:0] head_mask;
+  logic        [READS_W-1:0] head_reads;
+  logic                      head_tree;
+
+  assign rec_push_data = '{
+          tree: fetch_tree,
+          reads: fetch_reads,
+          mask: fetch_mask,
+          rec: fetch_rec
+      };
 
   wv_fifo #(
       .WIDTH(REC_W),
@@ -162,19 +307,21 @@ module wv_bsw_sym_exp
       .clear_i     (clear_i),
       .push_valid_i(rec_push),
       .push_ready_o(rec_push_ready),
-      .push_data_i ({fetch_mask, fetch_rec}),
+      .push_data_i (rec_push_data),
       .pop_valid_o (rec_pop_valid),
       .pop_ready_i (rec_pop_ready),
       .pop_data_o  (rec_pop_data),
       .level_o     (rec_level)
   );
 
-  assign {head_mask, head_rec} = rec_pop_data;
-  assign head_reads = 2'(head_mask[0]) + 2'(head_mask[1]) + 2'(head_mask[2]);
+  assign head_rec   = rec_pop_data.rec;
+  assign head_mask  = rec_pop_data.mask;
+  assign head_reads = rec_pop_data.reads;
+  assign head_tree  = rec_pop_data.tree;
 
   logic [PQ_DEPTH-1:0][7:0] pq_data_q;
   logic                     pq_pop;
-  logic [         1:0]      pq_pop_count;
+  logic [ READS_W-1:0]      pq_pop_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,12 +364,14 @@ module wv_bsw_sym_exp
     SRC_KF_Y,
     SRC_KF_UV,
     SRC_KF_PART,
-    SRC_SEG
+    SRC_SEG,
+    SRC_CTX
   } tree_src_e;
 
   phase_e                           phase_q;
   logic         [         6:0]      rec_ctx_q;
   logic         [         3:0][7:0] slot_prob_q;
+  logic         [PATH_MAX-1:0][7:0] path_prob_q;
   logic         [         3:0]      pre_bits_q;
   logic         [         3:0]      pre_mask_q;
   logic         [         1:0]      pre_index_q;
@@ -312,55 +461,6 @@ module wv_bsw_sym_exp
         extra = 14'(level - 16'd11);
       end
     end
-  endfunction
-
-  // Intra mode tree path, modes in the specification's order
-  function automatic void mode_path(input logic [3:0] mode, output logic [2:0] len,
-                                    output logic [PATH_MAX-1:0][3:0] nodes,
-                                    output logic [PATH_MAX-1:0] bits);
-    nodes = '0;
-    bits  = '0;
-    unique case (mode)
-      4'd0: begin  // DC
-        len = 3'd1;
-        nodes[0] = 4'd0;
-      end
-      4'd9: begin  // TM
-        len = 3'd2;
-        nodes[1:0] = {4'd1, 4'd0};
-        bits[1:0] = 2'b01;
-      end
-      4'd1: begin  // V
-        len = 3'd3;
-        nodes[2:0] = {4'd2, 4'd1, 4'd0};
-        bits[2:0] = 3'b011;
-      end
-      4'd2: begin  // H
-        len = 3'd5;
-        nodes[4:0] = {4'd4, 4'd3, 4'd2, 4'd1, 4'd0};
-        bits[4:0] = 5'b00111;
-      end
-      4'd4, 4'd5: begin  // D135, D117
-        len = 3'd6;
-        nodes[5:0] = {4'd5, 4'd4, 4'd3, 4'd2, 4'd1, 4'd0};
-        bits[5:0] = {(mode == 4'd5), 5'b10111};
-      end
-      4'd3: begin  // D45
-        len = 3'd5;
-        nodes[4:0] = {4'd6, 4'd3, 4'd2, 4'd1, 4'd0};
-        bits[4:0] = 5'b01111;
-      end
-      4'd8: begin  // D63
-        len = 3'd6;
-        nodes[5:0] = {4'd7, 4'd6, 4'd3, 4'd2, 4'd1, 4'd0};
-        bits[5:0] = 6'b011111;
-      end
-      default: begin  // D153, D207
-        len = 3'd7;
-        nodes[6:0] = {4'd8, 4'd7, 4'd6, 4'd3, 4'd2, 4'd1, 4'd0};
-        bits[6:0] = {(mode == 4'd7), 6'b111111};
-      end
-    endcase
   endfunction
 
   function automatic logic [7:0] cat_prob(input logic [2:0] cat, input logic [3:0] index);
@@ -461,39 +561,21 @@ module wv_bsw_sym_exp
         end
         load_phase = PH_PRE;
       end
-      SYM_EOB, SYM_SKIP: begin
+      SYM_EOB, SYM_SKIP, SYM_INTRA_INTER: begin
         load_pre_mask = 3'b001;
-        load_pre_bits = {2'b00, (head_rec.kind == SYM_SKIP) && head_rec.value[0]};
+        load_pre_bits = {2'b00, (head_rec.kind != SYM_EOB) && head_rec.value[0]};
         load_phase    = PH_PRE;
       end
       SYM_PARTITION: begin
-        load_src = SRC_KF_PART;
-        unique case (wv_part_code_e'(head_rec.ctx[5:4]))
-          PART_CODE_HORZ: begin
-            load_tree_len = 3'd1;
-            load_nodes[0] = 4'd1;
-            load_bits[0]  = (head_rec.value[1:0] == PARTITION_SPLIT);
-          end
-          PART_CODE_VERT: begin
-            load_tree_len = 3'd1;
-            load_nodes[0] = 4'd2;
-            load_bits[0]  = (head_rec.value[1:0] == PARTITION_SPLIT);
-          end
-          default: begin
-            load_tree_len = (head_rec.value[1:0] == PARTITION_NONE) ? 3'd1 :
-                            (head_rec.value[1:0] == PARTITION_HORZ) ? 3'd2 : 3'd3;
-            load_nodes[2:0] = {4'd2, 4'd1, 4'd0};
-            load_bits[2:0] = {
-              (head_rec.value[1:0] == PARTITION_SPLIT),
-              (head_rec.value[1:0] != PARTITION_HORZ),
-              (head_rec.value[1:0] != PARTITION_NONE)
-            };
-          end
-        endcase
+        load_src = head_tree ? SRC_CTX : SRC_KF_PART;
+        partition_path(wv_part_code_e'(head_rec.ctx[5:4]), wv_partition_e'(head_rec.value[1:0]),
+                       load_tree_len, load_nodes, load_bits);
         load_phase = PH_TREE;
       end
-      SYM_KF_Y_MODE, SYM_UV_MODE: begin
-        load_src = (head_rec.kind == SYM_KF_Y_MODE) ? SRC_KF_Y : SRC_KF_UV;
+      SYM_KF_Y_MODE, SYM_Y_MODE, SYM_UV_MODE: begin
+        if (head_tree) load_src = SRC_CTX;
+        else if (head_rec.kind == SYM_KF_Y_MODE) load_src = SRC_KF_Y;
+        else load_src = SRC_KF_UV;
         mode_path(head_rec.value[3:0], load_tree_len, load_nodes, load_bits);
         load_phase = PH_TREE;
       end
@@ -534,6 +616,7 @@ module wv_bsw_sym_exp
       SRC_KF_Y:    tree_prob = kf_y_mode_prob(10'(32'(rec_ctx_q[6:0]) * 9 + 32'(node)));
       SRC_KF_UV:   tree_prob = kf_uv_mode_prob(7'(32'(rec_ctx_q[3:0]) * 9 + 32'(node)));
       SRC_KF_PART: tree_prob = kf_partition_prob(6'(32'(rec_ctx_q[3:0]) * 3 + 32'(node)));
+      SRC_CTX:     tree_prob = path_prob_q[tree_index_q];
       default:     tree_prob = 8'd128;
     endcase
   end
@@ -643,6 +726,7 @@ module wv_bsw_sym_exp
     if (load) begin
       rec_ctx_q     <= head_rec.ctx[6:0];
       slot_prob_q   <= {8'd0, load_slot_prob};
+      path_prob_q   <= pq_data_q;
       pre_bits_q    <= {1'b0, load_pre_bits};
       pre_mask_q    <= {1'b0, load_pre_mask};
       tree_src_q    <= (head_rec.kind == SYM_COEF) ? SRC_PARETO : load_src;

@@ -135,9 +135,10 @@ module wv_bsw_uhdr
         next_field = F_FOUND_REF;
       end
       F_FOUND_REF: begin
-        value      = '0;
-        width      = 5'd3;
-        next_field = F_WIDTH;
+        // found_ref 1 on LAST, whose size the frame must have
+        value      = 24'(1'b1);
+        width      = 5'd1;
+        next_field = F_RENDER;
       end
       F_WIDTH: begin
         value      = 24'(16'(cfg_i.width) - 16'd1);

@@ -37,6 +37,7 @@ struct FrameCfg {
 
 FrameCfg g_cfg;
 std::vector<uint8_t> g_frame;
+std::vector<std::vector<uint8_t>> g_kept;  // earlier frames of the next IVF file
 std::vector<std::vector<uint32_t>> g_records(8);
 
 // -----------------------------------------------------------------------------
@@ -92,10 +93,8 @@ std::vector<uint8_t> ref_uncompressed_header(const FrameCfg &c, int chdr_bytes) 
         w.put(c.ref_slot[i], 3);
         w.put(0, 1);  // sign bias
       }
-      for (int i = 0; i < 3; i++) w.put(0, 1);  // found_ref
-      w.put(c.width - 1, 16);
-      w.put(c.height - 1, 16);
-      w.put(0, 1);
+      w.put(1, 1);  // found_ref on LAST
+      w.put(0, 1);  // render_and_frame_size_different
       w.put(0, 1);  // allow_high_precision_mv
       w.put(0, 1);  // is_filter_switchable
       w.put(1, 2);  // EIGHTTAP
@@ -296,11 +295,13 @@ void check_tile(int tile, const uint8_t *data, size_t size) {
     int value = rec >> 16;
     int got = -1;
     bool eob = false;
+    bool inter = g_cfg.frame_type == 1;
     switch (kind) {
       case 0:
         continue;
       case 1: {
-        const uint8_t *p = &vp9t_kf_partition[(ctx & 15) * 3];
+        const uint8_t *p = inter ? &g_probs[VP9T_OFS_PARTITION + (ctx & 15) * 3]
+                                 : &vp9t_kf_partition[(ctx & 15) * 3];
         int code = (ctx >> 4) & 3;
         if (code == 0) got = d.tree(kPartitionTree, p);
         else if (code == 1) got = d.read(p[1]) ? 3 : 1;
@@ -317,8 +318,17 @@ void check_tile(int tile, const uint8_t *data, size_t size) {
         value &= 15;
         break;
       case 4:
-        got = d.tree(kIntraModeTree, &vp9t_kf_uv_mode[(ctx & 15) * 9]);
+        got = d.tree(kIntraModeTree, inter ? &g_probs[VP9T_OFS_UV_MODE + (ctx & 15) * 9]
+                                           : &vp9t_kf_uv_mode[(ctx & 15) * 9]);
         value &= 15;
+        break;
+      case 9:
+        got = d.tree(kIntraModeTree, &g_probs[VP9T_OFS_Y_MODE + (ctx & 3) * 9]);
+        value &= 15;
+        break;
+      case 10:
+        got = d.read(g_probs[VP9T_OFS_INTRA_INTER + (ctx & 3)]);
+        value &= 1;
         break;
       case 5: {
         static const uint8_t tree_probs[7] = {128, 128, 128, 128, 128, 128, 128};
@@ -384,6 +394,8 @@ extern "C" int per_inv_remap(int code, int old_prob);
 
 namespace {
 
+void check_entry(int offset);
+
 // Reads one update entry and checks the new value against the frame-end
 // reference
 void read_entry(BoolDecoder &d, int offset, int *updates) {
@@ -394,6 +406,56 @@ void read_entry(BoolDecoder &d, int offset, int *updates) {
     g_probs[offset] = static_cast<uint8_t>(per_inv_remap(code, old_prob));
     (*updates)++;
   }
+  check_entry(offset);
+}
+
+// Motion vector probabilities are sent as 7-bit values
+void read_mv_entry(BoolDecoder &d, int offset, int *updates) {
+  if (d.read(252)) {
+    int value = 0;
+    for (int i = 0; i < 7; i++) value = (value << 1) | d.read(128);
+    g_probs[offset] = static_cast<uint8_t>((value << 1) | 1);
+    (*updates)++;
+  }
+  check_entry(offset);
+}
+
+// Inter-frame groups after the skip probabilities, in the decoder's order.
+// Every sign bias is 0 and the filter is fixed, so no interpolation,
+// compound or reference_select entries are coded, and
+// allow_high_precision_mv 0 leaves out the high-precision bits.
+int read_inter_entries(BoolDecoder &d, int *updates) {
+  int entries = 0;
+  auto entry = [&](int offset) {
+    read_entry(d, offset, updates);
+    entries++;
+  };
+  auto mv_entry = [&](int offset) {
+    read_mv_entry(d, offset, updates);
+    entries++;
+  };
+  for (int i = 0; i < 21; i++) entry(VP9T_OFS_INTER_MODE + i);
+  for (int i = 0; i < 4; i++) entry(VP9T_OFS_INTRA_INTER + i);
+  for (int i = 0; i < 10; i++) entry(VP9T_OFS_SINGLE_REF + i);
+  for (int i = 0; i < 36; i++) entry(VP9T_OFS_Y_MODE + i);
+  for (int level = 3; level >= 0; level--) {
+    for (int i = 0; i < 12; i++) entry(VP9T_OFS_PARTITION + 12 * level + i);
+  }
+  for (int i = 0; i < 3; i++) mv_entry(VP9T_OFS_MV_JOINT + i);
+  for (int comp = 0; comp < 2; comp++) {
+    mv_entry(VP9T_OFS_MV_SIGN + comp);
+    for (int i = 0; i < 10; i++) mv_entry(VP9T_OFS_MV_CLASS + 10 * comp + i);
+    mv_entry(VP9T_OFS_MV_CLASS0 + comp);
+    for (int i = 0; i < 10; i++) mv_entry(VP9T_OFS_MV_BITS + 10 * comp + i);
+  }
+  for (int comp = 0; comp < 2; comp++) {
+    for (int i = 0; i < 6; i++) mv_entry(VP9T_OFS_MV_CLASS0_FP + 6 * comp + i);
+    for (int i = 0; i < 3; i++) mv_entry(VP9T_OFS_MV_FP + 3 * comp + i);
+  }
+  return entries;
+}
+
+void check_entry(int offset) {
   if (g_probs[offset] != per_cur(offset)) {
     fail("probability " + std::to_string(offset) + " decodes to " +
          std::to_string(g_probs[offset]) + ", expected " + std::to_string(per_cur(offset)));
@@ -431,6 +493,15 @@ extern "C" void bsw_ref_cfg(int frame_type, int show_frame, int error_res, int r
   g_frame.clear();
   for (auto &tile : g_records) tile.clear();
 }
+
+extern "C" void bsw_ref_slots(int last, int golden, int altref) {
+  g_cfg.ref_slot[0] = last;
+  g_cfg.ref_slot[1] = golden;
+  g_cfg.ref_slot[2] = altref;
+}
+
+// Keeps the frame just checked as the first of the next IVF file
+extern "C" void bsw_ref_keep() { g_kept.push_back(g_frame); }
 
 extern "C" void bsw_ref_record(int tile, int record) {
   g_records[tile & 7].push_back(static_cast<uint32_t>(record));
@@ -506,12 +577,11 @@ extern "C" int bsw_ref_check() {
     }
   }
   for (int i = 0; i < 3; i++) read_entry(d, VP9T_OFS_SKIP + i, &updates);
-  g_updates += updates;
   if (g_cfg.frame_type == 1) {
-    for (int i = 0; i < 184; i++) {
-      if (d.read(252)) fail("inter update flag set");
-    }
+    int entries = read_inter_entries(d, &updates);
+    if (entries != 184) fail("inter groups of " + std::to_string(entries) + " entries");
   }
+  g_updates += updates;
   if (!d.padding_ok()) fail("compressed header padding not zero");
   pos += chdr_bytes;
 
@@ -558,18 +628,26 @@ extern "C" int bsw_ref_write_ivf(const char *path) {
   header[16] = 30;
   header[20] = 1;
   header[24] = 1;
+  g_kept.push_back(g_frame);
+  header[24] = static_cast<uint8_t>(g_kept.size());
   std::fwrite(header, 1, 32, file);
-  uint8_t frame_header[12] = {0};
-  uint32_t size = static_cast<uint32_t>(g_frame.size());
-  for (int i = 0; i < 4; i++) frame_header[i] = (size >> (8 * i)) & 0xFF;
-  std::fwrite(frame_header, 1, 12, file);
-  std::fwrite(g_frame.data(), 1, g_frame.size(), file);
+  for (size_t index = 0; index < g_kept.size(); index++) {
+    const std::vector<uint8_t> &frame = g_kept[index];
+    uint8_t frame_header[12] = {0};
+    uint32_t size = static_cast<uint32_t>(frame.size());
+    for (int i = 0; i < 4; i++) frame_header[i] = (size >> (8 * i)) & 0xFF;
+    frame_header[4] = static_cast<uint8_t>(index);
+    std::fwrite(frame_header, 1, 12, file);
+    std::fwrite(frame.data(), 1, frame.size(), file);
+  }
+  g_kept.clear();
   std::fclose(file);
   return 0;
 }
 
-// Decodes the IVF file with ffmpeg and checks every sample equals value
-extern "C" int bsw_ref_ffmpeg_flat(const char *ivf, const char *yuv, int value) {
+// Decodes the IVF file with ffmpeg and checks that it gives the given number
+// of frames and that every sample equals value
+extern "C" int bsw_ref_ffmpeg_flat(const char *ivf, const char *yuv, int frames, int value) {
   std::string cmd = std::string("ffmpeg -nostdin -v error -y -i ") + ivf +
                     " -f rawvideo -pix_fmt yuv420p " + yuv;
   if (std::system(cmd.c_str()) != 0) {
@@ -578,7 +656,7 @@ extern "C" int bsw_ref_ffmpeg_flat(const char *ivf, const char *yuv, int value) 
   }
   FILE *file = std::fopen(yuv, "rb");
   if (!file) return 2;
-  size_t expect = static_cast<size_t>(g_cfg.width) * g_cfg.height * 3 / 2;
+  size_t expect = static_cast<size_t>(g_cfg.width) * g_cfg.height * 3 / 2 * frames;
   std::vector<uint8_t> pixels(expect + 1);
   size_t got = std::fread(pixels.data(), 1, pixels.size(), file);
   std::fclose(file);

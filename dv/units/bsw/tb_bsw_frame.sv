@@ -24,6 +24,12 @@ module tb_bsw_frame;
     input int seg_q_low,
     input int seg_q_high
   );
+  import "DPI-C" function void bsw_ref_slots(
+    input int last,
+    input int golden,
+    input int altref
+  );
+  import "DPI-C" function void bsw_ref_keep();
   import "DPI-C" function void bsw_ref_record(
     input int tile,
     input int record
@@ -53,6 +59,7 @@ module tb_bsw_frame;
   import "DPI-C" function int bsw_ref_ffmpeg_flat(
     input string ivf,
     input string yuv,
+    input int frames,
     input int value
   );
 
@@ -392,8 +399,24 @@ module tb_bsw_frame;
     end
   endtask
 
-  // Any record sequence the writer can code, with extreme coefficient levels
+  // Flat 64x64 intra blocks of an inter frame in one SB row, with the
+  // contexts the decoder forms: no row above, a left neighbour after the
+  // first SB of the tile
+  task automatic flat_inter_tile(input int tile, input int sbs);
+    for (int sb = 0; sb < sbs; sb++) begin
+      records[tile].push_back(rec(SYM_PARTITION, 0, PARTITION_NONE));
+      records[tile].push_back(rec(SYM_SKIP, (sb == 0) ? 0 : 1, 1));
+      records[tile].push_back(rec(SYM_INTRA_INTER, (sb == 0) ? 0 : 2, 0));
+      records[tile].push_back(rec(SYM_Y_MODE, 3, DC_PRED));
+      records[tile].push_back(rec(SYM_UV_MODE, DC_PRED, DC_PRED));
+    end
+  endtask
+
+  // Any record sequence the writer can code, with extreme coefficient levels.
+  // Inter frames code y modes by size group and intra_inter bins.
   task automatic random_tile(input int tile, input int count, input bit seg);
+    bit inter;
+    inter = (cfg.frame_type == FRAME_INTER);
     for (int i = 0; i < count; i++) begin
       int pick;
       int ctx;
@@ -423,6 +446,10 @@ module tb_bsw_frame;
         if (code == int'(PART_CODE_VERT))
           part = $urandom_range(1) ? PARTITION_SPLIT : PARTITION_VERT;
         records[tile].push_back(rec(SYM_PARTITION, {2'(code), 4'($urandom_range(15))}, part));
+      end else if (pick < 75 && inter) begin
+        records[tile].push_back(rec(SYM_INTRA_INTER, $urandom_range(3), $urandom_range(1)));
+      end else if (pick < 80 && inter) begin
+        records[tile].push_back(rec(SYM_Y_MODE, $urandom_range(3), $urandom_range(9)));
       end else if (pick < 80) begin
         records[tile].push_back(rec(SYM_KF_Y_MODE, $urandom_range(99), $urandom_range(9)));
       end else if (pick < 90 || !seg) begin
@@ -470,9 +497,9 @@ module tb_bsw_frame;
     cfg.sb_rows        = (SB_ROW_W + 1)'((height + 63) / 64);
     cfg.tile_cols_log2 = TILE_LOG2_W'(tile_log2);
     cfg.refresh_flags  = 8'h05;
-    cfg.ref_slot[0]    = 3'd0;
-    cfg.ref_slot[1]    = 3'd1;
-    cfg.ref_slot[2]    = 3'd2;
+    cfg.ref_slot[0]    = 3'($urandom_range(7));
+    cfg.ref_slot[1]    = 3'($urandom_range(7));
+    cfg.ref_slot[2]    = 3'($urandom_range(7));
     cfg.base_qindex    = QINDEX_W'($urandom_range(255, 1));
     cfg.lf_level       = LF_LEVEL_W'($urandom_range(63));
     cfg.seg_enable     = seg;
@@ -487,6 +514,7 @@ module tb_bsw_frame;
                 height, tile_log2, 5, int'(cfg.lf_level), int'(cfg.base_qindex), int'(seg), int'({
                 cfg.seg_qindex[3], cfg.seg_qindex[2], cfg.seg_qindex[1], cfg.seg_qindex[0]}), int'({
                 cfg.seg_qindex[7], cfg.seg_qindex[6], cfg.seg_qindex[5], cfg.seg_qindex[4]}));
+    bsw_ref_slots(int'(cfg.ref_slot[0]), int'(cfg.ref_slot[1]), int'(cfg.ref_slot[2]));
     for (int tile = 0; tile < MAX_TILE_COLS; tile++) records[tile].delete();
   endfunction
 
@@ -515,6 +543,9 @@ module tb_bsw_frame;
       end else if (random && word >= 576 && word < 579) begin
         fields[0] = $urandom_range(5000);
         fields[1] = $urandom_range(5000);
+      end else if (random && word >= 579 && word < 673 && $urandom_range(99) < 70) begin
+        for (int f = 0; f < 5; f++)
+        fields[f] = $urandom_range(($urandom_range(3) == 0) ? 3000 : 40);
       end
       for (int f = 0; f < 5; f++) begin
         count_mem[word][f*24+:24] = 24'(fields[f]);
@@ -534,7 +565,7 @@ module tb_bsw_frame;
     for (int index = 0; index < 2048; index++) begin
       per_set_pre(index, (prob_ref_default(index) < 0) ? 0 : prob_ref_default(index));
     end
-    per_run(0, 0, 0);
+    per_run(0, 0, int'(cfg.frame_type == FRAME_INTER));
     coder_end[0].delete();
     coder_end[1].delete();
     pulse(bsw_start);
@@ -596,7 +627,7 @@ module tb_bsw_frame;
       errors++;
       $display("cannot write %s/flat_kf.ivf", outdir);
     end else begin
-      status = bsw_ref_ffmpeg_flat({outdir, "/flat_kf.ivf"}, {outdir, "/flat_kf.yuv"}, 128);
+      status = bsw_ref_ffmpeg_flat({outdir, "/flat_kf.ivf"}, {outdir, "/flat_kf.yuv"}, 1, 128);
       if (status != 0) begin
         errors++;
         $display("ffmpeg check failed with code %0d", status);
@@ -614,10 +645,35 @@ module tb_bsw_frame;
     if (bsw_ref_write_ivf(
             {outdir, "/flat_kf2.ivf"}
         ) != 0 || bsw_ref_ffmpeg_flat(
-            {outdir, "/flat_kf2.ivf"}, {outdir, "/flat_kf2.yuv"}, 128
+            {outdir, "/flat_kf2.ivf"}, {outdir, "/flat_kf2.yuv"}, 1, 128
         ) != 0) begin
       errors++;
       $display("ffmpeg check of the two-tile keyframe failed");
+    end
+
+    // The same keyframe followed by a flat inter frame of intra blocks, both
+    // through ffmpeg, which reads the inter header, the inter groups of the
+    // compressed header and the intra_inter and size-group mode bins
+    set_cfg(FRAME_KEY, 512, 64, 1, 1'b0);
+    flat_tile(0, 4);
+    flat_tile(1, 4);
+    load_symbols(2);
+    run_frame("flat keyframe 512x64 ahead of an inter frame");
+    bsw_ref_keep();
+    set_cfg(FRAME_INTER, 512, 64, 1, 1'b0);
+    flat_inter_tile(0, 4);
+    flat_inter_tile(1, 4);
+    load_symbols(2);
+    run_frame("flat inter frame 512x64, two tiles");
+    if (bsw_ref_write_ivf(
+            {outdir, "/flat_inter.ivf"}
+        ) != 0 || bsw_ref_ffmpeg_flat(
+            {outdir, "/flat_inter.ivf"}, {outdir, "/flat_inter.yuv"}, 2, 128
+        ) != 0) begin
+      errors++;
+      $display("ffmpeg check of the keyframe and inter frame failed");
+    end else begin
+      $display("ffmpeg decodes the keyframe and the flat inter frame to mid-grey");
     end
 
     // Random records in several header configurations, with counts that
