@@ -110,8 +110,9 @@ module wv_fctl_resolve
       ref_buf[k] = view_i.slot_buf[ref_slot[k]];
       ref_width[k] = view_i.slot_width[ref_slot[k]];
       ref_height[k] = view_i.slot_height[ref_slot[k]];
-      ref_bad[k]    = ref_enable[k] && (!view_i.slot_valid[ref_slot[k]]
-          || (ref_width[k] != geom_i.width) || (ref_height[k] != geom_i.height));
+      // Every coded slot counts, enabled or not, because the decoder checks all three
+      ref_bad[k] = !view_i.slot_valid[ref_slot[k]] || (ref_width[k] != geom_i.width)
+          || (ref_height[k] != geom_i.height);
     end
   end
 

@@ -280,7 +280,7 @@ package ctrl_model_pkg;
       for (int k = 0; k < 3; k++) begin
         int slot = rc[3*k+:3];
         f.ref_buf[k] = v.slot_buf[slot];
-        if (inter && rc[9+k]) begin
+        if (inter) begin
           if (!v.slot_valid[slot] || v.slot_w[slot] != f.width || v.slot_h[slot] != f.height)
             ref_err = 1;
         end
