@@ -169,8 +169,10 @@ store that the writer reads (section 5).
 The counts are read from the tokenizer's count store (Tokenizer and counts,
 section 5). Each probability that the frame end treats has a pair of branch
 counts (n0, n1), where n0 counts the zeros and n1 the ones coded with it in
-the frame. The pairs are taken from the count fields as follows, with f0 to
-f4 the fields of the count word.
+the frame. The pairs of the coefficient and skip probabilities are taken
+from the count fields as follows, with f0 to f4 the fields of the count
+word. The pairs of the mode and motion vector probabilities are the tree
+sums of section 4.5.
 
 .. list-table::
    :header-rows: 1
@@ -210,10 +212,54 @@ C(1) = 2048, C(4) = 1536, C(128) = 256, C(252) = 6 and C(255) = 1.
 4.4 Delta updates
 -----------------
 
-Updates are chosen for the coefficient probabilities of all four transform
-sizes and for the three skip probabilities, on every frame type. No other
-probability is updated. For each treated probability with old value
-o = P_pre and counts (n0, n1) the candidate is v = p*, and its gain is
+Updates are chosen for the groups listed below, in the order the compressed
+header codes them (Bitstream Writer Unit, section 5.2). UV mode, transform
+size, interpolation filter, compound and high-precision MV probabilities are
+never updated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 16 34
+
+   * - Group
+     - Offsets
+     - Frames
+     - Coding
+   * - Coefficients, per transform size
+     - 12 to 1739
+     - every type
+     - update code, under update_probs[t]
+   * - Skip
+     - 1740 to 1742
+     - every type
+     - update code
+   * - Inter mode
+     - 1743 to 1763
+     - inter
+     - update code
+   * - intra_inter
+     - 1772 to 1775
+     - inter
+     - update code
+   * - single_ref
+     - 1781 to 1790
+     - inter
+     - update code
+   * - Y mode
+     - 1796 to 1831
+     - inter
+     - update code
+   * - Partition
+     - 1922 to 1969
+     - inter
+     - update code
+   * - MV joint, sign, classes, class0, bits, class0_fp, fp
+     - 1970 to 2034
+     - inter
+     - 7-bit value
+
+For each probability of a group coded with an update code, with old value
+o = P_pre and counts (n0, n1), the candidate is v = p*, and its gain is
 
   g = n0 * (C(o) - C(v)) + n1 * (C(256 - o) - C(256 - v)) - 1530 - 256 * L(d)
 
@@ -249,13 +295,26 @@ below.
    * - 129 to 253
      - 11
 
-The skip probabilities are updated where they are candidates. The
-coefficient probabilities of transform size t are updated only when the
+A motion vector probability is coded as a 7-bit value w, and the decoder
+sets it to 2 * w + 1, so only odd values can be sent. Its candidate is
+v = p* with bit 0 set (p* | 1), w = v >> 1, and its gain is
+
+  g = n0 * (C(o) - C(v)) + n1 * (C(256 - o) - C(256 - v)) - 1530 - 1792
+
+where 1792 is the cost of the seven literal bits. It is a candidate when v
+differs from o and g > 0.
+
+The coefficient probabilities of transform size t are updated only when the
 frame codes update_probs[t] = 1, which it does exactly when S(t) > 2376,
 where S(t) is the sum of g over the candidates of size t and 2376 is the
 cost of the 396 update flags of 0 (396 * C(252)). When update_probs[t] = 1,
-every candidate of size t is updated. P_cur holds v at every updated
-probability and P_pre everywhere else.
+every candidate of size t is updated. The probabilities of every other
+group of the frame's type are updated exactly where they are candidates.
+P_cur holds v at every updated probability and P_pre everywhere else.
+
+On an inter frame whose blocks are all intra, the inter mode, single_ref and
+motion vector counts are zero, so these groups send only flags of 0, while
+intra_inter, y mode and partition can be updated.
 
 4.5 Adaptation
 --------------
@@ -353,9 +412,9 @@ through its configuration. A frame N+1 that was set up on N's pending
 context and is restarted after N is dropped loads its context again from
 the committed state, and runs its frame end only after that.
 
-Inter frames are not coded yet, so the adaptation of the inter-frame groups
-is exercised by the unit test only, and the tokenizer does not yet count
-their symbols.
+An inter frame runs the same two passes as an intra frame. The groups past
+the coefficients need no sum from the first pass, because each of their
+probabilities is decided on its own gain.
 
 4.7 Timing
 ----------
@@ -379,9 +438,37 @@ later. Both ports can read every cycle. The write-phase set is stable from
 The update store gives the compressed header. ``bsw_prob_upd_en_i`` with a
 context offset on ``bsw_prob_upd_addr_i`` returns, two cycles later,
 ``prob_bsw_upd_data_o`` = {update, d}: bit 8 is set where the probability is
-updated (section 4.4) and bits 7 to 0 hold its update code. Bytes that are
-never updated read as 0. ``prob_bsw_upd_tx_o[t]`` holds update_probs[t]. Both
+updated (section 4.4) and bits 7 to 0 hold its update code, or w for a
+motion vector probability. Bytes that are never updated read as 0, and so
+do the inter-frame groups of a keyframe or intra-only frame. ``prob_bsw_upd_tx_o[t]`` holds update_probs[t]. Both
 are stable from ``prob_fctl_end_done_o`` until the next end request.
+
+The writer codes every symbol of the frame with P_cur, read at the context
+offsets of section 2. The probabilities that the intra blocks of an inter
+frame use are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Symbol
+     - Offset
+   * - Skip
+     - 1740 + skip context
+   * - intra_inter
+     - 1772 + context (0 to 3), one bin of value 0
+   * - Y mode of a block of 8x8 or larger
+     - 1796 + 9 * size group + node, size group 1 for 8x8 to 16x8, 2 for
+       16x16 to 32x16, 3 for 32x32 and larger
+   * - Y mode of each 4x4 sub-block
+     - 1796 + node (size group 0)
+   * - UV mode
+     - 1832 + 9 * y mode + node, with the y mode of the block (of its last
+       sub-block below 8x8)
+   * - Partition
+     - 1922 + 3 * ctx + node, ctx as in section 2
+   * - Coefficients
+     - 12 + 3 * c + node, with ref 0 in c (section 4.3)
 
 6 Ports
 =======
@@ -555,17 +642,28 @@ Coefficient         Model probabilities at PROB_OFS_COEF +
                     (0 intra), band and context. Band 0 has contexts 0 to
                     2 only.
 Y mode              Intra frames: keyframe y mode probabilities at context
-                    above*10 + left (0 to 99). Inter frames: y mode
-                    probabilities of size group g at context g (0 to 3),
-                    and contexts 4 to 99 hold 0.
+                    above*10 + left (0 to 99). Inter frames: the frame's
+                    y mode probabilities of size group 1 (offsets 1805 to
+                    1813) at every context 0 to 99.
 UV mode             uv mode probabilities after y mode y (0 to 9), the
-                    keyframe table on intra frames.
+                    keyframe table on intra frames, the frame's own on
+                    inter frames.
 Partition           partition probabilities at context ctx (0 to 15,
                     bsl*4 + above + 2*left as in section 2), the keyframe
-                    table on intra frames, with the full-tree and the two
-                    frame-edge forms.
-Skip                skip probability at context 0 to 2.
+                    table on intra frames, the frame's own on inter
+                    frames, with the full-tree and the two frame-edge
+                    forms.
+Skip                the frame's skip probability at context 0 to 2.
 ==================  ====================================================
+
+Mode decision is the same on every frame type and reads the y mode entries
+at above*10 + left. In an inter frame the decoder codes a y mode with the
+probabilities of the block's size group and does not look at the
+neighbours' modes, so every context row holds size group 1 (blocks of 8x8
+to 16x8). The modes of blocks of other sizes, and of the 4x4 sub-blocks
+(size group 0), are therefore charged with the size group 1 costs. The
+intra_inter bin that every block of an inter frame codes is not charged,
+because it costs every candidate of a block the same.
 
 7.3 Build
 ---------
@@ -668,8 +766,8 @@ transform unit reads through its own port.
 The map differs from the earlier plan in three points. The coefficient
 entries are read by the transform unit alone, through a port that returns a
 band of contexts a read, because the coefficient rate needs many costs a
-cycle. The frame-edge partition entries are added. The y mode region holds
-the size-group contexts on inter frames.
+cycle. The frame-edge partition entries are added. On inter frames every
+row of the y mode region holds one size group.
 
 8 Verification
 ==============
