@@ -220,6 +220,14 @@ constexpr int kProbOfsSkip  = 1740;
 constexpr int kProbOfsInter = 1743;
 constexpr int kProbCtxSize  = 2039;
 
+constexpr int kProbOfsInterMode  = 1743;
+constexpr int kProbOfsIntraInter = 1772;
+constexpr int kProbOfsSingleRef  = 1781;
+constexpr int kProbOfsYMode      = 1796;
+constexpr int kProbOfsUvMode     = 1832;
+constexpr int kProbOfsPartition  = 1922;
+constexpr int kProbOfsMvJoint    = 1970;
+
 constexpr int kCountWords     = 1024;
 constexpr int kCountFields    = 5;
 constexpr int kCountSkipWord  = 576;
@@ -231,6 +239,8 @@ struct ProbContext {
     uint8_t inter[kProbCtxSize - kProbOfsInter];
 
     void set_defaults();
+    const uint8_t *at(int offset) const { return inter + (offset - kProbOfsInter); }
+    uint8_t *at(int offset) { return inter + (offset - kProbOfsInter); }
     void to_flat(uint8_t *flat) const;
     void from_flat(const uint8_t *flat);
 };
@@ -247,6 +257,7 @@ struct ContextRules {
 
 // Compressed-header probability updates of one frame
 struct ProbUpdates {
+    int inter = 0;                       // the frame codes the inter-frame groups
     int coef_update[4] = {0, 0, 0, 0};   // update_coef_probs flag per transform size
     ProbContext before;                  // probabilities as loaded
     ProbContext after;                   // probabilities the frame codes with
@@ -267,7 +278,7 @@ constexpr int kCostEntries           = 20352;
 struct CostTables {
     std::vector<uint16_t> entry;
 
-    void build(const ProbContext &context);
+    void build(const ProbContext &context, bool inter = false);
     int at(int address) const { return entry[address]; }
     static int coef_component(const ProbContext &context, int slice, int band, int ctx,
                               int component);
@@ -336,15 +347,28 @@ uint32_t update_factor(int frame_type, int last_was_key);
 // flat loaded context pre into the flat context out
 void adapt_inter_groups(const uint8_t *pre, const std::vector<uint32_t> &counts, uint8_t *out);
 
+// Branch counts (n0, n1) of every probability of the inter-frame groups and
+// of skip, by flat context offset; other offsets hold zeros
+struct BranchPair {
+    uint64_t n0;
+    uint64_t n1;
+};
+void inter_branch_counts(const std::vector<uint32_t> &counts, std::vector<BranchPair> &pairs);
+
 // Context saved by a refreshing frame
 void pending_context(const FrameState &frame, const std::vector<uint32_t> &counts,
                      ProbContext &out);
 
 // Chooses the compressed-header updates from the counts
-void choose_updates(const ProbContext &loaded, const std::vector<uint32_t> &counts,
+void choose_updates(const ProbContext &loaded, const std::vector<uint32_t> &counts, bool inter,
                     ProbUpdates &updates);
 
-// Compressed header of a key or intra-only frame
+// Flat offsets of the inter-frame entries of the compressed header in coding
+// order, and whether an offset is a motion vector probability
+const std::vector<int> &inter_header_offsets();
+inline bool is_mv_offset(int offset) { return offset >= kProbOfsMvJoint && offset < 2035; }
+
+// Compressed header of a frame
 std::vector<uint8_t> compressed_header(const ProbUpdates &updates);
 
 // Delta coding of one probability: the index the decoder maps back to
@@ -359,6 +383,7 @@ int delta_bits(int d);
 int zero_cost(int p);
 int count_probability(uint32_t n0, uint32_t n1);
 int64_t update_gain(int old_prob, uint32_t n0, uint32_t n1, int &new_prob);
+int64_t mv_update_gain(int old_prob, uint32_t n0, uint32_t n1, int &new_prob);
 void coef_branch_counts(const std::vector<uint32_t> &counts, int word, int node, uint32_t &n0,
                         uint32_t &n1);
 

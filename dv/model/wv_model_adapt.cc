@@ -207,4 +207,66 @@ void adapt_inter_groups(const uint8_t *pre, const std::vector<uint32_t> &counts,
     }
 }
 
+// ----------------------------------------------------------------------------
+// Branch counts of the inter-frame groups, by flat offset
+// ----------------------------------------------------------------------------
+
+static void tree_pairs(const std::vector<TreeNode> &tree, const std::vector<uint64_t> &leaf,
+                       BranchPair *out) {
+    for (size_t node = 0; node < tree.size(); node++) {
+        out[node] = {0, 0};
+        for (size_t v = 0; v < leaf.size(); v++) {
+            out[node].n0 += (tree[node].zero >> v) & 1 ? leaf[v] : 0;
+            out[node].n1 += (tree[node].one >> v) & 1 ? leaf[v] : 0;
+        }
+    }
+}
+
+static BranchPair field_pair(const std::vector<uint32_t> &counts, int word, int field) {
+    return {counts[word * kCountFields + field], counts[word * kCountFields + field + 1]};
+}
+
+void inter_branch_counts(const std::vector<uint32_t> &counts, std::vector<BranchPair> &pairs) {
+    pairs.assign(kProbCtxSize, {0, 0});
+    for (int k = 0; k < 3; k++) {
+        pairs[kProbOfsSkip + k] = field_pair(counts, kCountSkipWord + k, 0);
+    }
+    for (int k = 0; k < 4; k++) {
+        pairs[kOfsIntraInter + k] = field_pair(counts, kWordIntraInter + k, 0);
+    }
+    for (int k = 0; k < 10; k++) {
+        pairs[kOfsSingleRef + k] = field_pair(counts, kWordSingleRef + k, 0);
+    }
+    for (int k = 0; k < 7; k++) {
+        tree_pairs(inter_mode_tree(), leaf_counts(counts, kWordInterMode + k, 4),
+                   &pairs[kOfsInterMode + 3 * k]);
+    }
+    for (int group = 0; group < 4; group++) {
+        tree_pairs(intra_mode_tree(), leaf_counts(counts, kWordYMode + 2 * group, 10),
+                   &pairs[kOfsYMode + 9 * group]);
+    }
+    for (int y = 0; y < 10; y++) {
+        tree_pairs(intra_mode_tree(), leaf_counts(counts, kWordUvMode + 2 * y, 10),
+                   &pairs[kOfsUvMode + 9 * y]);
+    }
+    for (int k = 0; k < 16; k++) {
+        tree_pairs(four_tree(), leaf_counts(counts, kWordPartition + k, 4), &pairs[kOfsPartition + 3 * k]);
+    }
+    tree_pairs(four_tree(), leaf_counts(counts, kWordMvJoint, 4), &pairs[kOfsMvJoint]);
+    for (int c = 0; c < 2; c++) {
+        const int base = kWordMvComp + 13 * c;
+        pairs[kOfsMvSign + c] = field_pair(counts, base, 0);
+        tree_pairs(mv_class_tree(), leaf_counts(counts, base + 1, 11), &pairs[kOfsMvClass + 10 * c]);
+        pairs[kOfsMvClass0 + c] = field_pair(counts, base + 4, 0);
+        for (int j = 0; j < 10; j++) {
+            pairs[kOfsMvBits + 10 * c + j] = field_pair(counts, base + 5 + j / 2, 2 * (j % 2));
+        }
+        for (int v = 0; v < 2; v++) {
+            tree_pairs(four_tree(), leaf_counts(counts, base + 10 + v, 4),
+                       &pairs[kOfsMvClass0Fp + 6 * c + 3 * v]);
+        }
+        tree_pairs(four_tree(), leaf_counts(counts, base + 12, 4), &pairs[kOfsMvFp + 3 * c]);
+    }
+}
+
 }  // namespace wv

@@ -114,7 +114,7 @@ int token_of_level(int level) {
 // Table in the read-port address map
 // ----------------------------------------------------------------------------
 
-void CostTables::build(const ProbContext &context) {
+void CostTables::build(const ProbContext &context, bool inter) {
     entry.assign(kCostEntries, 0);
 
     // Coefficient contexts in the tokenizer's numbering
@@ -130,10 +130,12 @@ void CostTables::build(const ProbContext &context) {
         }
     }
 
-    // Keyframe modes
+    // Modes: the keyframe tables, or on inter frames the frame's own with
+    // size group 1 in every y mode row
     for (int above = 0; above < 10; above++) {
         for (int left = 0; left < 10; left++) {
-            const uint8_t *probs = kf_y_mode_probs(above, left);
+            const uint8_t *probs =
+                inter ? context.at(kProbOfsYMode + 9) : kf_y_mode_probs(above, left);
             for (int m = 0; m < 10; m++) {
                 entry[kCostYModeBase + (above * 10 + left) * 16 + m] =
                     static_cast<uint16_t>(intra_mode_cost(m, probs));
@@ -143,13 +145,17 @@ void CostTables::build(const ProbContext &context) {
     for (int y = 0; y < 10; y++) {
         for (int m = 0; m < 10; m++) {
             entry[kCostUvModeBase + y * 16 + m] =
-                static_cast<uint16_t>(intra_mode_cost(m, kf_uv_mode_probs(y)));
+                static_cast<uint16_t>(intra_mode_cost(
+                    m, inter ? context.at(kProbOfsUvMode + 9 * y) : kf_uv_mode_probs(y)));
         }
     }
 
     // Partitions and skip
+    auto partition_probs = [&](int ctx) {
+        return inter ? context.at(kProbOfsPartition + 3 * ctx) : kKfPartitionProbs[ctx];
+    };
     for (int ctx = 0; ctx < 16; ctx++) {
-        const uint8_t *p = kKfPartitionProbs[ctx];
+        const uint8_t *p = partition_probs(ctx);
         entry[kCostPartitionBase + ctx * 4 + 0] = static_cast<uint16_t>(bit_cost(p[0], 0));
         entry[kCostPartitionBase + ctx * 4 + 1] =
             static_cast<uint16_t>(bit_cost(p[0], 1) + bit_cost(p[1], 0));
@@ -166,7 +172,7 @@ void CostTables::build(const ProbContext &context) {
 
     // Partitions at a frame edge: one bit at node 1 or node 2
     for (int ctx = 0; ctx < 16; ctx++) {
-        const uint8_t *p = kKfPartitionProbs[ctx];
+        const uint8_t *p = partition_probs(ctx);
         entry[kCostPartitionEdgeBase + ctx * 4 + 0] = static_cast<uint16_t>(bit_cost(p[1], 0));
         entry[kCostPartitionEdgeBase + ctx * 4 + 1] = static_cast<uint16_t>(bit_cost(p[1], 1));
         entry[kCostPartitionEdgeBase + ctx * 4 + 2] = static_cast<uint16_t>(bit_cost(p[2], 0));

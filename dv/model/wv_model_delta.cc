@@ -153,6 +153,51 @@ int64_t update_gain(int old_prob, uint32_t n0, uint32_t n1, int &new_prob) {
            kFlagCost - 256 * delta_bits(d);
 }
 
+// A motion vector probability is sent as seven bits w and read back as
+// 2 * w + 1, so the candidate is the count-derived value made odd
+int64_t mv_update_gain(int old_prob, uint32_t n0, uint32_t n1, int &new_prob) {
+    const int kFlagCost = 1530;
+    const int kLiteralCost = 1792;
+    new_prob = count_probability(n0, n1) | 1;
+    if (new_prob == old_prob) {
+        return 0;
+    }
+    return static_cast<int64_t>(n0) * (zero_cost(old_prob) - zero_cost(new_prob)) +
+           static_cast<int64_t>(n1) * (zero_cost(256 - old_prob) - zero_cost(256 - new_prob)) -
+           kFlagCost - kLiteralCost;
+}
+
+// Inter-frame entries in the order of the compressed header
+const std::vector<int> &inter_header_offsets() {
+    static std::vector<int> order;
+    if (order.empty()) {
+        auto range = [&](int first, int last) {
+            for (int offset = first; offset <= last; offset++) {
+                order.push_back(offset);
+            }
+        };
+        range(1743, 1763);      // inter mode
+        range(1772, 1775);      // intra_inter
+        range(1781, 1790);      // single_ref
+        range(1796, 1831);      // y mode
+        for (int bsl = 3; bsl >= 0; bsl--) {
+            range(kProbOfsPartition + 12 * bsl, kProbOfsPartition + 12 * bsl + 11);
+        }
+        range(1970, 1972);      // MV joint
+        for (int c = 0; c < 2; c++) {
+            order.push_back(1973 + c);
+            range(1975 + 10 * c, 1984 + 10 * c);
+            order.push_back(1995 + c);
+            range(1997 + 10 * c, 2006 + 10 * c);
+        }
+        for (int c = 0; c < 2; c++) {
+            range(2017 + 6 * c, 2022 + 6 * c);
+            range(2029 + 3 * c, 2031 + 3 * c);
+        }
+    }
+    return order;
+}
+
 // Coefficient pairs by node: (f3, f4 - f3), (f0, f1 + f2), (f1, f2)
 void coef_branch_counts(const std::vector<uint32_t> &counts, int word, int node, uint32_t &n0,
                         uint32_t &n1) {
@@ -169,10 +214,11 @@ void coef_branch_counts(const std::vector<uint32_t> &counts, int word, int node,
     }
 }
 
-void choose_updates(const ProbContext &loaded, const std::vector<uint32_t> &counts,
+void choose_updates(const ProbContext &loaded, const std::vector<uint32_t> &counts, bool inter,
                     ProbUpdates &updates) {
     // The 396 update flags of 0 of one transform size cost 396 * C(252)
     const int64_t kSizeFlagCost = 2376;
+    updates.inter = inter ? 1 : 0;
     updates.before = loaded;
     updates.after = loaded;
 
@@ -221,10 +267,28 @@ void choose_updates(const ProbContext &loaded, const std::vector<uint32_t> &coun
             updates.after.skip[k] = static_cast<uint8_t>(value);
         }
     }
+    if (!inter) {
+        return;
+    }
+
+    // Every inter-frame probability is decided on its own gain
+    std::vector<BranchPair> pairs;
+    inter_branch_counts(counts, pairs);
+    for (int offset : inter_header_offsets()) {
+        const int old_prob = loaded.at(offset)[0];
+        const uint32_t n0 = static_cast<uint32_t>(pairs[offset].n0);
+        const uint32_t n1 = static_cast<uint32_t>(pairs[offset].n1);
+        int value = 0;
+        const int64_t gain = is_mv_offset(offset) ? mv_update_gain(old_prob, n0, n1, value)
+                                                  : update_gain(old_prob, n0, n1, value);
+        if (value != old_prob && gain > 0) {
+            updates.after.at(offset)[0] = static_cast<uint8_t>(value);
+        }
+    }
 }
 
 // ----------------------------------------------------------------------------
-// Compressed header of a key or intra-only frame
+// Compressed header
 // ----------------------------------------------------------------------------
 
 std::vector<uint8_t> compressed_header(const ProbUpdates &updates) {
@@ -254,6 +318,22 @@ std::vector<uint8_t> compressed_header(const ProbUpdates &updates) {
 
     for (int k = 0; k < 3; k++) {
         put_diff_update(coder, updates.before.skip[k], updates.after.skip[k]);
+    }
+
+    // Inter-frame groups. reference_select and the filter updates are absent.
+    if (updates.inter) {
+        for (int offset : inter_header_offsets()) {
+            const int old_prob = updates.before.at(offset)[0];
+            const int new_prob = updates.after.at(offset)[0];
+            if (!is_mv_offset(offset)) {
+                put_diff_update(coder, old_prob, new_prob);
+            } else if (old_prob == new_prob) {
+                coder.put(0, kDiffUpdateProb);
+            } else {
+                coder.put(1, kDiffUpdateProb);
+                coder.put_literal(new_prob >> 1, 7);
+            }
+        }
     }
 
     if (!coder.finish()) {

@@ -40,7 +40,7 @@ int wv_model_prob_frame_end(const unsigned char *pre, const unsigned int *counts
     frame.last_was_key = last_was_key ? 1 : 0;
     const std::vector<uint32_t> count_words(counts, counts + wv::kCountWords * wv::kCountFields);
 
-    wv::choose_updates(frame.context, count_words, frame.updates);
+    wv::choose_updates(frame.context, count_words, frame_type == 1, frame.updates);
     wv::ProbContext saved;
     wv::pending_context(frame, count_words, saved);
 
@@ -49,9 +49,8 @@ int wv_model_prob_frame_end(const unsigned char *pre, const unsigned int *counts
     std::vector<uint8_t> before(wv::kProbCtxSize);
     frame.updates.before.to_flat(before.data());
     for (int i = 0; i < wv::kProbCtxSize; i++) {
-        update_store[i] = (cur[i] != before[i])
-                              ? static_cast<unsigned short>(0x100 | wv::delta_index(cur[i], before[i]))
-                              : 0;
+        const int code = wv::is_mv_offset(i) ? cur[i] >> 1 : wv::delta_index(cur[i], before[i]);
+        update_store[i] = (cur[i] != before[i]) ? static_cast<unsigned short>(0x100 | code) : 0;
     }
     for (int t = 0; t < 4; t++) {
         update_probs[t] = static_cast<unsigned char>(frame.updates.coef_update[t]);

@@ -631,7 +631,7 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
     tok_frame(frame);
     std::vector<uint32_t> counts;
     tok_counts(frame, counts);
-    choose_updates(frame.context, counts, frame.updates);
+    choose_updates(frame.context, counts, frame_type == 1, frame.updates);
     bsw_write_frame(frame);
     loop_filter_frame(frame.recon.planes, frame.geometry.mi_rows, frame.geometry.mi_cols,
                       frame.lf_level, frame.lf_blocks);

@@ -827,7 +827,7 @@ bool md_encode_frame(FrameState &frame, std::string &error) {
         return false;
     }
 
-    frame.costs.build(frame.context);
+    frame.costs.build(frame.context, frame.rules.frame_type == 1);
     g_entry_cache.sb_row = -1;
     int64_t search_cost = 0;
     if (frame.config.search_report && !frame.config.dump_prefix.empty()) {

@@ -14,11 +14,11 @@ namespace wv {
 // ----------------------------------------------------------------------------
 
 // Band 0 has three contexts, so its contexts 3 to 5 hold 128 as the context
-// store does. They are never coded or adapted. The fields that only inter
-// frames use are not modelled and hold 0.
+// store does. They are never coded or adapted.
 void ProbContext::set_defaults() {
-    std::memset(tx, 0, sizeof(tx));
-    std::memset(inter, 0, sizeof(inter));
+    static_assert(sizeof(kDefaultInterProbs) == sizeof(inter), "inter default table length");
+    std::memcpy(tx, kDefaultTxProbs, sizeof(tx));
+    std::memcpy(inter, kDefaultInterProbs, sizeof(inter));
     for (int t = 0; t < 4; t++) {
         for (int ptype = 0; ptype < 2; ptype++) {
             for (int ref = 0; ref < 2; ref++) {

@@ -51,6 +51,8 @@ extern const int16_t kDcQLookup[256];
 extern const int16_t kAcQLookup[256];
 extern const uint8_t kKfPartitionProbs[16][3];
 extern const uint8_t kDefaultSkipProbs[3];
+extern const uint8_t kDefaultTxProbs[12];
+extern const uint8_t kDefaultInterProbs[296];
 extern const uint8_t kModelPareto8[256][8];
 extern const uint8_t kDefaultCoefProbs[4][2][2][6][6][3];
 
