@@ -195,6 +195,8 @@ enum SymKind {
     kSymCoef      = 6,
     kSymEob       = 7,
     kSymTileEnd   = 8,
+    kSymYMode     = 9,
+    kSymIntraInter = 10,
 };
 
 struct SymRecord {

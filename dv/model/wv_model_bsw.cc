@@ -134,13 +134,16 @@ static void put_coef(BoolEncoder &coder, const ProbContext &context, const SymRe
 // Tile coding
 // ----------------------------------------------------------------------------
 
-static std::vector<uint8_t> code_tile(const ProbContext &context,
+// Inter frames take the partition and mode probabilities from the frame's
+// context, key and intra-only frames from the keyframe tables
+static std::vector<uint8_t> code_tile(const ProbContext &context, bool inter,
                                       const std::vector<SymRecord> &records) {
     BoolEncoder coder;
     for (const SymRecord &rec : records) {
         switch (rec.kind) {
         case kSymPartition: {
-            const uint8_t *p = kKfPartitionProbs[rec.ctx & 0xF];
+            const uint8_t *p = inter ? context.at(kProbOfsPartition + 3 * (rec.ctx & 0xF))
+                                     : kKfPartitionProbs[rec.ctx & 0xF];
             const int code = (rec.ctx >> 4) & 3;
             const int value = rec.value;
             if (code == 0) {
@@ -165,7 +168,14 @@ static std::vector<uint8_t> code_tile(const ProbContext &context,
             put_intra_mode(coder, rec.value, kf_y_mode_probs(rec.ctx / 10, rec.ctx % 10));
             break;
         case kSymUvMode:
-            put_intra_mode(coder, rec.value, kf_uv_mode_probs(rec.ctx));
+            put_intra_mode(coder, rec.value,
+                           inter ? context.at(kProbOfsUvMode + 9 * rec.ctx) : kf_uv_mode_probs(rec.ctx));
+            break;
+        case kSymYMode:
+            put_intra_mode(coder, rec.value, context.at(kProbOfsYMode + 9 * rec.ctx));
+            break;
+        case kSymIntraInter:
+            coder.put(rec.value, context.at(kProbOfsIntraInter + rec.ctx)[0]);
             break;
         case kSymCoef:
         case kSymEob:
@@ -215,15 +225,31 @@ static void uncompressed_header(const FrameState &frame, int compressed_size, Bi
         if (!rules.error_res) {
             bits.put(rules.reset_ctx, 2);
         }
-        // Profile 0 intra-only frames carry the sync code and no color config
-        bits.put(0x49, 8);
-        bits.put(0x83, 8);
-        bits.put(0x42, 8);
+        if (intra_only) {
+            // Profile 0 intra-only frames carry the sync code and no color config
+            bits.put(0x49, 8);
+            bits.put(0x83, 8);
+            bits.put(0x42, 8);
+        }
         bits.put(config.refresh_flags, 8);
     }
-    bits.put(geometry.width - 1, 16);
-    bits.put(geometry.height - 1, 16);
+    if (keyframe || intra_only) {
+        bits.put(geometry.width - 1, 16);
+        bits.put(geometry.height - 1, 16);
+    } else {
+        const int slots[3] = {config.last_slot, config.golden_slot, config.altref_slot};
+        for (int slot : slots) {
+            bits.put(slot, 3);  // ref_frame_idx
+            bits.put(0, 1);     // sign_bias
+        }
+        bits.put(1, 1);         // found_ref on LAST
+    }
     bits.put(0, 1);             // render_and_frame_size_different
+    if (!keyframe && !intra_only) {
+        bits.put(0, 1);         // allow_high_precision_mv
+        bits.put(0, 1);         // is_filter_switchable
+        bits.put(1, 2);         // EIGHTTAP
+    }
 
     if (!rules.error_res) {
         bits.put(rules.refresh_ctx, 1);
@@ -276,7 +302,8 @@ void bsw_write_frame(FrameState &frame) {
 
     const int tiles = static_cast<int>(frame.tile_records.size());
     for (int t = 0; t < tiles; t++) {
-        const std::vector<uint8_t> tile = code_tile(frame.updates.after, frame.tile_records[t]);
+        const std::vector<uint8_t> tile =
+            code_tile(frame.updates.after, frame.rules.frame_type == 1, frame.tile_records[t]);
         if (t < tiles - 1) {
             const uint32_t size = static_cast<uint32_t>(tile.size());
             out.push_back(static_cast<uint8_t>(size >> 24));

@@ -388,7 +388,8 @@ bool check_config(const FrameConfig &config, std::string &error) {
 // ----------------------------------------------------------------------------
 
 static const char *kSymNames[] = {"PAD", "PARTITION", "SKIP", "KF_Y_MODE", "UV_MODE",
-                                  "SEG_ID", "COEF", "EOB", "TILE_END"};
+                                  "SEG_ID", "COEF", "EOB", "TILE_END", "Y_MODE",
+                                  "INTRA_INTER"};
 
 static void dump_items(const FrameState &frame, FILE *file, bool levels) {
     for (const SbItems &sb : frame.sbs) {
@@ -530,10 +531,6 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
                           config_.height != state_.last_height || state_.kf_pending ||
                           config_.kf_req;
     const int frame_type = keyframe ? 0 : (config_.intra_only ? 2 : 1);
-    if (frame_type == 1) {
-        error = "inter frames are not modelled";
-        return false;
-    }
     if (config_.roi_enable && config_.roi_count > 0) {
         error = "ROI segmentation is not modelled";
         return false;
@@ -565,6 +562,21 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
     }
     const int next_phase = phase == rc.period_m1 ? 0 : phase + 1;
 
+    // An inter frame codes all three reference slots, and each must hold a
+    // buffer of the frame's size
+    if (frame_type == 1) {
+        const int slots[3] = {resolved.last_slot, resolved.golden_slot, resolved.altref_slot};
+        bool valid = resolved.ref_enable != 0;
+        for (int slot : slots) {
+            valid = valid && state_.slots[slot].width == config_.width &&
+                    state_.slots[slot].height == config_.height;
+        }
+        if (!valid) {
+            status.outcome = "CONFIG_ERROR";
+            return true;
+        }
+    }
+
     FrameState frame;
     frame.config = resolved;
     frame.keyframe = keyframe;
@@ -577,7 +589,7 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
     // Rate control grant
     RcFrame rc_frame;
     rc_frame.layer = layer;
-    rc_frame.intra = 1;
+    rc_frame.intra = frame_type == 1 ? 0 : 1;
     rc_frame.keyframe = keyframe ? 1 : 0;
     rc_frame.sbs = frame.geometry.sb_cols * frame.geometry.sb_rows;
     const RcGrant grant = rc_.grant(rc, rc_frame);

@@ -70,7 +70,9 @@ static void tokenize_tx_block(const TxBlock &block, int ref, std::vector<SymReco
 // ----------------------------------------------------------------------------
 
 static const int kPartitionWord = 579;
+static const int kYModeWord = 595;
 static const int kUvModeWord = 603;
+static const int kIntraInterWord = 625;
 
 void tok_counts(const FrameState &frame, std::vector<uint32_t> &counts) {
     counts.assign(kCountWords * kCountFields, 0);
@@ -93,6 +95,12 @@ void tok_counts(const FrameState &frame, std::vector<uint32_t> &counts) {
             case kSymUvMode:
                 bump(kUvModeWord + rec.ctx * 2 + rec.value / 5, rec.value % 5);
                 break;
+            case kSymYMode:
+                bump(kYModeWord + rec.ctx * 2 + rec.value / 5, rec.value % 5);
+                break;
+            case kSymIntraInter:
+                bump(kIntraInterWord + rec.ctx, rec.value);
+                break;
             case kSymCoef:
                 if (!((rec.ctx >> 10) & 1)) {
                     bump(rec.ctx & 0x3FF, 4);
@@ -110,9 +118,16 @@ void tok_counts(const FrameState &frame, std::vector<uint32_t> &counts) {
     }
 }
 
+// Size group of a block of 8x8 or larger from its luma width and height
+static int size_group(int width, int height) {
+    const int side = std::min(width, height);
+    return side >= 32 ? 3 : (side >= 16 ? 2 : 1);
+}
+
 void tok_frame(FrameState &frame) {
     const Geometry &geometry = frame.geometry;
     const int tiles = 1 << geometry.tile_cols_log2;
+    const bool inter = frame.rules.frame_type == 1;
     frame.tile_records.assign(tiles, {});
 
     for (const SbItems &sb : frame.sbs) {
@@ -129,14 +144,29 @@ void tok_frame(FrameState &frame) {
 
             case Item::kBlock: {
                 out.push_back({kSymSkip, item.skip_ctx, item.skip});
+
+                // Every block of an inter frame is intra, and so are its
+                // neighbours, so the context counts the available edges
+                if (inter) {
+                    const bool above = item.mi_row > 0;
+                    const bool left = item.mi_col > (geometry.tile_start_sb(tile) << 3);
+                    const int ctx = (above && left) ? 3 : ((above || left) ? 2 : 0);
+                    out.push_back({kSymIntraInter, ctx, 0});
+                }
+
                 // Sub-8x8 shapes code one mode per 4x4 column and row they split
                 const bool sub8x8 = item.width < 8 || item.height < 8;
+                const int group = sub8x8 ? 0 : size_group(item.width, item.height);
                 for (int s = 0; s < (sub8x8 ? 4 : 1); s++) {
                     if ((item.width == 8 && (s & 1)) || (item.height == 8 && (s & 2))) {
                         continue;
                     }
-                    out.push_back({kSymKfYMode, item.above_mode[s] * 10 + item.left_mode[s],
-                                   item.y_mode[s]});
+                    if (inter) {
+                        out.push_back({kSymYMode, group, item.y_mode[s]});
+                    } else {
+                        out.push_back({kSymKfYMode, item.above_mode[s] * 10 + item.left_mode[s],
+                                       item.y_mode[s]});
+                    }
                 }
                 out.push_back({kSymUvMode, item.y_mode[3], item.uv_mode});
                 for (const TxBlock &block : item.tx_blocks) {
