@@ -49,8 +49,12 @@ int wv_model_prob_frame_end(const unsigned char *pre, const unsigned int *counts
     std::vector<uint8_t> before(wv::kProbCtxSize);
     frame.updates.before.to_flat(before.data());
     for (int i = 0; i < wv::kProbCtxSize; i++) {
+        if (cur[i] == before[i]) {
+            update_store[i] = 0;
+            continue;
+        }
         const int code = wv::is_mv_offset(i) ? cur[i] >> 1 : wv::delta_index(cur[i], before[i]);
-        update_store[i] = (cur[i] != before[i]) ? static_cast<unsigned short>(0x100 | code) : 0;
+        update_store[i] = static_cast<unsigned short>(0x100 | code);
     }
     for (int t = 0; t < 4; t++) {
         update_probs[t] = static_cast<unsigned char>(frame.updates.coef_update[t]);
