@@ -6,26 +6,27 @@ module wv_tok_chk
   import wv_pkg::*;
   import wv_tok_pkg::*;
 (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input logic                fctl_tok_pipe_start_i,
-    input logic                fctl_tok_stop_i,
-    input logic                tok_fctl_done_o,
-    input logic                tok_fctl_overflow_o,
-    input logic                md_tok_bank_valid_i,
-    input logic                tok_md_bank_done_o,
-    input logic                tok_mem_wr_cmd_valid_o,
-    input logic                mem_tok_wr_cmd_ready_i,
-    input wv_dma_cmd_t         tok_mem_wr_cmd_o,
-    input logic                tok_mem_wr_valid_o,
-    input logic                mem_tok_wr_ready_i,
-    input wv_dma_wdata_t       tok_mem_wr_data_o,
-    input logic                prob_tok_cnt_en_i,
-    input logic                cnt_update,
-    input logic                elem_valid,
-    input logic                elem_ready,
-    input wv_tok_elem_t        elem,
-    input logic          [2:0] seg_tile
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input wv_frame_type_e       frame_type,
+    input logic                 fctl_tok_pipe_start_i,
+    input logic                 fctl_tok_stop_i,
+    input logic                 tok_fctl_done_o,
+    input logic                 tok_fctl_overflow_o,
+    input logic                 md_tok_bank_valid_i,
+    input logic                 tok_md_bank_done_o,
+    input logic                 tok_mem_wr_cmd_valid_o,
+    input logic                 mem_tok_wr_cmd_ready_i,
+    input wv_dma_cmd_t          tok_mem_wr_cmd_o,
+    input logic                 tok_mem_wr_valid_o,
+    input logic                 mem_tok_wr_ready_i,
+    input wv_dma_wdata_t        tok_mem_wr_data_o,
+    input logic                 prob_tok_cnt_en_i,
+    input logic                 cnt_update,
+    input logic                 elem_valid,
+    input logic                 elem_ready,
+    input wv_tok_elem_t         elem,
+    input logic           [2:0] seg_tile
 );
 
   // Write client handshakes
@@ -65,6 +66,13 @@ module wv_tok_chk
   // Counts are read only while no record updates them
   assert property (@(posedge clk_i) disable iff (!rst_ni) prob_tok_cnt_en_i |-> !cnt_update);
 
+  // Mode records fit the frame type
+  assert property (@(posedge clk_i) disable iff (!rst_ni || fctl_tok_stop_i)
+                   elem_valid && (frame_type != FRAME_INTER) |->
+                   (elem.rec.kind != SYM_INTRA_INTER) && (elem.rec.kind != SYM_Y_MODE));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || fctl_tok_stop_i)
+                   elem_valid && (frame_type == FRAME_INTER) |-> elem.rec.kind != SYM_KF_Y_MODE);
+
   // A segment holds one tile until it is flushed
   logic seg_open_q;
 
@@ -87,6 +95,7 @@ endmodule : wv_tok_chk
 bind wv_tok wv_tok_chk u_wv_tok_chk (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
+    .frame_type            (fctl_tok_enc_cfg_i.frame_type),
     .fctl_tok_pipe_start_i (fctl_tok_pipe_start_i),
     .fctl_tok_stop_i       (fctl_tok_stop_i),
     .tok_fctl_done_o       (tok_fctl_done_o),
