@@ -10,7 +10,7 @@ module wv_bsw_sym_exp_chk
     input logic               rst_ni,
     input logic               clear_i,
     input logic               inter_i,
-    input logic         [3:0] pq_count,
+    input logic         [4:0] pq_count,
     input logic         [1:0] inflight,
     input logic               load,
     input wv_sym_rec_t        head_rec,
@@ -23,11 +23,11 @@ module wv_bsw_sym_exp_chk
 
   // Queued probabilities and reads in flight fit the queue
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-                   (32'(pq_count) + 32'(inflight)) <= 8);
+                   (32'(pq_count) + 32'(inflight)) <= 16);
 
   // A record loads with every probability it needs
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-                   load |-> pq_count >= 4'(head_reads));
+                   load |-> pq_count >= 5'(head_reads));
 
   // Context trees read one to seven probabilities
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)

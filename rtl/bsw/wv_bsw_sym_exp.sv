@@ -30,7 +30,9 @@ module wv_bsw_sym_exp
 
   localparam int unsigned LANES = AXI_DATA_W / 32;
   localparam int unsigned REC_DEPTH = 4;
-  localparam int unsigned PQ_DEPTH = 8;
+  // Two records of a full mode path fit, so the next one is fetched while the
+  // current one waits for its load
+  localparam int unsigned PQ_DEPTH = 16;
   localparam int unsigned PQ_CNT_W = $clog2(PQ_DEPTH + 1);
   localparam int unsigned PATH_MAX = 8;  // a power of two, so every index stays in range
   localparam int unsigned READS_W = 3;
@@ -726,7 +728,7 @@ module wv_bsw_sym_exp
     if (load) begin
       rec_ctx_q     <= head_rec.ctx[6:0];
       slot_prob_q   <= {8'd0, load_slot_prob};
-      path_prob_q   <= pq_data_q;
+      path_prob_q   <= pq_data_q[PATH_MAX-1:0];
       pre_bits_q    <= {1'b0, load_pre_bits};
       pre_mask_q    <= {1'b0, load_pre_mask};
       tree_src_q    <= (head_rec.kind == SYM_COEF) ? SRC_PARETO : load_src;

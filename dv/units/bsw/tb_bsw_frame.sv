@@ -205,6 +205,23 @@ module tb_bsw_frame;
   byte unsigned mem[longint unsigned];
   int unsigned ready_percent;
 
+  // Bins of coder 1 from its expander, the coder that takes tile 0
+  int unsigned exp_bins;
+  longint unsigned exp_first;
+  longint unsigned exp_last;
+
+  always @(posedge clk) begin
+    if (bsw_start) begin
+      exp_bins  <= 0;
+      exp_first <= 0;
+      exp_last  <= 0;
+    end else if (u_bsw.exp_cmd_valid[1] && u_bsw.exp_cmd_ready[1]) begin
+      exp_bins <= exp_bins + 1;
+      if (exp_bins == 0) exp_first <= cycles;
+      exp_last <= cycles;
+    end
+  end
+
   typedef struct {
     longint unsigned addr;
     int unsigned beats;
@@ -717,6 +734,29 @@ module tb_bsw_frame;
       $display("%0d compressed-header updates parsed back", bsw_ref_updates());
     end
     set_counts(1'b0);
+
+    // Mode records of long tree paths, which read one probability a bin,
+    // must keep the expander near one bin a cycle
+    ready_percent = 100;
+    set_cfg(FRAME_INTER, 64, 64, 0, 1'b0);
+    for (int i = 0; i < 600; i++) begin
+      int mode;
+      mode = $urandom_range(1) ? D153_PRED + $urandom_range(1) : D135_PRED + $urandom_range(1);
+      if ($urandom_range(3) == 0) records[0].push_back(rec(SYM_UV_MODE, $urandom_range(9), mode));
+      else records[0].push_back(rec(SYM_Y_MODE, $urandom_range(3), mode));
+    end
+    load_symbols(1);
+    run_frame("inter frame of 600 long mode paths");
+    begin
+      longint unsigned span;
+      span = exp_last - exp_first + 1;
+      $display("mode paths: %0d bins in %0d cycles", exp_bins, span);
+      if (longint'(exp_bins) * 100 < span * 95) begin
+        errors++;
+        $display("fewer than 0.95 bins a cycle on mode paths");
+      end
+    end
+    ready_percent = 70;
 
     // An output buffer too small for the frame raises overflow, and a stop
     // returns the writer to idle for the next frame
