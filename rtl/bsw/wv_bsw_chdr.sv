@@ -25,8 +25,13 @@ module wv_bsw_chdr
   localparam int unsigned TX_ENTRIES = 396;
   localparam int unsigned TX_BYTES = 432;
   localparam int unsigned SKIP_ENTRIES = 3;
-  localparam int unsigned INTER_FLAGS = 184;
+  localparam int unsigned INTER_ENTRIES = 184;
+  localparam int unsigned INTER_RUNS = 21;
+  localparam int unsigned INTER_RUN_W = 5;
+  localparam int unsigned INTER_LEN_W = 6;
   localparam int unsigned ENTRY_W = 9;
+  localparam int unsigned QUEUE_W = UPD_ENTRY_W + 1;  // entry and its 7-bit coding
+  localparam int unsigned MV_VALUE_BITS = 7;
   localparam int unsigned FETCH_DEPTH = 4;
   localparam int unsigned LEVEL_W = $clog2(FETCH_DEPTH + 1);
   localparam int unsigned CODE_BITS_W = 16;  // the bin index is a 4-bit count
@@ -55,15 +60,57 @@ module wv_bsw_chdr
   endfunction
 
   // ===========================================================================
+  // Inter-frame entries
+  // ===========================================================================
+  // Runs of consecutive context offsets in the decoder's order. Partition
+  // rows are coded from the 8x8 level, which the context stores last, and
+  // the motion vector groups interleave the two components.
+  typedef struct packed {
+    logic [PROB_ADDR_W-1:0] base;
+    logic [INTER_LEN_W-1:0] length;
+    logic                   mv;
+  } inter_run_t;
+
+  function automatic inter_run_t inter_run(input logic [INTER_RUN_W-1:0] run);
+    inter_run_t entry;
+    unique case (run)
+      5'd0:    entry = '{PROB_ADDR_W'(PROB_OFS_INTER_MODE), 6'd21, 1'b0};
+      5'd1:    entry = '{PROB_ADDR_W'(PROB_OFS_INTRA_INTER), 6'd4, 1'b0};
+      5'd2:    entry = '{PROB_ADDR_W'(PROB_OFS_SINGLE_REF), 6'd10, 1'b0};
+      5'd3:    entry = '{PROB_ADDR_W'(PROB_OFS_Y_MODE), 6'd36, 1'b0};
+      5'd4:    entry = '{PROB_ADDR_W'(PROB_OFS_PARTITION + 36), 6'd12, 1'b0};
+      5'd5:    entry = '{PROB_ADDR_W'(PROB_OFS_PARTITION + 24), 6'd12, 1'b0};
+      5'd6:    entry = '{PROB_ADDR_W'(PROB_OFS_PARTITION + 12), 6'd12, 1'b0};
+      5'd7:    entry = '{PROB_ADDR_W'(PROB_OFS_PARTITION), 6'd12, 1'b0};
+      5'd8:    entry = '{PROB_ADDR_W'(PROB_OFS_MV_JOINT), 6'd3, 1'b1};
+      5'd9:    entry = '{PROB_ADDR_W'(PROB_OFS_MV_SIGN), 6'd1, 1'b1};
+      5'd10:   entry = '{PROB_ADDR_W'(PROB_OFS_MV_CLASS), 6'd10, 1'b1};
+      5'd11:   entry = '{PROB_ADDR_W'(PROB_OFS_MV_CLASS0), 6'd1, 1'b1};
+      5'd12:   entry = '{PROB_ADDR_W'(PROB_OFS_MV_BITS), 6'd10, 1'b1};
+      5'd13:   entry = '{PROB_ADDR_W'(PROB_OFS_MV_SIGN + 1), 6'd1, 1'b1};
+      5'd14:   entry = '{PROB_ADDR_W'(PROB_OFS_MV_CLASS + 10), 6'd10, 1'b1};
+      5'd15:   entry = '{PROB_ADDR_W'(PROB_OFS_MV_CLASS0 + 1), 6'd1, 1'b1};
+      5'd16:   entry = '{PROB_ADDR_W'(PROB_OFS_MV_BITS + 10), 6'd10, 1'b1};
+      5'd17:   entry = '{PROB_ADDR_W'(PROB_OFS_MV_CLASS0_FP), 6'd6, 1'b1};
+      5'd18:   entry = '{PROB_ADDR_W'(PROB_OFS_MV_FP), 6'd3, 1'b1};
+      5'd19:   entry = '{PROB_ADDR_W'(PROB_OFS_MV_CLASS0_FP + 6), 6'd6, 1'b1};
+      default: entry = '{PROB_ADDR_W'(PROB_OFS_MV_FP + 3), 6'd3, 1'b1};
+    endcase
+    return entry;
+  endfunction
+
+  // ===========================================================================
   // Entry fetch
   // ===========================================================================
   // Entries are read in the order they are coded: the coded coefficient
-  // probabilities of every size whose update_probs is set, then the skip
-  // probabilities. Credits keep the read latency inside the queue.
+  // probabilities of every size whose update_probs is set, the skip
+  // probabilities, then on inter frames the runs above. Credits keep the
+  // read latency inside the queue.
   typedef enum logic [1:0] {
     FETCH_IDLE,
     FETCH_COEF,
-    FETCH_SKIP
+    FETCH_SKIP,
+    FETCH_INTER
   } fetch_state_e;
 
   fetch_state_e                     fetch_state_q;
@@ -74,6 +121,11 @@ module wv_bsw_chdr
   logic         [              2:0] fetch_band_q;
   logic         [              8:0] fetch_count_q;
   logic         [COEF_TX_SIZES-1:0] fetch_tx_set_q;
+  logic                             fetch_inter_q;
+  logic         [  INTER_RUN_W-1:0] fetch_run_q;
+  logic         [  INTER_LEN_W-1:0] fetch_run_count_q;
+  logic         [  INTER_LEN_W-1:0] fetch_run_length;
+  logic                             fetch_run_mv;
   logic         [              1:0] inflight_q;
   logic                             fetch;
   logic                             coded;
@@ -84,22 +136,30 @@ module wv_bsw_chdr
   assign coded = !((fetch_band_q == 3'd0) && (fetch_ctx_q >= 3'd3));
   assign fetch = (fetch_state_q != FETCH_IDLE) &&
                  ((32'(queue_level) + 32'(inflight_q)) < FETCH_DEPTH) &&
-                 ((fetch_state_q == FETCH_SKIP) || coded);
+                 ((fetch_state_q != FETCH_COEF) || coded);
+  assign fetch_run_length = inter_run(fetch_run_q).length;
+  assign fetch_run_mv = inter_run(fetch_run_q).mv;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fetch_state_q  <= FETCH_IDLE;
-      fetch_tx_q     <= '0;
-      fetch_addr_q   <= '0;
-      fetch_node_q   <= '0;
-      fetch_ctx_q    <= '0;
-      fetch_band_q   <= '0;
-      fetch_count_q  <= '0;
-      fetch_tx_set_q <= '0;
+      fetch_state_q     <= FETCH_IDLE;
+      fetch_tx_q        <= '0;
+      fetch_addr_q      <= '0;
+      fetch_node_q      <= '0;
+      fetch_ctx_q       <= '0;
+      fetch_band_q      <= '0;
+      fetch_count_q     <= '0;
+      fetch_tx_set_q    <= '0;
+      fetch_inter_q     <= 1'b0;
+      fetch_run_q       <= '0;
+      fetch_run_count_q <= '0;
     end else if (clear_i) begin
       fetch_state_q <= FETCH_IDLE;
     end else if (start_i) begin
       fetch_tx_set_q <= prob_bsw_upd_tx_i;
+      fetch_inter_q  <= inter_i;
+      fetch_run_q    <= '0;
+      fetch_run_count_q <= '0;
       fetch_node_q   <= '0;
       fetch_ctx_q    <= '0;
       fetch_band_q   <= '0;
@@ -140,7 +200,21 @@ module wv_bsw_chdr
         fetch_addr_q  <= fetch_addr_q + 1'b1;
         fetch_count_q <= fetch_count_q + 1'b1;
         if (fetch_count_q == 9'(SKIP_ENTRIES - 1)) begin
-          fetch_state_q <= FETCH_IDLE;
+          fetch_state_q <= fetch_inter_q ? FETCH_INTER : FETCH_IDLE;
+          fetch_addr_q  <= inter_run(INTER_RUN_W'(0)).base;
+        end
+      end
+    end else if (fetch_state_q == FETCH_INTER) begin
+      if (fetch) begin
+        fetch_addr_q      <= fetch_addr_q + 1'b1;
+        fetch_run_count_q <= fetch_run_count_q + 1'b1;
+        if (fetch_run_count_q == fetch_run_length - 1'b1) begin
+          fetch_run_count_q <= '0;
+          fetch_run_q       <= fetch_run_q + 1'b1;
+          fetch_addr_q      <= inter_run(fetch_run_q + 1'b1).base;
+          if (fetch_run_q == INTER_RUN_W'(INTER_RUNS - 1)) begin
+            fetch_state_q <= FETCH_IDLE;
+          end
         end
       end
     end
@@ -162,6 +236,15 @@ module wv_bsw_chdr
     end
   end
 
+  // Coding of each read, aligned with the read data
+  logic rd_mv_q;
+  logic data_mv_q;
+
+  always_ff @(posedge clk_i) begin
+    rd_mv_q   <= (fetch_state_q == FETCH_INTER) && fetch_run_mv;
+    data_mv_q <= rd_mv_q;
+  end
+
   // ===========================================================================
   // Entry queue
   // ===========================================================================
@@ -170,7 +253,9 @@ module wv_bsw_chdr
   /* verilator lint_off UNUSEDSIGNAL */  // the credits keep room for every read
   logic                   queue_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [    QUEUE_W-1:0] queue_word;
   logic [UPD_ENTRY_W-1:0] queue_data;
+  logic                   queue_mv;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,7 +268,7 @@ module wv_bsw_chdr
   end
 
   wv_fifo #(
-      .WIDTH(UPD_ENTRY_W),
+      .WIDTH(QUEUE_W),
       .DEPTH(FETCH_DEPTH)
   ) u_entry_fifo (
       .clk_i       (clk_i),
@@ -191,12 +276,15 @@ module wv_bsw_chdr
       .clear_i     (clear_i || start_i),
       .push_valid_i(data_valid_q),
       .push_ready_o(queue_push_ready),
-      .push_data_i (prob_bsw_upd_data_i),
+      .push_data_i ({data_mv_q, prob_bsw_upd_data_i}),
       .pop_valid_o (queue_valid),
       .pop_ready_i (queue_pop),
-      .pop_data_o  (queue_data),
+      .pop_data_o  (queue_word),
       .level_o     (queue_level)
   );
+
+  assign queue_mv   = queue_word[UPD_ENTRY_W];
+  assign queue_data = queue_word[UPD_ENTRY_W-1:0];
 
   // ===========================================================================
   // Bins
@@ -207,7 +295,6 @@ module wv_bsw_chdr
     BIN_TX_FLAG,
     BIN_ENTRY,
     BIN_CODE,
-    BIN_INTER,
     BIN_FLUSH
   } bin_state_e;
 
@@ -219,12 +306,13 @@ module wv_bsw_chdr
   logic       [COEF_TX_SIZES-1:0] tx_set_q;
   logic                           skip_group_q;
   logic                           skip_group_d;
+  logic                           inter_group_q;
+  logic                           inter_group_d;
   logic       [      ENTRY_W-1:0] entry_q;
   logic       [      ENTRY_W-1:0] entry_d;
   logic                           entry_last_q;
   logic       [  CODE_BITS_W-1:0] code_bits_q;
   logic       [              3:0] code_left_q;
-  logic       [              7:0] inter_q;
   logic                           inter_frame_q;
   logic                           bin_take;
   logic                           entry_last;
@@ -234,8 +322,9 @@ module wv_bsw_chdr
   logic       [              3:0] code_len;
 
   assign bin_take = cmd_valid_o && cmd_ready_i;
-  assign entry_last = skip_group_q ? (entry_q == ENTRY_W'(SKIP_ENTRIES - 1)) :
-                                     (entry_q == ENTRY_W'(TX_ENTRIES - 1));
+  assign entry_last = inter_group_q ? (entry_q == ENTRY_W'(INTER_ENTRIES - 1)) :
+                      skip_group_q  ? (entry_q == ENTRY_W'(SKIP_ENTRIES - 1)) :
+                                      (entry_q == ENTRY_W'(TX_ENTRIES - 1));
   assign queue_pop = (bin_state_q == BIN_ENTRY) && bin_take;
 
   // Update code to bins, right-aligned and sent from bit code_len - 1 down
@@ -246,7 +335,10 @@ module wv_bsw_chdr
     code_bits = '0;
     code_len  = '0;
     offset    = '0;
-    if (code < 8'd16) begin
+    if (queue_mv) begin
+      code_len  = 4'(MV_VALUE_BITS);
+      code_bits = CODE_BITS_W'(code[MV_VALUE_BITS-1:0]);
+    end else if (code < 8'd16) begin
       code_len  = 4'd5;
       code_bits = CODE_BITS_W'({1'b0, code[3:0]});
     end else if (code < 8'd32) begin
@@ -290,10 +382,6 @@ module wv_bsw_chdr
         cmd_valid_o     = 1'b1;
         cmd_o.bit_value = code_bits_q[code_left_q-1'b1];
       end
-      BIN_INTER: begin
-        cmd_valid_o = 1'b1;
-        cmd_o.prob  = UPDATE_PROB;
-      end
       BIN_FLUSH: begin
         cmd_valid_o = 1'b1;
         cmd_o.flush = 1'b1;
@@ -310,10 +398,11 @@ module wv_bsw_chdr
   assign done_last = (bin_state_q == BIN_ENTRY) ? entry_last : entry_last_q;
 
   always_comb begin
-    bin_state_d  = bin_state_q;
-    tx_d         = tx_q;
-    skip_group_d = skip_group_q;
-    entry_d      = entry_q;
+    bin_state_d   = bin_state_q;
+    tx_d          = tx_q;
+    skip_group_d  = skip_group_q;
+    inter_group_d = inter_group_q;
+    entry_d       = entry_q;
     if (bin_take) begin
       unique case (bin_state_q)
         BIN_FIXED: begin
@@ -337,11 +426,6 @@ module wv_bsw_chdr
             bin_state_d = BIN_CODE;
           end
         end
-        BIN_INTER: begin
-          if (inter_q == 8'(INTER_FLAGS - 1)) begin
-            bin_state_d = BIN_FLUSH;
-          end
-        end
         BIN_FLUSH: begin
           bin_state_d = BIN_IDLE;
         end
@@ -354,8 +438,15 @@ module wv_bsw_chdr
       if (!done_last) begin
         bin_state_d = BIN_ENTRY;
         entry_d     = entry_q + 1'b1;
+      end else if (inter_group_q) begin
+        bin_state_d = BIN_FLUSH;
+      end else if (skip_group_q && inter_frame_q) begin
+        bin_state_d   = BIN_ENTRY;
+        skip_group_d  = 1'b0;
+        inter_group_d = 1'b1;
+        entry_d       = '0;
       end else if (skip_group_q) begin
-        bin_state_d = inter_frame_q ? BIN_INTER : BIN_FLUSH;
+        bin_state_d = BIN_FLUSH;
       end else if (tx_q == 2'(COEF_TX_SIZES - 1)) begin
         bin_state_d  = BIN_ENTRY;
         skip_group_d = 1'b1;
@@ -374,11 +465,11 @@ module wv_bsw_chdr
       tx_q          <= '0;
       tx_set_q      <= '0;
       skip_group_q  <= 1'b0;
+      inter_group_q <= 1'b0;
       entry_q       <= '0;
       entry_last_q  <= 1'b0;
       code_bits_q   <= '0;
       code_left_q   <= '0;
-      inter_q       <= '0;
       inter_frame_q <= 1'b0;
     end else if (clear_i) begin
       bin_state_q <= BIN_IDLE;
@@ -388,14 +479,15 @@ module wv_bsw_chdr
       tx_q          <= '0;
       tx_set_q      <= prob_bsw_upd_tx_i;
       skip_group_q  <= 1'b0;
+      inter_group_q <= 1'b0;
       entry_q       <= '0;
-      inter_q       <= '0;
       inter_frame_q <= inter_i;
     end else begin
-      bin_state_q  <= bin_state_d;
-      tx_q         <= tx_d;
-      skip_group_q <= skip_group_d;
-      entry_q      <= entry_d;
+      bin_state_q   <= bin_state_d;
+      tx_q          <= tx_d;
+      skip_group_q  <= skip_group_d;
+      inter_group_q <= inter_group_d;
+      entry_q       <= entry_d;
       if (bin_take && (bin_state_q == BIN_FIXED)) begin
         fixed_q <= fixed_q + 1'b1;
       end
@@ -405,9 +497,6 @@ module wv_bsw_chdr
         entry_last_q <= entry_last;
       end else if (bin_take && (bin_state_q == BIN_CODE)) begin
         code_left_q <= code_left_q - 1'b1;
-      end
-      if (bin_take && (bin_state_q == BIN_INTER)) begin
-        inter_q <= inter_q + 1'b1;
       end
     end
   end

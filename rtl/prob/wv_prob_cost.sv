@@ -29,7 +29,7 @@ module wv_prob_cost
     // Transform unit
     input  logic                   tq_cost_en_i,
     input  logic [BAND_ADDR_W-1:0] tq_cost_addr_i,
-    output logic [BAND_W-1:0] tq_cost_o
+    output logic [     BAND_W-1:0] tq_cost_o
 );
 
   localparam int unsigned COEF_WORDS = COEF_SLICES * COEF_BANDS;
@@ -38,8 +38,8 @@ module wv_prob_cost
   localparam logic [BYTE_OFS_W-1:0] OFS_PART = BYTE_OFS_W'(PROB_OFS_PARTITION);
   localparam logic [BYTE_OFS_W-1:0] OFS_UV = BYTE_OFS_W'(PROB_OFS_UV_MODE);
   localparam logic [BYTE_OFS_W-1:0] OFS_Y = BYTE_OFS_W'(PROB_OFS_Y_MODE);
-  localparam int unsigned INTER_Y_CTXS = 4;
   localparam int unsigned Y_CTXS = 100;
+  localparam int unsigned INTER_Y_GROUP = 1;  // blocks of 8x8 to 16x8
 
   typedef logic [MODE_ENTRIES-1:0][MODE_COST_W-1:0] mode_word_t;
 
@@ -128,22 +128,20 @@ module wv_prob_cost
         if (job_q.index == 7'd9) begin
           job_next.kind  = JOB_Y;
           job_next.index = '0;
-          ofs_next       = OFS_Y;
+          ofs_next       = OFS_Y + BYTE_OFS_W'(9 * INTER_Y_GROUP);
         end
       end
+      // Inter frames read one size group in every row, intra frames the
+      // keyframe table
       default: begin
         job_next.index = job_q.index + 1'b1;
-        if (job_q.index < 7'(INTER_Y_CTXS - 1)) begin
-          ofs_next = ofs_q + BYTE_OFS_W'(9);
-        end
       end
     endcase
   end
 
   always_comb begin
-    job_issued       = job_q;
-    job_issued.blank = (job_q.kind == JOB_Y) && !intra_q && (job_q.index >= 7'(INTER_Y_CTXS));
-    job_issued.last  = (job_q.kind == JOB_Y) && (job_q.index == 7'(Y_CTXS - 1));
+    job_issued      = job_q;
+    job_issued.last = (job_q.kind == JOB_Y) && (job_q.index == 7'(Y_CTXS - 1));
   end
 
   assign job_issue = run_q;
@@ -323,7 +321,7 @@ module wv_prob_cost
   mode_word_t                       mode_wdata;
   logic                             coef_we;
   wv_coef_cost_t [   COEF_CTXS-2:0] band_q;
-  logic          [ BAND_W-1:0] band_wdata;
+  logic          [      BAND_W-1:0] band_wdata;
   mode_word_t                       ie_y_q;
   mode_word_t                       ie_uv_q;
 
@@ -337,7 +335,7 @@ module wv_prob_cost
   end
 
   assign mode_we = sum_valid && (sum_job.kind != JOB_COEF);
-  assign mode_wdata = sum_job.blank ? '0 : sum_entry;
+  assign mode_wdata = sum_entry;
   assign coef_we    = sum_valid && (sum_job.kind == JOB_COEF) &&
                       (sum_job.coef_ctx == 3'(COEF_CTXS - 1));
   assign band_wdata = {sum_coef, band_q};
@@ -490,7 +488,7 @@ module wv_prob_cost
   // ===========================================================================
   // Transform unit port
   // ===========================================================================
-  logic                   tq_rd_q;
+  logic              tq_rd_q;
   logic [BAND_W-1:0] tq_rdata;
   logic [BAND_W-1:0] tq_cost_q;
 

@@ -74,7 +74,6 @@ package wv_prob_cost_pkg;
     logic [6:0]   index;      // context of a mode, partition or skip job
     logic [6:0]   band_addr;  // slice*6 + band of a coefficient job
     logic [2:0]   coef_ctx;
-    logic         blank;      // entries read as 0
     logic         last;
   } wv_cost_job_t;
 

@@ -66,7 +66,7 @@ module wv_prob_end
 
   // Count source of a byte past the coefficients
   typedef struct packed {
-    logic [1:0]            kind;
+    logic [2:0]            kind;
     logic [1:0]            words;
     logic [CNT_ADDR_W-1:0] word;
     logic [MASK_W-1:0]     zeros;
@@ -308,7 +308,7 @@ module wv_prob_end
           end
         endcase
       end
-      KIND_SKIP, KIND_TREE: begin
+      KIND_SKIP, KIND_TREE, KIND_MODE, KIND_MV: begin
         for (int idx = 0; idx < CNT_FIELDS; idx++) begin
           part_zeros = part_zeros + (zero_mask[idx] ? PART_W'(field[idx]) : '0);
           part_ones  = part_ones + (one_mask[idx] ? PART_W'(field[idx]) : '0);

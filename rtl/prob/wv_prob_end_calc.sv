@@ -79,6 +79,13 @@ module wv_prob_end_calc
   // ===========================================================================
   // Costs, recentred value and update factor
   // ===========================================================================
+  // A motion vector probability can only be sent odd, as 2 * w + 1
+  logic       cand_mv;
+  logic [7:0] cand_value;
+
+  assign cand_mv    = (cand_item_q.kind == KIND_MV);
+  assign cand_value = cand_mv ? (cand_prob_q | 8'd1) : cand_prob_q;
+
   logic signed [    COST_W:0] diff_zero;
   logic signed [    COST_W:0] diff_one;
   logic        [         7:0] center;
@@ -87,15 +94,15 @@ module wv_prob_end_calc
   logic        [FACTOR_W-1:0] factor;
 
   always_comb begin
-    diff_zero = $signed({1'b0, BIT_COST[cand_item_q.old]}) - $signed({1'b0, BIT_COST[cand_prob_q]});
+    diff_zero = $signed({1'b0, BIT_COST[cand_item_q.old]}) - $signed({1'b0, BIT_COST[cand_value]});
     diff_one = $signed({1'b0, BIT_COST[8'(9'd256-9'(cand_item_q.old))]}) -
-        $signed({1'b0, BIT_COST[8'(9'd256-9'(cand_prob_q))]});
+        $signed({1'b0, BIT_COST[8'(9'd256-9'(cand_value))]});
     if (cand_item_q.old <= 8'd128) begin
       center = cand_item_q.old - 8'd1;
-      target = cand_prob_q - 8'd1;
+      target = cand_value - 8'd1;
     end else begin
       center = 8'd255 - cand_item_q.old;
-      target = 8'd255 - cand_prob_q;
+      target = 8'd255 - cand_value;
     end
     if (9'(target) > {center, 1'b0}) begin
       recentred = target;
@@ -116,6 +123,7 @@ module wv_prob_end_calc
   logic                        cost_valid_q;
   wv_end_item_t                cost_item_q;
   logic         [         7:0] cost_prob_q;
+  logic         [         7:0] cost_value_q;
   logic signed  [    COST_W:0] diff_zero_q;
   logic signed  [    COST_W:0] diff_one_q;
   logic         [         7:0] recentred_q;
@@ -135,6 +143,7 @@ module wv_prob_end_calc
     if (cand_valid_q) begin
       cost_item_q <= cand_item_q;
       cost_prob_q <= cand_prob_q;
+      cost_value_q <= cand_value;
       diff_zero_q <= diff_zero;
       diff_one_q  <= diff_one;
       recentred_q <= recentred;
@@ -174,14 +183,17 @@ module wv_prob_end_calc
   always_ff @(posedge clk_i) begin
     if (cost_valid_q) begin
       prod_item_q <= cost_item_q;
-      prod_prob_q <= cost_prob_q;
+      prod_prob_q <= cost_value_q;
       zero_low_q  <= ($signed({1'b0, cost_item_q.zeros[11:0]}) * diff_zero_q);
       zero_high_q <= ($signed({1'b0, cost_item_q.zeros[TOTAL_W-1:12]}) * diff_zero_q);
       one_low_q   <= ($signed({1'b0, cost_item_q.ones[11:0]}) * diff_one_q);
       one_high_q  <= ($signed({1'b0, cost_item_q.ones[TOTAL_W-1:12]}) * diff_one_q);
       merge_q     <= (step * $signed({1'b0, factor_q}));
       code_q      <= code;
-      if (code < 8'd16) begin
+      if (cost_item_q.kind == KIND_MV) begin
+        code_q     <= {1'b0, cost_value_q[7:1]};
+        code_len_q <= 4'd7;
+      end else if (code < 8'd16) begin
         code_len_q <= 4'd5;
       end else if (code < 8'd32) begin
         code_len_q <= 4'd6;
@@ -277,6 +289,12 @@ module wv_prob_end_calc
 
   assign gain = branch_gain_q - gain_cost_q;
 
+  // Groups the compressed header of the frame can update
+  function automatic logic update_group(input wv_end_kind_e kind, input logic inter);
+    return (kind == KIND_COEF) || (kind == KIND_SKIP) ||
+        (inter && ((kind == KIND_MODE) || (kind == KIND_MV)));
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
@@ -292,8 +310,9 @@ module wv_prob_end_calc
       out_item_q <= gain_item_q;
       out_prob_q <= gain_prob_q;
       out_gain_q <= gain;
-      out_cand_q    <= ((gain_item_q.kind == KIND_COEF) || (gain_item_q.kind == KIND_SKIP)) &&
-                       (gain_prob_q != gain_item_q.old) && (gain > 0);
+      out_cand_q <= update_group(
+          gain_item_q.kind, inter_i
+      ) && (gain_prob_q != gain_item_q.old) && (gain > 0);
       out_adapted_q <= gain_adapted_q;
       out_code_q <= gain_code_q;
     end
@@ -332,7 +351,7 @@ module wv_prob_end_calc
   // Coefficients adapt on every frame, the other groups on inter frames only
   always_comb begin
     logic adapted;
-    update = out_cand_q && ((out_item_q.kind == KIND_SKIP) || upd_tx_q[out_item_q.tx]);
+    update = out_cand_q && ((out_item_q.kind != KIND_COEF) || upd_tx_q[out_item_q.tx]);
     cur_byte = update ? out_prob_q : out_item_q.old;
     adapted   = adapt_i && ((out_item_q.kind == KIND_COEF) ||
                             (inter_i && (out_item_q.kind != KIND_NONE)));

@@ -35,11 +35,13 @@ package wv_prob_pkg;
   localparam int unsigned END_SAT_W = 5;
 
   // How a byte is treated
-  typedef enum logic [1:0] {
-    KIND_NONE = 2'd0,
-    KIND_COEF = 2'd1,
-    KIND_SKIP = 2'd2,
-    KIND_TREE = 2'd3
+  typedef enum logic [2:0] {
+    KIND_NONE = 3'd0,
+    KIND_COEF = 3'd1,
+    KIND_SKIP = 3'd2,
+    KIND_TREE = 3'd3,  // adapted, never updated
+    KIND_MODE = 3'd4,  // update code on inter frames
+    KIND_MV   = 3'd5   // 7-bit value on inter frames
   } wv_end_kind_e;
 
   // Position of one byte and its counts

@@ -69,7 +69,8 @@ int ModeCost(const uint8_t* probs, int mode) {
 
 void YModeProbs(int ctx, uint8_t* probs) {
   for (int node = 0; node < 9; ++node) {
-    probs[node] = g_intra ? vp9t_kf_y_mode[ctx * 9 + node] : g_ctx[kOfsYMode + ctx * 9 + node];
+    // Inter frames: size group 1 in every context row
+    probs[node] = g_intra ? vp9t_kf_y_mode[ctx * 9 + node] : g_ctx[kOfsYMode + 9 + node];
   }
 }
 
@@ -102,7 +103,6 @@ extern "C" int prob_cost_ref_md(int addr) {
     int ctx = (addr - 18432) / 16;
     int mode = (addr - 18432) % 16;
     if (mode >= 10) return 0;
-    if (!g_intra && ctx >= 4) return 0;
     YModeProbs(ctx, probs);
     return ModeCost(probs, mode);
   }

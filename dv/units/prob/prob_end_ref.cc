@@ -119,9 +119,26 @@ Pair tree_pair(int first, std::initializer_list<int> zeros, std::initializer_lis
   return pair;
 }
 
-// Adaptation of the inter-frame groups, from the unit document's tables
-void adapt_inter_groups() {
-  auto set = [](int offset, Pair pair) { g_pend[offset] = adapt(g_pre[offset], pair, 128, 20); };
+// How the compressed header of an inter frame codes a probability
+enum Coding { kNotCoded, kDiffCoded, kLiteral7 };
+
+// The 7-bit update of a motion vector probability: only odd values are sent
+Choice choose_mv(int old_prob, Pair pair) {
+  int value = derived(pair.zeros, pair.ones) | 1;
+  Choice choice{false, value, value >> 1, 0};
+  if (value == old_prob) return choice;
+  choice.gain = pair.zeros * (cost(old_prob) - cost(value)) +
+                pair.ones * (cost(256 - old_prob) - cost(256 - value)) - 1530 - 7 * 256;
+  choice.candidate = choice.gain > 0;
+  return choice;
+}
+
+// Every probability past the coefficients with its counts and its coding,
+// from the unit document's tables
+template <typename Visit>
+void inter_groups(Visit visit) {
+  Coding coding = kDiffCoded;
+  auto set = [&](int offset, Pair pair) { visit(offset, pair, coding); };
   auto four_leaves = [&](int offset, int word) {
     set(offset, tree_pair(word, {0}, {1, 2, 3}));
     set(offset + 1, tree_pair(word, {1}, {2, 3}));
@@ -139,7 +156,6 @@ void adapt_inter_groups() {
     set(offset + 7, tree_pair(word, {8}, {6, 7}));
     set(offset + 8, tree_pair(word, {6}, {7}));
   };
-  for (int ctx = 0; ctx < 3; ctx++) set(kSkipOfs + ctx, tree_pair(576 + ctx, {0}, {1}));
   for (int ctx = 0; ctx < 7; ctx++) {
     int offset = 1743 + 3 * ctx;
     int word = 639 + ctx;
@@ -150,8 +166,11 @@ void adapt_inter_groups() {
   for (int ctx = 0; ctx < 4; ctx++) set(1772 + ctx, tree_pair(625 + ctx, {0}, {1}));
   for (int index = 0; index < 10; index++) set(1781 + index, tree_pair(629 + index, {0}, {1}));
   for (int group = 0; group < 4; group++) intra_modes(1796 + 9 * group, 595 + 2 * group);
+  coding = kNotCoded;
   for (int y_mode = 0; y_mode < 10; y_mode++) intra_modes(1832 + 9 * y_mode, 603 + 2 * y_mode);
+  coding = kDiffCoded;
   for (int ctx = 0; ctx < 16; ctx++) four_leaves(1922 + 3 * ctx, 579 + ctx);
+  coding = kLiteral7;
   four_leaves(1970, 646);
   for (int comp = 0; comp < 2; comp++) {
     int base = 647 + 13 * comp;
@@ -235,6 +254,19 @@ extern "C" void per_run(int adaptation, int after_key, int inter) {
     }
   }
 
+  // Mode and motion vector probabilities of inter frames
+  if (inter) {
+    inter_groups([](int offset, Pair pair, Coding coding) {
+      if (coding == kNotCoded) return;
+      Choice choice =
+          coding == kLiteral7 ? choose_mv(g_pre[offset], pair) : choose(g_pre[offset], pair);
+      if (choice.candidate) {
+        g_cur[offset] = choice.value;
+        g_upd[offset] = 256 | choice.code;
+      }
+    });
+  }
+
   // Pending context
   g_pend = g_cur;
   if (adaptation) {
@@ -247,7 +279,14 @@ extern "C" void per_run(int adaptation, int after_key, int inter) {
         g_pend[offset] = adapt(g_pre[offset], coef_pair(word, node), update_factor);
       }
     }
-    if (inter) adapt_inter_groups();
+    if (inter) {
+      for (int ctx = 0; ctx < 3; ctx++) {
+        g_pend[kSkipOfs + ctx] = adapt(g_pre[kSkipOfs + ctx], tree_pair(576 + ctx, {0}, {1}), 128, 20);
+      }
+      inter_groups([](int offset, Pair pair, Coding) {
+        g_pend[offset] = adapt(g_pre[offset], pair, 128, 20);
+      });
+    }
   }
 }
 
@@ -272,3 +311,6 @@ extern "C" int per_inv_remap(int code, int old_prob) {
   };
   return old_prob <= 128 ? 1 + inv_recenter(v, old_prob - 1) : 255 - inv_recenter(v, 255 - old_prob);
 }
+
+// Frame probabilities before the updates, for the compressed-header test
+extern "C" int per_pre(int index) { return g_pre[index]; }

@@ -334,6 +334,8 @@ module tb_prob_adapt;
     int restarts;
     int stops;
     int updates;
+    int mode_updates;
+    int mv_updates;
     int tx_updates;
     int adapted;
     int end_cycles;
@@ -345,6 +347,8 @@ module tb_prob_adapt;
     restarts       = 0;
     stops          = 0;
     updates        = 0;
+    mode_updates   = 0;
+    mv_updates     = 0;
     tx_updates     = 0;
     adapted        = 0;
     end_cycles_max = 0;
@@ -431,6 +435,8 @@ module tb_prob_adapt;
       for (int size = 0; size < 4; size++) tx_updates += per_upd_tx(size);
       for (int index = 0; index < BYTES; index++) begin
         updates += (per_upd(index) != 0);
+        if (index >= 1743 && index < 1970) mode_updates += (per_upd(index) != 0);
+        if (index >= 1970 && index < 2035) mv_updates += (per_upd(index) != 0);
         pending[index] = per_pend(index);
         adapted += (pending[index] != per_cur(index));
       end
@@ -440,12 +446,14 @@ module tb_prob_adapt;
 
     $display("frames %0d, commits %0d, discards %0d, restarts %0d, stops %0d", FRAMES, commits,
              discards, restarts, stops);
-    $display("updates %0d, update_probs set %0d, adapted bytes %0d, frame end %0d cycles", updates,
-             tx_updates, adapted, end_cycles_max);
+    $display(
+        "updates %0d (mode %0d, mv %0d), update_probs set %0d, adapted bytes %0d, frame end %0d cycles",
+        updates, mode_updates, mv_updates, tx_updates, adapted, end_cycles_max);
     if (errors != 0) begin
       $display("TEST FAILED: %0d mismatches", errors);
       $error("mismatch");
     end else if (discards == 0 || restarts == 0 || updates == 0 || adapted == 0 ||
+                 mode_updates == 0 || mv_updates == 0 ||
                  tx_updates == 0 || tx_updates == 4 * FRAMES) begin
       $display("TEST FAILED: sequence missed discards, restarts, updates or adaptation");
       $error("coverage");

@@ -68,7 +68,10 @@ TAIL_BYTES = 2048 - TAIL_FIRST
 
 KIND_NONE = 0
 KIND_SKIP = 2
-KIND_TREE = 3
+KIND_TREE = 3  # adapted only
+KIND_MODE = 4  # adapted, and updated with an update code on inter frames
+KIND_MV = 5  # adapted, and updated with a 7-bit value on inter frames
+KIND_W = 3
 
 # Tree nodes as (leaves counted as zeros, leaves counted as ones)
 INTRA_MODE_NODES = [  # DC V H D45 D135 D117 D153 D207 D63 TM
@@ -110,38 +113,38 @@ def tail_entries():
         put(OFS_SKIP + ctx, KIND_SKIP, WORD_SKIP + ctx, [0], [1])
     for ctx in range(7):
         for node, (zeros, ones) in enumerate(INTER_MODE_NODES):
-            put(OFS_INTER_MODE + 3 * ctx + node, KIND_TREE, WORD_INTER_MODE + ctx, zeros, ones)
+            put(OFS_INTER_MODE + 3 * ctx + node, KIND_MODE, WORD_INTER_MODE + ctx, zeros, ones)
     for ctx in range(4):
-        put(OFS_INTRA_INTER + ctx, KIND_TREE, WORD_INTRA_INTER + ctx, [0], [1])
+        put(OFS_INTRA_INTER + ctx, KIND_MODE, WORD_INTRA_INTER + ctx, [0], [1])
     for ctx in range(5):
         for bit in range(2):
-            put(OFS_SINGLE_REF + 2 * ctx + bit, KIND_TREE, WORD_SINGLE_REF + 2 * ctx + bit, [0], [1])
+            put(OFS_SINGLE_REF + 2 * ctx + bit, KIND_MODE, WORD_SINGLE_REF + 2 * ctx + bit, [0], [1])
     for group in range(4):
         for node, (zeros, ones) in enumerate(INTRA_MODE_NODES):
-            put(OFS_Y_MODE + 9 * group + node, KIND_TREE, WORD_Y_MODE + 2 * group, zeros, ones)
+            put(OFS_Y_MODE + 9 * group + node, KIND_MODE, WORD_Y_MODE + 2 * group, zeros, ones)
     for y_mode in range(10):
         for node, (zeros, ones) in enumerate(INTRA_MODE_NODES):
             put(OFS_UV_MODE + 9 * y_mode + node, KIND_TREE, WORD_UV_MODE + 2 * y_mode, zeros, ones)
     for ctx in range(16):
         for node, (zeros, ones) in enumerate(FOUR_LEAF_NODES):
-            put(OFS_PARTITION + 3 * ctx + node, KIND_TREE, WORD_PARTITION + ctx, zeros, ones)
+            put(OFS_PARTITION + 3 * ctx + node, KIND_MODE, WORD_PARTITION + ctx, zeros, ones)
     for node, (zeros, ones) in enumerate(FOUR_LEAF_NODES):
-        put(OFS_MV_JOINT + node, KIND_TREE, WORD_MV_JOINT, zeros, ones)
+        put(OFS_MV_JOINT + node, KIND_MV, WORD_MV_JOINT, zeros, ones)
     for comp in range(2):
         base = WORD_MV_COMP + MV_COMP_WORDS * comp
-        put(OFS_MV_SIGN + comp, KIND_TREE, base, [0], [1])
+        put(OFS_MV_SIGN + comp, KIND_MV, base, [0], [1])
         for node, (zeros, ones) in enumerate(MV_CLASS_NODES):
-            put(OFS_MV_CLASS + 10 * comp + node, KIND_TREE, base + 1, zeros, ones)
-        put(OFS_MV_CLASS0 + comp, KIND_TREE, base + 4, [0], [1])
+            put(OFS_MV_CLASS + 10 * comp + node, KIND_MV, base + 1, zeros, ones)
+        put(OFS_MV_CLASS0 + comp, KIND_MV, base + 4, [0], [1])
         for bit in range(10):
             field = (bit % 2) * 2
-            put(OFS_MV_BITS + 10 * comp + bit, KIND_TREE, base + 5 + bit // 2, [field], [field + 1])
+            put(OFS_MV_BITS + 10 * comp + bit, KIND_MV, base + 5 + bit // 2, [field], [field + 1])
         for index in range(2):
             for node, (zeros, ones) in enumerate(FOUR_LEAF_NODES):
-                put(OFS_MV_CLASS0_FP + 6 * comp + 3 * index + node, KIND_TREE, base + 10 + index,
+                put(OFS_MV_CLASS0_FP + 6 * comp + 3 * index + node, KIND_MV, base + 10 + index,
                     zeros, ones)
         for node, (zeros, ones) in enumerate(FOUR_LEAF_NODES):
-            put(OFS_MV_FP + 3 * comp + node, KIND_TREE, base + 12, zeros, ones)
+            put(OFS_MV_FP + 3 * comp + node, KIND_MV, base + 12, zeros, ones)
     packed = []
     for kind, word, words, zeros, ones in entries:
         mask_zeros = sum(1 << leaf for leaf in zeros)
@@ -206,7 +209,7 @@ def main():
     text.append("")
     text.append("  // Count source of each byte from the skip probabilities on: kind,")
     text.append("  // words, first count word, and the fields summed as zeros and as ones")
-    text.append(sv_table("TAIL_SOURCE", 44, tail_entries()))
+    text.append(sv_table("TAIL_SOURCE", 42 + KIND_W, tail_entries()))
     text.append("")
     text.append("endpackage : wv_prob_end_pkg")
     with open(OUT, "w") as handle:
