@@ -50,6 +50,20 @@ module wv_prob_end_calc
   logic                                   cand_valid_q;
   wv_end_item_t                           cand_item_q;
   logic         [         7:0]            cand_prob_q;
+  logic         [         7:0]            cand_value_q;
+  logic         [         7:0]            derived;
+
+  always_comb begin
+    if (in_item_i.total == '0) begin
+      derived = 8'd128;
+    end else if (in_quo_i > 9'd255) begin
+      derived = 8'd255;
+    end else if (in_quo_i == 9'd0) begin
+      derived = 8'd1;
+    end else begin
+      derived = in_quo_i[7:0];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -63,29 +77,16 @@ module wv_prob_end_calc
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      cand_item_q <= in_item_i;
-      if (in_item_i.total == '0) begin
-        cand_prob_q <= 8'd128;
-      end else if (in_quo_i > 9'd255) begin
-        cand_prob_q <= 8'd255;
-      end else if (in_quo_i == 9'd0) begin
-        cand_prob_q <= 8'd1;
-      end else begin
-        cand_prob_q <= in_quo_i[7:0];
-      end
+      cand_item_q  <= in_item_i;
+      cand_prob_q  <= derived;
+      // A motion vector probability can only be sent odd, as 2 * w + 1
+      cand_value_q <= (in_item_i.kind == KIND_MV) ? (derived | 8'd1) : derived;
     end
   end
 
   // ===========================================================================
   // Costs, recentred value and update factor
   // ===========================================================================
-  // A motion vector probability can only be sent odd, as 2 * w + 1
-  logic       cand_mv;
-  logic [7:0] cand_value;
-
-  assign cand_mv    = (cand_item_q.kind == KIND_MV);
-  assign cand_value = cand_mv ? (cand_prob_q | 8'd1) : cand_prob_q;
-
   logic signed [    COST_W:0] diff_zero;
   logic signed [    COST_W:0] diff_one;
   logic        [         7:0] center;
@@ -94,15 +95,16 @@ module wv_prob_end_calc
   logic        [FACTOR_W-1:0] factor;
 
   always_comb begin
-    diff_zero = $signed({1'b0, BIT_COST[cand_item_q.old]}) - $signed({1'b0, BIT_COST[cand_value]});
+    diff_zero = $signed({1'b0, BIT_COST[cand_item_q.old]}) -
+        $signed({1'b0, BIT_COST[cand_value_q]});
     diff_one = $signed({1'b0, BIT_COST[8'(9'd256-9'(cand_item_q.old))]}) -
-        $signed({1'b0, BIT_COST[8'(9'd256-9'(cand_value))]});
+        $signed({1'b0, BIT_COST[8'(9'd256-9'(cand_value_q))]});
     if (cand_item_q.old <= 8'd128) begin
       center = cand_item_q.old - 8'd1;
-      target = cand_value - 8'd1;
+      target = cand_value_q - 8'd1;
     end else begin
       center = 8'd255 - cand_item_q.old;
-      target = 8'd255 - cand_value;
+      target = 8'd255 - cand_value_q;
     end
     if (9'(target) > {center, 1'b0}) begin
       recentred = target;
@@ -143,7 +145,7 @@ module wv_prob_end_calc
     if (cand_valid_q) begin
       cost_item_q <= cand_item_q;
       cost_prob_q <= cand_prob_q;
-      cost_value_q <= cand_value;
+      cost_value_q <= cand_value_q;
       diff_zero_q <= diff_zero;
       diff_one_q  <= diff_one;
       recentred_q <= recentred;
