@@ -423,9 +423,9 @@ Each pass reads one byte of the context a cycle, and one count word a
 cycle. A byte whose leaves span two or three count words (intra modes and
 MV classes) takes one cycle a word. With a pipeline of about 25 stages the
 frame end takes about 4,460 cycles. In trial synthesis at the slow corner
-(``make synth``, wv_prob) the unit meets the 1,667 ps clock by 16 ps in the
-synthesis estimate, with 19,226 cells. The longest path is the add of the
-count total, and the divider stages follow it closely.
+(``make synth``, wv_prob, cost tables included) the unit meets the 1,667 ps
+clock by 169 ps in the synthesis estimate, with 41,357 cells. The longest
+path is a divider stage.
 
 5 Writer read ports
 ===================
