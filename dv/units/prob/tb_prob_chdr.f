@@ -8,5 +8,7 @@ rtl/common/wv_fifo.sv
 -f rtl/prob/prob.f
 -f dv/sva/prob_sva.f
 rtl/bsw/wv_bsw_chdr.sv
+dv/sva/wv_bsw_chdr_chk.sv
+dv/sva/wv_fifo_chk.sv
 dv/units/prob/tb_prob_rules_pkg.sv
 dv/units/prob/tb_prob_chdr.sv
