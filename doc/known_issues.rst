@@ -191,6 +191,14 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - Key and intra-only frames load, adapt and save context 0 only, and adapt with the factor 112,
        so the frame sequences never load or refresh contexts 1 to 3 and never show the effect of the
        committed last-frame-was-key flag. Both need inter frames.
+   * - Reference slot size check
+     - An inter frame whose LAST, GOLDEN or ALTREF slot holds a buffer of another size ends with
+       CONFIG_ERROR. Every size change makes a keyframe that refreshes all eight slots, so no legal
+       sequence reaches the check, and no test does.
+   * - Neighbour flags of intra_inter
+     - The tokenizer takes the neighbours' inter flags of the intra_inter context from the block item,
+       where mode decision writes 0 because it codes intra blocks only. Contexts 1 (one intra and one
+       inter neighbour) and those of inter neighbours are reached only in the tokenizer's unit test.
    * - Hidden frames that refresh no slot
      - The check stream shows a hidden frame through a show_existing_frame header of a slot it
        refreshes. A hidden frame with refresh_frame_flags 0 is compared with the model only.
