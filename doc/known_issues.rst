@@ -160,9 +160,6 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Cost table references
      - The unit references of the cost tables take their keyframe and Pareto tables from the same
        typed-in source as the RTL.
-   * - Scan tables held twice
-     - The transform unit and the tokenizer each carry their own generated copy of the VP9 scan tables.
-       One shared package would serve both.
    * - Rate-control accuracy
      - ``make rc-figures`` measures the bitrate over 90 frames on the model, with keyframes and hidden
        intra-only frames only. The rate model of 16 qindex steps per doubling of bits and the keyframe

@@ -13,7 +13,6 @@ rtl/tq/wv_tq_fwd_pkg.sv
 rtl/tq/wv_tq_inv_pkg.sv
 rtl/lf/wv_lf_pkg.sv
 rtl/tok/wv_tok_pkg.sv
-rtl/tok/wv_tok_scan_pkg.sv
 rtl/prob/wv_prob_pkg.sv
 rtl/prob/wv_prob_end_pkg.sv
 rtl/prob/wv_prob_cost_pkg.sv

@@ -189,7 +189,8 @@ coded as intra whatever its ``ref_frame``.
 A transform block of side n (4, 8, 16 or 32) is walked over scan positions
 c = 0 up to eob, or up to eob - 1 when eob = n * n. The scan is the
 specification's default scan for ``TX_DCT_DCT`` and ``TX_ADST_ADST``, the row
-scan for ``TX_ADST_DCT`` and the column scan for ``TX_DCT_ADST``. A 32x32
+scan for ``TX_ADST_DCT`` and the column scan for ``TX_DCT_ADST``, taken from
+the scan package that the transform unit shares (wv_scan_pkg). A 32x32
 block always uses the default scan. The level at scan position c, with
 raster index rc = scan[c] inside the block (row i = rc / n, column
 j = rc mod n), is read from the coefficient store at level offset
@@ -396,7 +397,8 @@ in the simulator and in Verilator. The C++ reference ``dv/units/tok/tok_ref.cc``
 builds random superblocks (partition items of every code, blocks of every
 size with random skip, modes, segment ids and references, and transform
 blocks of every size, type and plane with eob 0, full and random) and
-tokenizes them by sections 2 to 4. Blocks carry random positions inside the
+tokenizes them by sections 2 to 4. Its scan tables are typed in apart from
+the RTL's scan package, by ``dv/units/tok/gen_tok_scan_tables.py``. Blocks carry random positions inside the
 superblock and random neighbour flags, and one block in five has a reference
 other than ``REF_INTRA``.
 

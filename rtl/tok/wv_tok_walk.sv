@@ -5,7 +5,7 @@
 module wv_tok_walk
   import wv_pkg::*;
   import wv_tok_pkg::*;
-  import wv_tok_scan_pkg::*;
+  import wv_scan_pkg::*;
 (
     input  logic                            clk_i,
     input  logic                            rst_ni,
