@@ -321,31 +321,43 @@ module wv_bsw_sym_exp
   assign head_reads = rec_pop_data.reads;
   assign head_tree  = rec_pop_data.tree;
 
+  // Probability queue as a ring, so a load selects by the registered read
+  // pointer and a pop only advances it
+  localparam int unsigned PQ_PTR_W = $clog2(PQ_DEPTH);
+
   logic [PQ_DEPTH-1:0][7:0] pq_data_q;
+  logic [PQ_PTR_W-1:0]      pq_rd_ptr_q;
+  logic [PQ_PTR_W-1:0]      pq_wr_ptr_q;
   logic                     pq_pop;
   logic [ READS_W-1:0]      pq_pop_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pq_count_q <= '0;
-      pq_data_q  <= '0;
+      pq_count_q  <= '0;
+      pq_rd_ptr_q <= '0;
+      pq_wr_ptr_q <= '0;
     end else if (clear_i) begin
-      pq_count_q <= '0;
+      pq_count_q  <= '0;
+      pq_rd_ptr_q <= '0;
+      pq_wr_ptr_q <= '0;
     end else begin
-      logic [PQ_DEPTH-1:0][7:0] shifted;
-      logic [PQ_CNT_W-1:0]      count;
-      shifted = pq_data_q;
-      count   = pq_count_q;
+      logic [PQ_CNT_W-1:0] count;
+      count = pq_count_q;
       if (pq_pop) begin
-        shifted = pq_data_q >> (8 * pq_pop_count);
-        count   = count - PQ_CNT_W'(pq_pop_count);
+        count = count - PQ_CNT_W'(pq_pop_count);
+        pq_rd_ptr_q <= pq_rd_ptr_q + PQ_PTR_W'(pq_pop_count);
       end
       if (rd_data_valid_q) begin
-        shifted[count[$clog2(PQ_DEPTH)-1:0]] = prob_rd_data_i;
         count = count + 1'b1;
+        pq_wr_ptr_q <= pq_wr_ptr_q + 1'b1;
       end
-      pq_data_q  <= shifted;
       pq_count_q <= count;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_data_valid_q) begin
+      pq_data_q[pq_wr_ptr_q] <= prob_rd_data_i;
     end
   end
 
@@ -535,7 +547,7 @@ module wv_bsw_sym_exp
     taken = 2'd0;
     for (int slot = 0; slot < 3; slot++) begin
       if (head_mask[slot]) begin
-        load_slot_prob[slot] = pq_data_q[taken];
+        load_slot_prob[slot] = pq_data_q[pq_rd_ptr_q+PQ_PTR_W'(taken)];
         taken = taken + 1'b1;
       end
     end
@@ -726,9 +738,11 @@ module wv_bsw_sym_exp
   // A coefficient's pre bins skip slots that were not read
   always_ff @(posedge clk_i) begin
     if (load) begin
-      rec_ctx_q     <= head_rec.ctx[6:0];
-      slot_prob_q   <= {8'd0, load_slot_prob};
-      path_prob_q   <= pq_data_q[PATH_MAX-1:0];
+      rec_ctx_q   <= head_rec.ctx[6:0];
+      slot_prob_q <= {8'd0, load_slot_prob};
+      for (int i = 0; i < PATH_MAX; i++) begin
+        path_prob_q[i] <= pq_data_q[pq_rd_ptr_q+PQ_PTR_W'(i)];
+      end
       pre_bits_q    <= {1'b0, load_pre_bits};
       pre_mask_q    <= {1'b0, load_pre_mask};
       tree_src_q    <= (head_rec.kind == SYM_COEF) ? SRC_PARETO : load_src;
