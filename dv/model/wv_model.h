@@ -78,6 +78,7 @@ struct FrameConfig {
     int dump_counts = 0;
     int search_exhaustive = 0;
     int search_report = 0;
+    int layer_streams = 0;
     std::string dump_prefix;
 };
 

@@ -188,6 +188,7 @@ bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, st
         {"guard_limit", &config.guard_limit},
         {"search_exhaustive", &config.search_exhaustive},
         {"search_report", &config.search_report},
+        {"layer_streams", &config.layer_streams},
     };
 
     std::string line;
@@ -798,6 +799,14 @@ int encode_files(const std::string &config_path, const std::string &input_path,
         return 2;
     }
 
+    // Coded frames by layer, for the streams without the upper layers
+    struct CodedFrame {
+        std::vector<uint8_t> bytes;
+        std::vector<uint8_t> recon;
+        FrameStatus status;
+    };
+    std::vector<CodedFrame> coded;
+
     Encoder encoder;
     uint32_t frames_read = 0;
     std::vector<uint8_t> nv12;
@@ -843,11 +852,44 @@ int encode_files(const std::string &config_path, const std::string &input_path,
         if (config.recon_full) {
             full_file.write(reinterpret_cast<const char *>(recon_buffer.data()), recon_buffer.size());
         }
+        if (config.layer_streams) {
+            coded.push_back({bytes, recon, status});
+        }
     }
     if (input.gcount() != 0 || frames_read == 0) {
         error = "input " + input_path + " does not hold whole frames";
         return 1;
     }
+    // Check streams of layers 0 to L for every L below the top layer
+    int top_layer = 0;
+    for (const CodedFrame &frame : coded) {
+        top_layer = std::max(top_layer, frame.status.layer);
+    }
+    for (int limit = 0; limit < top_layer; limit++) {
+        const std::string name = output_prefix + ".layers" + std::to_string(limit);
+        std::vector<uint8_t> sub;
+        start_ivf(sub, config.width, config.height);
+        std::ofstream sub_recon(name + ".nv12", std::ios::binary);
+        for (const CodedFrame &frame : coded) {
+            if (frame.status.layer > limit) {
+                continue;
+            }
+            add_ivf_frame(sub, frame.bytes);
+            if (!frame.status.show && frame.status.refresh != 0) {
+                add_ivf_frame(sub, show_existing_frame(frame.status.refresh));
+            }
+            if (frame.status.show || frame.status.refresh != 0) {
+                sub_recon.write(reinterpret_cast<const char *>(frame.recon.data()), frame.recon.size());
+            }
+        }
+        std::ofstream sub_file(name + ".ivf", std::ios::binary);
+        sub_file.write(reinterpret_cast<const char *>(sub.data()), sub.size());
+        if (!sub_file || !sub_recon) {
+            error = "cannot write " + name;
+            return 2;
+        }
+    }
+
     std::ofstream ivf_file(output_prefix + ".ivf", std::ios::binary);
     ivf_file.write(reinterpret_cast<const char *>(ivf.data()), ivf.size());
     std::ofstream check_ivf_file(output_prefix + ".check.ivf", std::ios::binary);

@@ -116,6 +116,22 @@ if [ -n "$descriptors" ]; then
         index=$((index + 1))
     done < "$out/$tag.status.txt"
     check_decode "$tag" "$out/$tag.src.nv12"
+
+    # With layer_streams, the streams without the upper layers must decode
+    # to the recon of the frames they keep
+    if grep -q '^layer_streams=1' "$out/$tag.cfg"; then
+        layer_streams=$(ls "$out/$tag".layers*.ivf 2> /dev/null)
+        [ -n "$layer_streams" ] || fail "$tag: no stream without the upper layers"
+        for stream in $layer_streams; do
+            ffmpeg -nostdin -v error -y -i "$stream" -fps_mode passthrough -f rawvideo -pix_fmt nv12 \
+                "${stream%.ivf}.dec.nv12" > "${stream%.ivf}.ffmpeg.log" 2>&1 \
+                || fail "$(basename "$stream"): ffmpeg cannot decode"
+            [ -s "${stream%.ivf}.ffmpeg.log" ] && fail "$(basename "$stream"): $(head -1 "${stream%.ivf}.ffmpeg.log")"
+            cmp -s "${stream%.ivf}.dec.nv12" "${stream%.ivf}.nv12" \
+                || fail "$(basename "$stream"): decoded frames differ from the model's recon"
+            echo "$(basename "$stream"): $(( $(stat -c %s "${stream%.ivf}.nv12") / (width * height * 3 / 2) )) frames decode to the recon"
+        done
+    fi
     echo "$name $tag $(tr '\n' ' ' < "$out/$tag.status.txt")psnr=$psnr"
     echo "TEST PASSED"
     exit 0
