@@ -314,7 +314,10 @@ P_cur holds v at every updated probability and P_pre everywhere else.
 
 On an inter frame whose blocks are all intra, the inter mode, single_ref and
 motion vector counts are zero, so these groups send only flags of 0, while
-intra_inter, y mode and partition can be updated.
+intra_inter, y mode and partition can be updated. The partition counts
+include the partitions that the decoder counts without reading them (a
+block crossing the frame edge), so the gain of a partition probability can
+overstate its saving slightly.
 
 4.5 Adaptation
 --------------
