@@ -826,7 +826,11 @@ wv_prob_chk asserts that the saved contexts change only in a commit cycle,
 that a commit has a pending context with the same rules, and that a frame
 end never writes a slot a saved context points at. wv_prob_end_chk asserts
 that counts are read and results written only inside a frame end, and
-that the second pass writes every word and update entry once and in order. dv/formal/prob proves
+that the second pass writes every word and update entry once and in
+order. wv_bsw_chdr_chk asserts that the compressed-header queue has room for
+every read in flight, that a bin offered to the coder is held until it is
+taken, and that the inter-frame walk reads 184 entries and no offset outside
+the inter-frame groups. dv/formal/prob proves
 without a bound (abc pdr) that the saved contexts change only in the cycle
 after a commit and that no pool write reaches a slot a saved or pending
 context holds. The frame-end pipeline takes part in the proof as built, with
