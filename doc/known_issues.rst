@@ -85,10 +85,10 @@ The following features of the requirements are not built yet.
      - Layers, phases, per-layer buckets and forced error resilience reach the top level through
        intra-only frames (``top_seq_vbr_layers_64``). Inter frames are not built, so the references
        that a PATTERN word gives are exercised only in the control unit's testbench.
-   * - Adaptation of inter-frame probabilities
-     - The frame end adapts the skip, mode, reference, partition and motion vector probabilities of
-       inter frames, but only the unit test prob_adapt exercises it, because inter frames are not
-       coded and the tokenizer does not count their symbols yet.
+   * - Adaptation and updates of the inter-block probabilities
+     - An inter frame codes intra blocks only, so its inter mode, single_ref and motion vector counts
+       are zero. The adaptation and compressed-header updates of these groups are exercised by the
+       unit tests prob_adapt and prob_chdr only.
    * - ROI segmentation
      - The ROI_EN parameter removes registers only. Segment ids are always 0, and the segmentation tree
        probabilities are not derived.
