@@ -814,13 +814,14 @@ the section. All four pass in the simulator (``make test``).
        wv_bsw_chdr, with dense, sparse or absent counts and, on inter frames,
        counts of an inter frame of intra blocks (no inter mode, reference or
        motion vector counts, intra_inter 0 only). The coder side stalls at
-       random. The bins are parsed back in the decoder's order by a parser
+       random, and every fifth header is cleared part way and coded again. The bins are parsed back in the decoder's order by a parser
        written from the decoder's loops (dv/units/prob/prob_chdr_ref.cc),
        which checks the probability of every bin, applies every update to
        P_pre, and compares the result with P_cur of the frame-end reference
        at every byte, and update_probs with the reference. The test fails
-       unless coefficient, mode and motion vector updates occur, and unless
-       an inter frame of intra blocks sends no motion vector update.
+       unless coefficient, mode and motion vector updates and cleared headers
+       occur, and unless an inter frame of intra blocks sends no motion
+       vector update.
 
 wv_prob_chk asserts that the saved contexts change only in a commit cycle,
 that a commit has a pending context with the same rules, and that a frame

@@ -56,6 +56,7 @@ module tb_prob_chdr;
   logic          [            8:0] upd_data;
   logic          [            3:0] upd_tx;
   logic                            chdr_start;
+  logic                            chdr_clear;
   logic                            chdr_inter;
   logic                            cmd_valid;
   logic                            cmd_ready;
@@ -99,7 +100,7 @@ module tb_prob_chdr;
   wv_bsw_chdr u_chdr (
       .clk_i              (clk),
       .rst_ni             (rst_n),
-      .clear_i            (1'b0),
+      .clear_i            (chdr_clear),
       .start_i            (chdr_start),
       .inter_i            (chdr_inter),
       .bsw_prob_upd_en_o  (upd_en),
@@ -219,16 +220,19 @@ module tb_prob_chdr;
     bit pend_valid;
     int inter_frames;
     int quiet_inter_frames;
+    int clears;
 
     errors             = 0;
     cycles             = 0;
     inter_frames       = 0;
     quiet_inter_frames = 0;
+    clears             = 0;
     rst_n              = 1'b0;
     setup              = 1'b0;
     frame_end          = 1'b0;
     commit             = 1'b0;
     chdr_start         = 1'b0;
+    chdr_clear         = 1'b0;
     chdr_inter         = 1'b0;
     enc_cfg            = '0;
     commit_cfg         = '0;
@@ -283,14 +287,22 @@ module tb_prob_chdr;
       pulse(frame_end);
       while (!end_done) @(negedge clk);
 
-      // Code the header with a coder that stalls at random
+      // Code the header with a coder that stalls at random. Every fifth
+      // frame is cleared part way and coded again from the start.
       ready_percent = (frame % 3 == 0) ? 100 : $urandom_range(20, 90);
+      chdr_inter    = (cfg.frame_type == FRAME_INTER);
+      if (frame % 5 == 2) begin
+        pulse(chdr_start);
+        repeat ($urandom_range(300, 10)) @(negedge clk);
+        pulse(chdr_clear);
+        repeat ($urandom_range(5, 1)) @(negedge clk);
+        clears++;
+      end
       pcr_clear();
       flushed     = 1'b0;
       mode_before = pcr_mode_updates();
       mv_before   = pcr_mv_updates();
       @(negedge clk);
-      chdr_inter = (cfg.frame_type == FRAME_INTER);
       pulse(chdr_start);
       header_cycles = 0;
       while (!flushed && header_cycles < HEADER_CYCLES_MAX) begin
@@ -320,13 +332,14 @@ module tb_prob_chdr;
     end
 
     $display(
-        "inter frames %0d (%0d with intra blocks only), updates: coefficient and skip %0d, mode %0d, mv %0d",
-        inter_frames, quiet_inter_frames, pcr_coef_updates(), pcr_mode_updates(), pcr_mv_updates());
+        "inter frames %0d (%0d with intra blocks only), %0d headers cleared, updates: coefficient and skip %0d, mode %0d, mv %0d",
+        inter_frames, quiet_inter_frames, clears, pcr_coef_updates(), pcr_mode_updates(),
+        pcr_mv_updates());
     if (errors != 0) begin
       $display("TEST FAILED: %0d mismatches", errors);
       $error("mismatch");
     end else if (pcr_mode_updates() == 0 || pcr_mv_updates() == 0 || pcr_coef_updates() == 0 ||
-                 quiet_inter_frames == 0) begin
+                 quiet_inter_frames == 0 || clears == 0) begin
       $display("TEST FAILED: sequence missed updates of a group or an inter frame of intra blocks");
       $error("coverage");
     end else begin
