@@ -38,10 +38,11 @@ What the RTL does now:
   probabilities at setup. Forward DCT and ADST with a rounding-deadzone quantizer, the decoder's exact
   inverse, the VP9 loop filter, tokens with their contexts, and one to eight tile columns coded on two
   boolean coders.
-- Probability life cycle: compressed-header updates of the coefficient and skip probabilities chosen
-  by bit savings from the frame's counts, backward adaptation of the coefficient probabilities, and four
-  saved contexts with the keyframe, intra-only and error-resilient reset rules, written only when a frame
-  commits.
+- Probability life cycle: compressed-header updates chosen by bit savings from the frame's counts (the
+  coefficient and skip probabilities on every frame, and the mode, reference, partition and motion vector
+  probabilities on inter frames), backward adaptation of the coefficient probabilities on every frame and
+  of the mode and motion vector probabilities on inter frames, and four saved contexts with the keyframe,
+  intra-only and error-resilient reset rules, written only when a frame commits.
 - Frame control: an eight-descriptor queue, shadowed configuration, two frames in flight, ten recon
   buffers, committed reference and context state, abort, flush, keyframe requests, bus-error halt,
   configuration checks, a status FIFO and an interrupt.
@@ -52,8 +53,8 @@ What the RTL does now:
 
 Not built yet: the partition search (specified in the mode decision unit document and modelled, but a
 descriptor with fixed_part 0 is coded as fixed 4x4 blocks), inter frames and motion estimation, and ROI
-segmentation (the build parameter ROI_EN reduces the register file only). The adaptation of the
-inter-frame probabilities is built but exercised only by its unit test. The full list, with reasons, is
+segmentation (the build parameter ROI_EN reduces the register file only). The updates and adaptation of
+the inter mode, reference and motion vector probabilities are built but exercised only by unit tests. The full list, with reasons, is
 in the known issues document (`doc/known_issues.rst`).
 
 ## Repository
