@@ -191,9 +191,9 @@ module wv_prob_end_calc
       one_low_q   <= ($signed({1'b0, cost_item_q.ones[11:0]}) * diff_one_q);
       one_high_q  <= ($signed({1'b0, cost_item_q.ones[TOTAL_W-1:12]}) * diff_one_q);
       merge_q     <= (step * $signed({1'b0, factor_q}));
-      code_q      <= code;
+      // A motion vector update sends w = v >> 1 in seven bits
+      code_q      <= (cost_item_q.kind == KIND_MV) ? {1'b0, cost_value_q[7:1]} : code;
       if (cost_item_q.kind == KIND_MV) begin
-        code_q     <= {1'b0, cost_value_q[7:1]};
         code_len_q <= 4'd7;
       end else if (code < 8'd16) begin
         code_len_q <= 4'd5;
