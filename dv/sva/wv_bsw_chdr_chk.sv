@@ -59,4 +59,7 @@ module wv_bsw_chdr_chk
 
 endmodule : wv_bsw_chdr_chk
 
-bind wv_bsw_chdr wv_bsw_chdr_chk u_wv_bsw_chdr_chk (.*);
+bind wv_bsw_chdr wv_bsw_chdr_chk u_wv_bsw_chdr_chk (
+    .fetch_state_q(2'(fetch_state_q)),
+    .*
+);
