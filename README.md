@@ -52,7 +52,8 @@ What the RTL does now:
   TLAYER_EN=0 removes the layer logic.
 
 Not built yet: the partition search (specified in the mode decision unit document and modelled, but a
-descriptor with fixed_part 0 is coded as fixed 4x4 blocks), inter frames and motion estimation, and ROI
+descriptor with fixed_part 0 is coded as fixed 4x4 blocks), inter blocks and motion estimation (an inter
+frame is coded with intra blocks only, from its LAST, GOLDEN and ALTREF slots), and ROI
 segmentation (the build parameter ROI_EN reduces the register file only). The updates and adaptation of
 the inter mode, reference and motion vector probabilities are built but exercised only by unit tests. The full list, with reasons, is
 in the known issues document (`doc/known_issues.rst`).
