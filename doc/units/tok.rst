@@ -421,5 +421,10 @@ Test              Checks
                   and the next frame must pass.
 ================  =============================================================
 
+The checker bound to wv_tok (``dv/sva/wv_tok_chk.sv``) asserts the write
+client handshakes, single result pulses, count reads only while no record
+flows, one tile per open beat, and that y mode and intra_inter records fit
+the frame type. It runs in every simulation of the unit and of the top.
+
 A stop can cut a write command whose data are only partly handed over. The
 memory engine must then drop that command.
