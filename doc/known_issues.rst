@@ -83,8 +83,9 @@ The following features of the requirements are not built yet.
        engine has the window and MV field clients and their IDs, tied off at the top.
    * - References of the layer pattern
      - Layers, phases, per-layer buckets and forced error resilience reach the top level through
-       intra-only frames (``top_seq_vbr_layers_64``). Inter frames are not built, so the references
-       that a PATTERN word gives are exercised only in the control unit's testbench.
+       intra-only frames (``top_seq_vbr_layers_64``). No top-level test codes inter frames under a
+       pattern yet, so the references that a PATTERN word gives are exercised in the control unit's
+       testbench and on the model (``model_seq_inter_layers``).
    * - Adaptation and updates of the inter-block probabilities
      - An inter frame codes intra blocks only, so its inter mode, single_ref and motion vector counts
        are zero. The adaptation and compressed-header updates of these groups are exercised by the
