@@ -85,16 +85,20 @@ The following features of the requirements are not built yet.
        partition only, and a descriptor with fixed_part 0 is coded as fixed 4x4 blocks. The chain
        scheduler and the sub-8x8 lanes of the unit document are not built either. The design review rows
        R1-3, R1-4, R3-1, R3-2 and S-4 are therefore not covered by a test.
-   * - Inter frames, motion estimation and the window fills
-     - The memory engine has the window and MV field clients and their IDs, tied off at the top.
+   * - Inter blocks, motion estimation, the window fills and the MV field
+     - An inter frame codes intra blocks only (Tokenizer and counts, section 2.3), with its
+       uncompressed header, intra_inter and the frame context's mode and partition probabilities.
+       The records of inter blocks are not defined, and no frame writes an MV field. The memory
+       engine has the window and MV field clients and their IDs, tied off at the top.
    * - References of the layer pattern
      - Layers, phases, per-layer buckets and forced error resilience reach the top level through
-       intra-only frames (``top_seq_vbr_layers_64``). Inter frames are not built, so the references
-       that a PATTERN word gives are exercised only in the control unit's testbench.
-   * - Adaptation of inter-frame probabilities
-     - The frame end adapts the skip, mode, reference, partition and motion vector probabilities of
-       inter frames, but only the unit test prob_adapt exercises it, because inter frames are not
-       coded and the tokenizer does not count their symbols yet.
+       intra-only frames (``top_seq_vbr_layers_64``). No top-level test codes inter frames under a
+       pattern yet, so the references that a PATTERN word gives are exercised in the control unit's
+       testbench and on the model (``model_seq_inter_layers``).
+   * - Adaptation and updates of the inter-block probabilities
+     - An inter frame codes intra blocks only, so its inter mode, single_ref and motion vector counts
+       are zero. The adaptation and compressed-header updates of these groups are exercised by the
+       unit tests prob_adapt and prob_chdr only.
    * - ROI segmentation
      - The ROI_EN parameter removes registers only. Segment ids are always 0, and the segmentation tree
        probabilities are not derived.
@@ -199,6 +203,14 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - Key and intra-only frames load, adapt and save context 0 only, and adapt with the factor 112,
        so the frame sequences never load or refresh contexts 1 to 3 and never show the effect of the
        committed last-frame-was-key flag. Both need inter frames.
+   * - Reference slot size check
+     - An inter frame whose LAST, GOLDEN or ALTREF slot holds a buffer of another size ends with
+       CONFIG_ERROR. Every size change makes a keyframe that refreshes all eight slots, so no legal
+       sequence reaches the check, and no test does.
+   * - Neighbour flags of intra_inter
+     - The tokenizer takes the neighbours' inter flags of the intra_inter context from the block item,
+       where mode decision writes 0 because it codes intra blocks only. Contexts 1 (one intra and one
+       inter neighbour) and those of inter neighbours are reached only in the tokenizer's unit test.
    * - Hidden frames that refresh no slot
      - The check stream shows a hidden frame through a show_existing_frame header of a slot it
        refreshes. A hidden frame with refresh_frame_flags 0 is compared with the model only.
