@@ -82,6 +82,11 @@ $(eval $(call top_test,search_guard_136x80_q100,+test=encode +cfg=$(TOP_CFG)/sea
 $(eval $(call top_test,search_128_lat_fast,+test=encode +cfg=$(TOP_CFG)/search_128_lat_q180.cfg +clip=noise +mem_rd_lat_min=4 +mem_rd_lat_max=8 +mem_wr_lat_min=2 +mem_wr_lat_max=8 +watchdog=5000000))
 $(eval $(call top_test,search_128_lat_slow,+test=encode +cfg=$(TOP_CFG)/search_128_lat_q180.cfg +clip=noise +mem_bp=30 +mem_apply_at_b +mem_rd_lat_min=200 +mem_rd_lat_max=600 +mem_wr_lat_min=100 +mem_wr_lat_max=400 +watchdog=10000000))
 
+# Stage M walk cycles per SB in search mode at the production SEARCH_CTRL,
+# printed at the end of the frame by a monitor bound into wv_md
+$(eval $(call top_test,search_cycles_642_q100,+test=encode +cfg=$(TOP_CFG)/search_642_q100.cfg +clip=testsrc2 +watchdog=20000000))
+top_search_cycles_642_q100_FILES := dv/units/md/tb_top_walk.f
+
 # Longer search runs, outside CI (make test-search-long)
 SEARCH_LONG :=
 

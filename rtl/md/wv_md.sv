@@ -71,6 +71,49 @@ module wv_md
   logic           [  CAND_BANK_W-1:0]       cand_bank;
   logic                                     ctx_capture;
   logic                                     walk_done;
+  logic                                     search;
+  logic                                     prune_en;
+  logic                                     guard_en;
+  logic           [             15:0]       guard_limit;
+  logic                                     fixed_walk_done;
+  logic                                     srch_walk_done;
+  logic                                     fixed_cand_en;
+  logic           [CAND_BANK_W+CAND_ADDR_W-1:0] fixed_cand_addr;
+  logic                                     srch_cand_en;
+  logic           [CAND_BANK_W+CAND_ADDR_W-1:0] srch_cand_addr;
+  logic                                     fixed_item_wr;
+  logic           [  ITEM_ADDR_W-1:0]       fixed_item_addr;
+  logic           [       ITEM_W-1:0]       fixed_item_data;
+  logic                                     srch_item_wr;
+  logic           [  ITEM_ADDR_W-1:0]       srch_item_addr;
+  logic           [       ITEM_W-1:0]       srch_item_data;
+  logic                                     fixed_lfi_wr;
+  logic           [              2:0]       fixed_lfi_row;
+  logic           [              2:0]       fixed_lfi_col;
+  logic           [              3:0]       fixed_lfi_span;
+  wv_lf_mi_t                                fixed_lfi_data;
+  logic                                     srch_lfi_wr;
+  logic           [              2:0]       srch_lfi_row;
+  logic           [              2:0]       srch_lfi_col;
+  logic           [              3:0]       srch_lfi_span_w;
+  logic           [              3:0]       srch_lfi_span_h;
+  wv_lf_mi_t                                srch_lfi_data;
+  logic           [              3:0]       lfi_span_w;
+  logic           [              3:0]       lfi_span_h;
+  wv_md_ctx_row_t                           fixed_lb_ctx_wdata;
+  wv_md_ctx_row_t                           srch_lb_ctx_wdata;
+  logic                                     fixed_txb_valid;
+  wv_md_txb_t                               fixed_txb;
+  logic                                     srch_txb_valid;
+  wv_md_txb_t                               srch_txb;
+  logic                                     fixed_restore;
+  logic                                     fixed_commit;
+  logic                                     srch_commit;
+  wv_md_copy_t                              copy;
+  logic                                     fixed_cost_en;
+  logic           [  COST_ADDR_W-1:0]       fixed_cost_addr;
+  logic                                     srch_cost_en;
+  logic           [  COST_ADDR_W-1:0]       srch_cost_addr;
   logic           [     SB_COL_W-1:0]       sb_col;
   logic           [     SB_ROW_W-1:0]       sb_row;
   logic           [     MI_COL_W-1:0]       mi_cols;
@@ -104,7 +147,6 @@ module wv_md
   logic                                     lfi_wr;
   logic           [              2:0]       lfi_row;
   logic           [              2:0]       lfi_col;
-  logic           [              3:0]       lfi_span;
   wv_lf_mi_t                                lfi_data;
   logic                                     rec_idle;
   logic                                     rec_valid;
@@ -203,6 +245,10 @@ module wv_md
       .mi_cols_o     (mi_cols),
       .mi_rows_o     (mi_rows),
       .fixed_level_o (fixed_level),
+      .search_o      (search),
+      .prune_en_o    (prune_en),
+      .guard_en_o    (guard_en),
+      .guard_limit_o (guard_limit),
       .qindex_o      (qindex),
       .lf_level_o    (lf_level),
       .luma_w_o      (luma_w),
@@ -223,8 +269,8 @@ module wv_md
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .stop_i        (fctl_md_stop_i),
-      .sb_start_i    (sb_start),
-      .walk_done_o   (walk_done),
+      .sb_start_i    (sb_start && !search),
+      .walk_done_o   (fixed_walk_done),
       .sb_col_i      (sb_col),
       .sb_row_i      (sb_row),
       .mi_cols_i     (mi_cols),
@@ -237,33 +283,103 @@ module wv_md
       .have_top_sb_i (have_top_sb),
       .have_left_sb_i(have_left_sb),
       .cand_bank_i   (cand_bank),
-      .cand_en_o     (md_ie_cand_en_o),
-      .cand_addr_o   (md_ie_cand_addr_o),
+      .cand_en_o     (fixed_cand_en),
+      .cand_addr_o   (fixed_cand_addr),
       .cand_data_i   (ie_md_cand_data_i),
-      .item_wr_o     (item_wr),
-      .item_addr_o   (item_addr),
-      .item_data_o   (item_data),
-      .lfi_wr_o      (lfi_wr),
-      .lfi_row_o     (lfi_row),
-      .lfi_col_o     (lfi_col),
-      .lfi_span_o    (lfi_span),
-      .lfi_data_o    (lfi_data),
+      .item_wr_o     (fixed_item_wr),
+      .item_addr_o   (fixed_item_addr),
+      .item_data_o   (fixed_item_data),
+      .lfi_wr_o      (fixed_lfi_wr),
+      .lfi_row_o     (fixed_lfi_row),
+      .lfi_col_o     (fixed_lfi_col),
+      .lfi_span_o    (fixed_lfi_span),
+      .lfi_data_o    (fixed_lfi_data),
       .ctx_capture_i (ctx_capture),
-      .lb_ctx_wdata_o(lb_ctx_wdata),
+      .lb_ctx_wdata_o(fixed_lb_ctx_wdata),
       .lb_ctx_rdata_i(lb_ctx_rdata),
-      .txb_valid_o   (txb_valid),
+      .txb_valid_o   (fixed_txb_valid),
       .txb_ready_i   (txb_ready),
-      .txb_o         (txb),
+      .txb_o         (fixed_txb),
       .res_valid_i   (res_valid),
       .res_sse_i     (res_sse),
       .res_eob_i     (res_eob),
       .res_rate_i    (res_rate),
-      .restore_o     (restore),
-      .commit_o      (commit),
-      .cost_en_o     (md_prob_cost_en_o),
-      .cost_addr_o   (md_prob_cost_addr_o),
+      .restore_o     (fixed_restore),
+      .commit_o      (fixed_commit),
+      .cost_en_o     (fixed_cost_en),
+      .cost_addr_o   (fixed_cost_addr),
       .cost_i        (prob_md_cost_i)
   );
+
+  wv_md_srch u_srch (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .stop_i        (fctl_md_stop_i),
+      .sb_start_i    (sb_start && search),
+      .walk_done_o   (srch_walk_done),
+      .sb_col_i      (sb_col),
+      .sb_row_i      (sb_row),
+      .mi_cols_i     (mi_cols),
+      .mi_rows_i     (mi_rows),
+      .qindex_i      (qindex),
+      .lf_level_i    (lf_level),
+      .luma_w_i      (luma_w),
+      .luma_h_i      (luma_h),
+      .have_top_sb_i (have_top_sb),
+      .have_left_sb_i(have_left_sb),
+      .prune_en_i    (prune_en),
+      .guard_en_i    (guard_en),
+      .guard_limit_i (guard_limit),
+      .cand_bank_i   (cand_bank),
+      .cand_en_o     (srch_cand_en),
+      .cand_addr_o   (srch_cand_addr),
+      .cand_data_i   (ie_md_cand_data_i),
+      .item_wr_o     (srch_item_wr),
+      .item_addr_o   (srch_item_addr),
+      .item_data_o   (srch_item_data),
+      .lfi_wr_o      (srch_lfi_wr),
+      .lfi_row_o     (srch_lfi_row),
+      .lfi_col_o     (srch_lfi_col),
+      .lfi_span_w_o  (srch_lfi_span_w),
+      .lfi_span_h_o  (srch_lfi_span_h),
+      .lfi_data_o    (srch_lfi_data),
+      .ctx_capture_i (ctx_capture),
+      .lb_ctx_wdata_o(srch_lb_ctx_wdata),
+      .lb_ctx_rdata_i(lb_ctx_rdata),
+      .txb_valid_o   (srch_txb_valid),
+      .txb_ready_i   (txb_ready),
+      .txb_o         (srch_txb),
+      .res_valid_i   (res_valid),
+      .res_sse_i     (res_sse),
+      .res_eob_i     (res_eob),
+      .res_rate_i    (res_rate),
+      .commit_o      (srch_commit),
+      .copy_o        (copy),
+      .cost_en_o     (srch_cost_en),
+      .cost_addr_o   (srch_cost_addr),
+      .cost_i        (prob_md_cost_i)
+  );
+
+  // Mode select, fixed for the frame
+  assign walk_done           = search ? srch_walk_done : fixed_walk_done;
+  assign md_ie_cand_en_o     = search ? srch_cand_en : fixed_cand_en;
+  assign md_ie_cand_addr_o   = search ? srch_cand_addr : fixed_cand_addr;
+  assign item_wr             = search ? srch_item_wr : fixed_item_wr;
+  assign item_addr           = search ? srch_item_addr : fixed_item_addr;
+  assign item_data           = search ? srch_item_data : fixed_item_data;
+  assign lfi_wr              = search ? srch_lfi_wr : fixed_lfi_wr;
+  assign lfi_row             = search ? srch_lfi_row : fixed_lfi_row;
+  assign lfi_col             = search ? srch_lfi_col : fixed_lfi_col;
+  assign lfi_span_w          = search ? srch_lfi_span_w : fixed_lfi_span;
+  assign lfi_span_h          = search ? srch_lfi_span_h : fixed_lfi_span;
+  assign lfi_data            = search ? srch_lfi_data : fixed_lfi_data;
+  assign lb_ctx_wdata        = search ? srch_lb_ctx_wdata : fixed_lb_ctx_wdata;
+  assign txb_valid           = search ? srch_txb_valid : fixed_txb_valid;
+  assign txb                 = search ? srch_txb : fixed_txb;
+  assign restore             = !search && fixed_restore;
+  assign commit              = search ? srch_commit : fixed_commit;
+  assign md_prob_cost_en_o   = search ? srch_cost_en : fixed_cost_en;
+  assign md_prob_cost_addr_o = search ? srch_cost_addr : fixed_cost_addr;
 
   // ===========================================================================
   // Transform block engine
@@ -289,6 +405,7 @@ module wv_md
       .edge_h_i            (edge_h),
       .restore_i           (restore),
       .commit_i            (commit),
+      .copy_i              (search ? copy : '0),
       .bottom_y_o          (bottom_y),
       .bottom_u_o          (bottom_u),
       .bottom_v_o          (bottom_v),
@@ -442,7 +559,8 @@ module wv_md
       .lfi_wr_i           (lfi_wr),
       .lfi_row_i          (lfi_row),
       .lfi_col_i          (lfi_col),
-      .lfi_span_i         (lfi_span),
+      .lfi_span_w_i       (lfi_span_w),
+      .lfi_span_h_i       (lfi_span_h),
       .lfi_data_i         (lfi_data),
       .md_tok_bank_valid_o(md_tok_bank_valid_o),
       .md_tok_bank_o      (md_tok_bank_o),

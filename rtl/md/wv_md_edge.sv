@@ -18,6 +18,7 @@ module wv_md_edge
     // copies
     input  logic                              restore_i,
     input  logic                              commit_i,
+    input  wv_md_copy_t                       copy_i,
     // gather for the transform block being requested
     input  logic        [     PIX_W-1:0]      gather_x_i,
     input  logic        [     PIX_W-1:0]      gather_y_i,
@@ -54,6 +55,31 @@ module wv_md_edge
 
   assign bottom_o = com_above_q;
 
+  // Start and best copies of node levels 1 to 3, for the search. Level 0
+  // starts from the committed copy.
+  logic [LEVELS-1:1][ SIZE-1:0][      7:0]      start_above_q;
+  logic [LEVELS-1:1][ SIZE-1:0][      7:0]      start_left_q;
+  logic [LEVELS-1:1][CELLS-1:0][CELLS-1:0][7:0] start_cell_q;
+  logic [LEVELS-1:1][ SIZE-1:0][      7:0]      best_above_q;
+  logic [LEVELS-1:1][ SIZE-1:0][      7:0]      best_left_q;
+  logic [LEVELS-1:1][CELLS-1:0][CELLS-1:0][7:0] best_cell_q;
+  logic                                         copy_upper;
+
+  assign copy_upper = (copy_i.level != '0);
+
+  always_ff @(posedge clk_i) begin
+    if (copy_i.start_save && copy_upper) begin
+      start_above_q[copy_i.level] <= wrk_above_q;
+      start_left_q[copy_i.level]  <= wrk_left_q;
+      start_cell_q[copy_i.level]  <= wrk_cell_q;
+    end
+    if (copy_i.best_save && copy_upper) begin
+      best_above_q[copy_i.level] <= wrk_above_q;
+      best_left_q[copy_i.level]  <= wrk_left_q;
+      best_cell_q[copy_i.level]  <= wrk_cell_q;
+    end
+  end
+
   // ===========================================================================
   // Beat geometry
   // ===========================================================================
@@ -79,10 +105,18 @@ module wv_md_edge
   // Working copy
   // ===========================================================================
   always_ff @(posedge clk_i) begin
-    if (sb_start_i || restore_i) begin
+    if (sb_start_i || restore_i || (copy_i.start_load && !copy_upper)) begin
       wrk_above_q <= sb_start_i ? sb_above_i : com_above_q;
       wrk_left_q  <= com_left_q;
       wrk_cell_q  <= com_cell_q;
+    end else if (copy_i.start_load) begin
+      wrk_above_q <= start_above_q[copy_i.level];
+      wrk_left_q  <= start_left_q[copy_i.level];
+      wrk_cell_q  <= start_cell_q[copy_i.level];
+    end else if (copy_i.best_load && copy_upper) begin
+      wrk_above_q <= best_above_q[copy_i.level];
+      wrk_left_q  <= best_left_q[copy_i.level];
+      wrk_cell_q  <= best_cell_q[copy_i.level];
     end else if (rec_valid_i) begin
       for (int row = 0; row < SIZE; row++) begin
         if (7'(row) >= beat_row0 && 7'(row) < beat_row0 + 7'(rows_per_beat)) begin

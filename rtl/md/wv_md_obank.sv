@@ -31,7 +31,8 @@ module wv_md_obank
     input  logic                                 lfi_wr_i,
     input  logic        [             2:0]       lfi_row_i,
     input  logic        [             2:0]       lfi_col_i,
-    input  logic        [             3:0]       lfi_span_i,
+    input  logic        [             3:0]       lfi_span_w_i,
+    input  logic        [             3:0]       lfi_span_h_i,
     input  wv_lf_mi_t                            lfi_data_i,
     // tokenizer
     output logic                                 md_tok_bank_valid_o,
@@ -183,8 +184,8 @@ module wv_md_obank
     if (lfi_wr_i) begin
       for (int row = 0; row < 8; row++) begin
         for (int col = 0; col < 8; col++) begin
-          if (4'(row) >= 4'(lfi_row_i) && 4'(row) < 4'(lfi_row_i) + lfi_span_i
-              && 4'(col) >= 4'(lfi_col_i) && 4'(col) < 4'(lfi_col_i) + lfi_span_i) begin
+          if (4'(row) >= 4'(lfi_row_i) && 4'(row) < 4'(lfi_row_i) + lfi_span_h_i
+              && 4'(col) >= 4'(lfi_col_i) && 4'(col) < 4'(lfi_col_i) + lfi_span_w_i) begin
             lfi_q[prod_bank_q][row*8+col] <= lfi_data_i;
           end
         end

@@ -230,4 +230,239 @@ package wv_md_pkg;
     logic [7:0][3:0]  part;
   } wv_md_ctx_row_t;
 
+
+  // ===========================================================================
+  // Search
+  // ===========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */  // helpers read only some fields of a shape
+  localparam int unsigned UNITS_W = 20;  // guard units, allowances and counts
+  localparam int unsigned BLK_UNITS_W = 12;
+  localparam int unsigned COST_PART = 20192;  // + ctx * 4 + partition
+  localparam int unsigned COST_PART_EDGE = 20288;  // + ctx * 4 + 0 to 3
+  localparam int unsigned COST_SKIP = 20256;  // + skip_ctx * 2 + skip
+  localparam int unsigned C1_W = 34;
+  localparam int unsigned EST_W = 25;
+  localparam int unsigned LEVELS = 4;
+  localparam int unsigned DECISIONS = 85;
+
+  // A block of the search: origin in mi units inside the SB, and width and
+  // height as log2 of their 4-sample count (0 for 4 up to 4 for 64)
+  typedef struct packed {
+    logic [2:0] row;
+    logic [2:0] col;
+    logic [2:0] width_log;
+    logic [2:0] height_log;
+  } wv_md_shape_t;
+
+  // Copies of the search state for one node level
+  typedef struct packed {
+    logic       start_save;
+    logic       start_load;
+    logic       best_save;
+    logic       best_load;
+    logic [1:0] level;
+  } wv_md_copy_t;
+
+  function automatic wv_bsize_e shape_bsize(input wv_md_shape_t shape);
+    unique case ({shape.width_log, shape.height_log})
+      {3'd0, 3'd0}: return BLOCK_4X4;
+      {3'd0, 3'd1}: return BLOCK_4X8;
+      {3'd1, 3'd0}: return BLOCK_8X4;
+      {3'd1, 3'd1}: return BLOCK_8X8;
+      {3'd1, 3'd2}: return BLOCK_8X16;
+      {3'd2, 3'd1}: return BLOCK_16X8;
+      {3'd2, 3'd2}: return BLOCK_16X16;
+      {3'd2, 3'd3}: return BLOCK_16X32;
+      {3'd3, 3'd2}: return BLOCK_32X16;
+      {3'd3, 3'd3}: return BLOCK_32X32;
+      {3'd3, 3'd4}: return BLOCK_32X64;
+      {3'd4, 3'd3}: return BLOCK_64X32;
+      default:      return BLOCK_64X64;
+    endcase
+  endfunction
+
+  function automatic logic shape_sub8x8(input wv_md_shape_t shape);
+    return (shape.width_log == '0) || (shape.height_log == '0);
+  endfunction
+
+  // Luma area covered, at least 8x8
+  function automatic logic [2:0] area_log(input logic [2:0] side_log);
+    return (side_log == '0) ? 3'd1 : side_log;
+  endfunction
+
+  function automatic wv_tx_size_e shape_luma_tx(input wv_md_shape_t shape);
+    logic [2:0] short_log;
+    short_log = (shape.width_log < shape.height_log) ? shape.width_log : shape.height_log;
+    if (short_log == '0) begin
+      return TX_4X4;
+    end
+    return (short_log >= 3'd3) ? TX_32X32 : wv_tx_size_e'(short_log[1:0]);
+  endfunction
+
+  function automatic wv_tx_size_e shape_chroma_tx(input wv_md_shape_t shape);
+    logic [2:0] short_log;
+    short_log = (shape.width_log < shape.height_log) ? shape.width_log : shape.height_log;
+    if (short_log <= 3'd1) begin
+      return TX_4X4;
+    end
+    return (short_log >= 3'd4) ? TX_32X32 : wv_tx_size_e'(2'(short_log - 3'd1));
+  endfunction
+
+  // Transform blocks of a block: columns and rows of each plane, as log2
+  typedef struct packed {
+    logic luma_cols;
+    logic luma_rows;
+    logic chroma_cols;
+    logic chroma_rows;
+  } wv_md_txb_grid_t;
+
+  function automatic wv_md_txb_grid_t shape_grid(input wv_md_shape_t shape);
+    wv_md_txb_grid_t grid;
+    wv_tx_size_e     luma_tx;
+    wv_tx_size_e     chroma_tx;
+    luma_tx           = shape_luma_tx(shape);
+    chroma_tx         = shape_chroma_tx(shape);
+    grid.luma_cols    = area_log(shape.width_log) != 3'(luma_tx);
+    grid.luma_rows    = area_log(shape.height_log) != 3'(luma_tx);
+    grid.chroma_cols  = area_log(shape.width_log) != 3'(chroma_tx) + 3'd1;
+    grid.chroma_rows  = area_log(shape.height_log) != 3'(chroma_tx) + 3'd1;
+    return grid;
+  endfunction
+
+  // One transform block of a block by its index: luma in raster order,
+  // then U, then V. Position is inside the SB plane.
+  typedef struct packed {
+    logic        valid;
+    wv_plane_e   plane;
+    wv_tx_size_e tx_size;
+    logic [1:0]  sub;          // 4x4 position whose mode predicts it
+    logic        above_right;  // not in the right column of its block
+    logic [5:0]  x;
+    logic [5:0]  y;
+  } wv_md_txb_pos_t;
+
+  function automatic wv_md_txb_pos_t shape_txb(input wv_md_shape_t shape, input logic [2:0] index);
+    wv_md_txb_pos_t  pos;
+    wv_md_txb_grid_t grid;
+    logic [2:0]      luma_count;
+    logic [2:0]      chroma_count;
+    logic [1:0]      k;
+    logic            kx;
+    logic            ky;
+    grid         = shape_grid(shape);
+    luma_count   = 3'd1 << (2'(grid.luma_cols) + 2'(grid.luma_rows));
+    chroma_count = 3'd1 << (2'(grid.chroma_cols) + 2'(grid.chroma_rows));
+    pos          = '0;
+    if (index < luma_count) begin
+      k               = 2'(index);
+      pos.valid       = 1'b1;
+      pos.plane       = PLANE_Y;
+      pos.tx_size     = shape_luma_tx(shape);
+    end else begin
+      k               = 2'(index - luma_count);
+      pos.valid       = (index - luma_count) < (chroma_count << 1);
+      pos.plane       = ((index - luma_count) < chroma_count) ? PLANE_U : PLANE_V;
+      if (pos.plane == PLANE_V) begin
+        k = 2'(index - luma_count - chroma_count);
+      end
+      pos.tx_size = shape_chroma_tx(shape);
+    end
+    if (pos.plane == PLANE_Y) begin
+      kx = grid.luma_cols ? k[0] : 1'b0;
+      ky = grid.luma_cols ? k[1] : k[0];
+      if (!grid.luma_rows) begin
+        ky = 1'b0;
+      end
+      pos.x           = {shape.col, 3'b000} + (6'(kx) << (3'(pos.tx_size) + 3'd2));
+      pos.y           = {shape.row, 3'b000} + (6'(ky) << (3'(pos.tx_size) + 3'd2));
+      pos.sub         = {ky, kx};
+      pos.above_right = (pos.tx_size == TX_4X4) && grid.luma_cols && !kx;
+    end else begin
+      kx = grid.chroma_cols ? k[0] : 1'b0;
+      ky = grid.chroma_cols ? k[1] : k[0];
+      if (!grid.chroma_rows) begin
+        ky = 1'b0;
+      end
+      pos.x           = {1'b0, shape.col, 2'b00} + (6'(kx) << (3'(pos.tx_size) + 3'd2));
+      pos.y           = {1'b0, shape.row, 2'b00} + (6'(ky) << (3'(pos.tx_size) + 3'd2));
+      pos.sub         = 2'd0;
+      pos.above_right = (pos.tx_size == TX_4X4) && grid.chroma_cols && !kx;
+    end
+    return pos;
+  endfunction
+
+  // A transform block is coded when its first pixel lies inside the frame
+  function automatic logic txb_pos_inside(input wv_md_txb_pos_t pos, input logic [6:0] luma_w,
+                                      input logic [6:0] luma_h);
+    if (pos.plane == PLANE_Y) begin
+      return (7'(pos.x) < luma_w) && (7'(pos.y) < luma_h);
+    end
+    return (7'(pos.x) < (luma_w >> 1)) && (7'(pos.y) < (luma_h >> 1));
+  endfunction
+
+  function automatic logic [BLK_UNITS_W-1:0] txb_latency(input wv_tx_size_e tx);
+    unique case (tx)
+      TX_4X4:   return BLK_UNITS_W'(20);
+      TX_8X8:   return BLK_UNITS_W'(30);
+      TX_16X16: return BLK_UNITS_W'(85);
+      default:  return BLK_UNITS_W'(205);
+    endcase
+  endfunction
+
+  // Guard units of a block: two for the first tier, then the latency of
+  // every coded transform block
+  function automatic logic [BLK_UNITS_W-1:0] shape_units(input wv_md_shape_t shape,
+                                                         input logic [6:0] luma_w,
+                                                         input logic [6:0] luma_h);
+    logic [BLK_UNITS_W-1:0] units;
+    wv_md_txb_pos_t         pos;
+    units = BLK_UNITS_W'(2);
+    for (int index = 0; index < 8; index++) begin
+      pos = shape_txb(shape, 3'(index));
+      if (pos.valid && txb_pos_inside(pos, luma_w, luma_h)) begin
+        units = units + txb_latency(pos.tx_size);
+      end
+    end
+    return units;
+  endfunction
+
+  // Partition context value of a block side (64 gives 0 up to 4 giving F)
+  function automatic logic [3:0] side_part_value(input logic [2:0] side_log);
+    unique case (side_log)
+      3'd4:    return 4'h0;
+      3'd3:    return 4'h8;
+      3'd2:    return 4'hC;
+      3'd1:    return 4'hE;
+      default: return 4'hF;
+    endcase
+  endfunction
+
+  // Candidate entry of a block size (log2 of 4-sample count) at a 4x4 unit
+  function automatic logic [CAND_ADDR_W-1:0] cand_entry_addr(input logic chroma,
+                                                             input logic [2:0] size_log,
+                                                             input logic [3:0] x4,
+                                                             input logic [3:0] y4);
+    logic [CAND_ADDR_W-1:0] base;
+    logic [7:0]             index;
+    if (chroma) begin
+      unique case (size_log)
+        3'd4:    base = CAND_ADDR_W'(428);
+        3'd3:    base = CAND_ADDR_W'(424);
+        3'd2:    base = CAND_ADDR_W'(408);
+        default: base = CAND_ADDR_W'(344);
+      endcase
+    end else begin
+      unique case (size_log)
+        3'd4:    base = CAND_ADDR_W'(340);
+        3'd3:    base = CAND_ADDR_W'(336);
+        3'd2:    base = CAND_ADDR_W'(320);
+        3'd1:    base = CAND_ADDR_W'(256);
+        default: base = CAND_ADDR_W'(0);
+      endcase
+    end
+    index = (8'(y4 >> size_log) << (3'd4 - size_log)) | 8'(x4 >> size_log);
+    return base + CAND_ADDR_W'(index);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage : wv_md_pkg

@@ -46,6 +46,10 @@ module wv_md_seq
     output logic          [     MI_COL_W-1:0]      mi_cols_o,
     output logic          [     MI_ROW_W-1:0]      mi_rows_o,
     output logic          [              2:0]      fixed_level_o,
+    output logic                                   search_o,
+    output logic                                   prune_en_o,
+    output logic                                   guard_en_o,
+    output logic          [             15:0]      guard_limit_o,
     output logic          [     QINDEX_W-1:0]      qindex_o,
     output logic          [   LF_LEVEL_W-1:0]      lf_level_o,
     output logic          [              6:0]      luma_w_o,
@@ -87,6 +91,10 @@ module wv_md_seq
   logic             [       SB_COL_W:0]             sb_cols_q;
   logic             [       SB_ROW_W:0]             sb_rows_q;
   logic             [              2:0]             fixed_level_q;
+  logic                                             search_q;
+  logic                                             prune_en_q;
+  logic                                             guard_en_q;
+  logic             [             15:0]             guard_limit_q;
   logic             [     QINDEX_W-1:0]             qindex_q;
   logic             [   LF_LEVEL_W-1:0]             lf_level_q;
   logic             [MAX_TILE_COLS-1:0]             tile_start_hit;
@@ -102,6 +110,10 @@ module wv_md_seq
       tile_log2_q <= cfg_i.tile_cols_log2;
       qindex_q    <= cfg_i.seg_enable ? cfg_i.seg_qindex[0] : cfg_i.base_qindex;
       lf_level_q  <= cfg_i.lf_level;
+      search_q      <= (cfg_i.fixed_part == FIXED_PART_OFF);
+      prune_en_q    <= cfg_i.search_ctrl.prune_en;
+      guard_en_q    <= cfg_i.search_ctrl.guard_en;
+      guard_limit_q <= cfg_i.search_ctrl.guard_limit;
       unique case (cfg_i.fixed_part)
         FIXED_PART_64: fixed_level_q <= 3'd0;
         FIXED_PART_32: fixed_level_q <= 3'd1;
@@ -118,6 +130,10 @@ module wv_md_seq
   assign mi_cols_o     = mi_cols_q;
   assign mi_rows_o     = mi_rows_q;
   assign fixed_level_o = fixed_level_q;
+  assign search_o      = search_q;
+  assign prune_en_o    = prune_en_q;
+  assign guard_en_o    = guard_en_q;
+  assign guard_limit_o = guard_limit_q;
   assign qindex_o      = qindex_q;
   assign lf_level_o    = lf_level_q;
 

@@ -1,0 +1,648 @@
+// =============================================================================
+// wv_md_srch.sv : search and coding walks of the partition tree
+// =============================================================================
+
+module wv_md_srch
+  import wv_pkg::*;
+  import wv_quant_pkg::*;
+  import wv_md_pkg::*;
+(
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         stop_i,
+    // SB from the sequencer
+    input  logic                                         sb_start_i,
+    output logic                                         walk_done_o,
+    input  logic           [               SB_COL_W-1:0] sb_col_i,
+    input  logic           [               SB_ROW_W-1:0] sb_row_i,
+    input  logic           [               MI_COL_W-1:0] mi_cols_i,
+    input  logic           [               MI_ROW_W-1:0] mi_rows_i,
+    input  logic           [               QINDEX_W-1:0] qindex_i,
+    input  logic           [             LF_LEVEL_W-1:0] lf_level_i,
+    input  logic           [                        6:0] luma_w_i,
+    input  logic           [                        6:0] luma_h_i,
+    input  logic                                         have_top_sb_i,
+    input  logic                                         have_left_sb_i,
+    input  logic                                         prune_en_i,
+    input  logic                                         guard_en_i,
+    input  logic           [                       15:0] guard_limit_i,
+    // candidate bank
+    input  logic           [            CAND_BANK_W-1:0] cand_bank_i,
+    output logic                                         cand_en_o,
+    output logic           [CAND_BANK_W+CAND_ADDR_W-1:0] cand_addr_o,
+    input  logic           [                 CAND_W-1:0] cand_data_i,
+    // output bank
+    output logic                                         item_wr_o,
+    output logic           [            ITEM_ADDR_W-1:0] item_addr_o,
+    output logic           [                 ITEM_W-1:0] item_data_o,
+    output logic                                         lfi_wr_o,
+    output logic           [                        2:0] lfi_row_o,
+    output logic           [                        2:0] lfi_col_o,
+    output logic           [                        3:0] lfi_span_w_o,
+    output logic           [                        3:0] lfi_span_h_o,
+    output wv_lf_mi_t                                    lfi_data_o,
+    // context line buffer
+    input  logic                                         ctx_capture_i,
+    output wv_md_ctx_row_t                               lb_ctx_wdata_o,
+    input  wv_md_ctx_row_t                               lb_ctx_rdata_i,
+    // transform block engine
+    output logic                                         txb_valid_o,
+    input  logic                                         txb_ready_i,
+    output wv_md_txb_t                                   txb_o,
+    input  logic                                         res_valid_i,
+    input  logic           [                  SSE_W-1:0] res_sse_i,
+    input  logic           [                  EOB_W-1:0] res_eob_i,
+    input  logic           [              TQ_RATE_W-1:0] res_rate_i,
+    output logic                                         commit_o,
+    output wv_md_copy_t                                  copy_o,
+    // cost table
+    output logic                                         cost_en_o,
+    output logic           [            COST_ADDR_W-1:0] cost_addr_o,
+    input  logic           [                 COST_W-1:0] cost_i
+);
+
+  // ===========================================================================
+  // States
+  // ===========================================================================
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_NODE,
+    ST_SELECT,
+    ST_RESTORE,
+    ST_PART,
+    ST_PART_WAIT,
+    ST_PART_COST,
+    ST_BLOCK,
+    ST_BLOCK_WAIT,
+    ST_OPT_END,
+    ST_NODE_END,
+    ST_NEXT,
+    ST_CODE_START,
+    ST_COMMIT,
+    ST_END
+  } wv_md_srch_state_e;
+
+  wv_md_srch_state_e state_q;
+  logic              code_q;  // coding walk of the chosen tree
+
+  // ===========================================================================
+  // Multipliers of the frame
+  // ===========================================================================
+  // These settle within three cycles of a qindex change, long before the
+  // first decision of a frame.
+  logic [  QSTEP_W-1:0] dcq_q;
+  logic [2*QSTEP_W-1:0] dcq_square_q;
+  logic [ RDMULT_W-1:0] rdmult_q;
+  logic [          4:0] satd_lambda_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dcq_q         <= '0;
+      dcq_square_q  <= '0;
+      rdmult_q      <= '0;
+      satd_lambda_q <= '0;
+    end else begin
+      dcq_q         <= dc_q(qindex_i);
+      dcq_square_q  <= dcq_q * dcq_q;
+      rdmult_q      <= RDMULT_W'(((2 * QSTEP_W + 6)'(dcq_square_q) * (2 * QSTEP_W + 6)'(59)) >> 4);
+      satd_lambda_q <= 5'(((QSTEP_W + 4)'(dcq_q) * (QSTEP_W + 4)'(11)) >> 10) + 5'd2;
+    end
+  end
+
+  // ===========================================================================
+  // Node stack, one entry a level
+  // ===========================================================================
+  logic          [          2:0]                level_q;
+  logic          [          5:0]                z_q;  // Morton index of the node's first 8x8
+  logic          [          1:0]                block_idx_q;
+  logic          [   LEVELS-1:0][          1:0] step_q;
+  wv_partition_e [   LEVELS-1:0]                opt_q;
+  logic          [   LEVELS-1:0]                tried_q;
+  logic          [   LEVELS-1:0]                best_valid_q;
+  logic          [   LEVELS-1:0]                best_last_q;
+  wv_partition_e [   LEVELS-1:0]                best_opt_q;
+  logic          [   LEVELS-1:0][COST_J_W-1:0]  best_cost_q;
+  logic          [   LEVELS-1:0][COST_J_W-1:0]  cur_cost_q;
+  logic          [   LEVELS-1:0][ UNITS_W-1:0]  cur_units_q;
+  logic          [   LEVELS-1:0][COST_J_W-1:0]  none_cost_q;
+  logic          [   LEVELS-1:0][COST_J_W-1:0]  split_cost_q;
+  logic          [   LEVELS-1:0]                split_valid_q;
+  logic          [   LEVELS-1:0]                none_skip_q;
+  logic          [   LEVELS-1:0][ UNITS_W-1:0]  allow_q;
+  logic          [   LEVELS-1:0][ UNITS_W-1:0]  spent_q;
+  logic          [   LEVELS-1:0]                closed_q;
+  logic          [   LEVELS-1:0][ UNITS_W-1:0]  split_allow_q;
+  logic          [   LEVELS-1:0][ UNITS_W-1:0]  child_spent_q;
+  logic          [   LEVELS-1:0][          2:0] child_left_q;
+  wv_partition_e [DECISIONS-1:0]                decision_q;
+
+  // ===========================================================================
+  // Node geometry
+  // ===========================================================================
+  logic [        2:0] node_r;
+  logic [        2:0] node_c;
+  logic [        2:0] node_hbs;
+  logic [MI_ROW_W:0]  node_mi_row;
+  logic [MI_COL_W:0]  node_mi_col;
+  logic               node_inside;
+  logic               has_rows;
+  logic               has_cols;
+  logic [        6:0] node_area;
+  logic [        6:0] next_z;
+  logic [        1:0] level;
+  logic [        1:0] parent;
+  logic [        6:0] decision_index;
+
+  assign level       = level_q[1:0];
+  assign parent      = level - 2'd1;
+  assign node_r      = {z_q[5], z_q[3], z_q[1]};
+  assign node_c      = {z_q[4], z_q[2], z_q[0]};
+  assign node_hbs    = 3'(4'd4 >> level_q);
+  assign node_mi_row = (MI_ROW_W + 1)'({sb_row_i, 3'b000}) + (MI_ROW_W + 1)'(node_r);
+  assign node_mi_col = (MI_COL_W + 1)'({sb_col_i, 3'b000}) + (MI_COL_W + 1)'(node_c);
+  assign node_inside = (node_mi_row < (MI_ROW_W + 1)'(mi_rows_i)) && (node_mi_col < (MI_COL_W + 1)'(mi_cols_i));
+  assign has_rows    = (node_mi_row + (MI_ROW_W + 1)'(node_hbs)) < (MI_ROW_W + 1)'(mi_rows_i);
+  assign has_cols    = (node_mi_col + (MI_COL_W + 1)'(node_hbs)) < (MI_COL_W + 1)'(mi_cols_i);
+  assign node_area   = 7'd64 >> {level_q, 1'b0};
+  assign next_z      = 7'(z_q) + node_area;
+
+  always_comb begin
+    unique case (level)
+      2'd0:    decision_index = 7'd0;
+      2'd1:    decision_index = 7'd1 + 7'(z_q[5:4]);
+      2'd2:    decision_index = 7'd5 + 7'(z_q[5:2]);
+      default: decision_index = 7'd21 + 7'(z_q);
+    endcase
+  end
+
+  // ===========================================================================
+  // Options of the node
+  // ===========================================================================
+  wv_partition_e                   option;
+  logic                            legal;
+  logic                            leaf;
+  logic                            second;
+  logic          [  UNITS_W-1:0]   first_units;
+  logic          [  UNITS_W-1:0]   option_units;
+  wv_md_shape_t                    shape;
+  logic          [BLK_UNITS_W-1:0] block_units;
+
+  wv_md_node u_node (
+      .level_i       (level_q),
+      .node_r_i      (node_r),
+      .node_c_i      (node_c),
+      .has_rows_i    (has_rows),
+      .has_cols_i    (has_cols),
+      .luma_w_i      (luma_w_i),
+      .luma_h_i      (luma_h_i),
+      .step_i        (step_q[level]),
+      .code_i        (code_q),
+      .decided_i     (decision_q[decision_index]),
+      .option_o      (option),
+      .legal_o       (legal),
+      .leaf_o        (leaf),
+      .second_o      (second),
+      .first_units_o (first_units),
+      .option_units_o(option_units),
+      .run_option_i  (opt_q[level]),
+      .block_index_i (block_idx_q[0]),
+      .shape_o       (shape),
+      .shape_units_o (block_units)
+  );
+
+  // Pruning and guard at the option of the current step
+  logic                          full;
+  logic                          prune;
+  logic                          guard_open;
+  logic [COST_J_W+3:0]           none_scaled;
+  logic [COST_J_W+3:0]           split_scaled;
+  logic                          prune_end;
+  logic                          prune_skip;
+  logic                          guard_skip;
+  logic                          closed_end;
+  logic                          run_option;
+
+  assign full         = has_rows && has_cols;
+  assign prune        = prune_en_i && full && !closed_q[level] && !code_q;
+  assign guard_open   = guard_en_i && !closed_q[level] && !code_q;
+  assign none_scaled  = (COST_J_W + 4)'(none_cost_q[level]) << 4;
+  assign split_scaled = ((COST_J_W + 4)'(split_cost_q[level]) << 4) - ((COST_J_W + 4)'(split_cost_q[level]) << 1);
+  assign prune_end    = prune && (option != PARTITION_NONE) && none_skip_q[level];
+  assign prune_skip   = prune && (option == PARTITION_HORZ || option == PARTITION_VERT)
+                        && split_valid_q[level] && (none_scaled < split_scaled);
+  assign guard_skip   = guard_open && (step_q[level] != 2'd0) && leaf
+                        && (allow_q[level] < spent_q[level] + option_units);
+  assign closed_end   = closed_q[level] && (step_q[level] != 2'd0);
+  assign run_option   = legal && !prune_skip && !guard_skip;
+
+  // ===========================================================================
+  // Partition rate
+  // ===========================================================================
+  logic                   above_bit;
+  logic                   left_bit;
+  logic [            3:0] part_ctx;
+  wv_part_code_e          part_code;
+  logic [COST_ADDR_W-1:0] part_addr;
+  logic [            1:0] part_wait_q;
+  logic [     COST_W-1:0] part_rate_q;
+  logic [COST_J_W-1:0]        part_product;
+
+  assign part_ctx = {level, left_bit, above_bit};
+
+  always_comb begin
+    unique case ({has_rows, has_cols})
+      2'b11:   part_code = PART_CODE_FULL;
+      2'b01:   part_code = PART_CODE_HORZ;
+      2'b10:   part_code = PART_CODE_VERT;
+      default: part_code = PART_CODE_NONE;
+    endcase
+    unique case (part_code)
+      PART_CODE_FULL: part_addr = COST_ADDR_W'(COST_PART) + COST_ADDR_W'({part_ctx, opt_q[level]});
+      PART_CODE_HORZ:
+      part_addr = COST_ADDR_W'(COST_PART_EDGE) + COST_ADDR_W'({part_ctx, 1'b0, opt_q[level] == PARTITION_SPLIT});
+      default:
+      part_addr = COST_ADDR_W'(COST_PART_EDGE) + COST_ADDR_W'({part_ctx, 1'b1, opt_q[level] == PARTITION_SPLIT});
+    endcase
+  end
+
+  assign part_product = COST_J_W'(part_rate_q) * COST_J_W'(rdmult_q);
+
+  // ===========================================================================
+  // Block engine and contexts
+  // ===========================================================================
+  logic                   blk_start;
+  logic                   blk_done;
+  logic [   COST_J_W-1:0] blk_cost;
+  logic                   blk_skip;
+  logic                   blk_cost_en;
+  logic [COST_ADDR_W-1:0] blk_cost_addr;
+  logic [            1:0] skip_ctx;
+  logic [       1:0][3:0] above_mode;
+  logic [       1:0][3:0] left_mode;
+  logic [            1:0] nz_ctx;
+  logic                   block_end;
+  logic [       3:1][3:0] ymode;
+  wv_plane_e              nz_plane;
+  logic [            3:0] nz_x4;
+  logic [            3:0] nz_y4;
+  logic [            3:0] nz_n4;
+  logic                   nz_write;
+  logic                   nz_value;
+  logic                   part_wr;
+  logic                   end_wr;
+
+  assign blk_start = (state_q == ST_BLOCK);
+  assign part_wr   = code_q && (state_q == ST_PART);
+  assign end_wr    = (state_q == ST_END);
+
+  wv_md_blk u_blk (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (stop_i),
+      .start_i         (blk_start),
+      .shape_i         (shape),
+      .final_i         (code_q),
+      .done_o          (blk_done),
+      .cost_o          (blk_cost),
+      .skip_o          (blk_skip),
+      .luma_w_i        (luma_w_i),
+      .luma_h_i        (luma_h_i),
+      .qindex_i        (qindex_i),
+      .rdmult_i        (rdmult_q),
+      .satd_lambda_i   (satd_lambda_q),
+      .lf_level_i      (lf_level_i),
+      .cand_bank_i     (cand_bank_i),
+      .cand_en_o       (cand_en_o),
+      .cand_addr_o     (cand_addr_o),
+      .cand_data_i     (cand_data_i),
+      .cost_en_o       (blk_cost_en),
+      .cost_addr_o     (blk_cost_addr),
+      .cost_i          (cost_i),
+      .skip_ctx_i      (skip_ctx),
+      .above_mode_i    (above_mode),
+      .left_mode_i     (left_mode),
+      .nz_ctx_i        (nz_ctx),
+      .block_end_o     (block_end),
+      .ymode_o         (ymode),
+      .nz_plane_o      (nz_plane),
+      .nz_x4_o         (nz_x4),
+      .nz_y4_o         (nz_y4),
+      .nz_n4_o         (nz_n4),
+      .nz_write_o      (nz_write),
+      .nz_value_o      (nz_value),
+      .txb_valid_o     (txb_valid_o),
+      .txb_ready_i     (txb_ready_i),
+      .txb_o           (txb_o),
+      .res_valid_i     (res_valid_i),
+      .res_sse_i       (res_sse_i),
+      .res_eob_i       (res_eob_i),
+      .res_rate_i      (res_rate_i),
+      .sb_start_i      (sb_start_i),
+      .part_wr_i       (part_wr),
+      .part_level_i    (level),
+      .part_partition_i(opt_q[level]),
+      .part_has_rows_i (has_rows),
+      .part_has_cols_i (has_cols),
+      .part_above_bit_i(above_bit),
+      .part_left_bit_i (left_bit),
+      .part_r_i        (node_r),
+      .part_c_i        (node_c),
+      .end_wr_i        (end_wr),
+      .item_wr_o       (item_wr_o),
+      .item_addr_o     (item_addr_o),
+      .item_data_o     (item_data_o),
+      .lfi_wr_o        (lfi_wr_o),
+      .lfi_row_o       (lfi_row_o),
+      .lfi_col_o       (lfi_col_o),
+      .lfi_span_w_o    (lfi_span_w_o),
+      .lfi_span_h_o    (lfi_span_h_o),
+      .lfi_data_o      (lfi_data_o)
+  );
+
+  assign cost_en_o   = blk_cost_en || ((state_q == ST_PART) && (part_code != PART_CODE_NONE));
+  assign cost_addr_o = blk_cost_en ? blk_cost_addr : part_addr;
+
+  wv_md_sctx u_sctx (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .capture_i     (ctx_capture_i),
+      .row_i         (lb_ctx_rdata_i),
+      .load_i        (sb_start_i),
+      .have_top_sb_i (have_top_sb_i),
+      .have_left_sb_i(have_left_sb_i),
+      .row_o         (lb_ctx_wdata_o),
+      .copy_i        (copy_o),
+      .node_r_i      (node_r),
+      .node_c_i      (node_c),
+      .level_i       (level),
+      .above_bit_o   (above_bit),
+      .left_bit_o    (left_bit),
+      .shape_i       (shape),
+      .block_end_i   (block_end),
+      .skip_i        (blk_skip),
+      .ymode_i       (ymode),
+      .skip_ctx_o    (skip_ctx),
+      .above_mode_o  (above_mode),
+      .left_mode_o   (left_mode),
+      .plane_i       (nz_plane),
+      .x4_i          (nz_x4),
+      .y4_i          (nz_y4),
+      .n4_i          (nz_n4),
+      .luma_w_i      (luma_w_i),
+      .luma_h_i      (luma_h_i),
+      .nz_ctx_o      (nz_ctx),
+      .nz_write_i    (nz_write),
+      .nz_value_i    (nz_value)
+  );
+
+  // ===========================================================================
+  // Copies of edges and contexts
+  // ===========================================================================
+  // Level 0 starts from the SB's committed edges and needs no best copy,
+  // because the coding walk restores the SB's start.
+  logic node_better;
+
+  assign node_better = !best_valid_q[level] || (cur_cost_q[level] < best_cost_q[level])
+                       || ((cur_cost_q[level] == best_cost_q[level]) && (opt_q[level] < best_opt_q[level]));
+
+  always_comb begin
+    copy_o            = '0;
+    copy_o.level      = level;
+    copy_o.start_save = (state_q == ST_NODE) && node_inside && !code_q;
+    copy_o.start_load = (state_q == ST_RESTORE) || (state_q == ST_CODE_START);
+    copy_o.best_save  = (state_q == ST_OPT_END) && !code_q && node_better;
+    copy_o.best_load  = (state_q == ST_NODE_END) && !code_q && !best_last_q[level];
+    if (state_q == ST_CODE_START) begin
+      copy_o.level = 2'd0;
+    end
+  end
+
+  assign commit_o    = (state_q == ST_COMMIT);
+  assign walk_done_o = (state_q == ST_END);
+
+  // ===========================================================================
+  // Walk
+  // ===========================================================================
+  // Allowance of the child entered with m visited children left
+  logic [UNITS_W-1:0] child_base;
+  logic [UNITS_W+4:0] child_scaled;
+  logic [UNITS_W-1:0] child_allow;
+  logic [        2:0] visited;
+
+  assign child_base = (split_allow_q[parent] > child_spent_q[parent])
+                      ? split_allow_q[parent] - child_spent_q[parent] : '0;
+  always_comb begin
+    unique case (child_left_q[parent])
+      3'd4:    child_scaled = (UNITS_W + 5)'(child_base) << 2;
+      3'd3:    child_scaled = ((UNITS_W + 5)'(child_base) << 2) + (UNITS_W + 5)'(child_base);
+      3'd2:    child_scaled = (UNITS_W + 5)'(child_base) << 3;
+      default: child_scaled = (UNITS_W + 5)'(child_base) << 4;
+    endcase
+  end
+  assign child_allow = UNITS_W'(child_scaled >> 4);
+  assign visited     = 3'(1 + has_rows) * 3'(1 + has_cols);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= ST_IDLE;
+      code_q        <= 1'b0;
+      level_q       <= '0;
+      z_q           <= '0;
+      block_idx_q   <= '0;
+      step_q        <= '0;
+      opt_q         <= '{default: PARTITION_NONE};
+      tried_q       <= '0;
+      best_valid_q  <= '0;
+      best_last_q   <= '0;
+      best_opt_q    <= '{default: PARTITION_NONE};
+      best_cost_q   <= '0;
+      cur_cost_q    <= '0;
+      cur_units_q   <= '0;
+      none_cost_q   <= '0;
+      split_cost_q  <= '0;
+      split_valid_q <= '0;
+      none_skip_q   <= '0;
+      allow_q       <= '0;
+      spent_q       <= '0;
+      closed_q      <= '0;
+      split_allow_q <= '0;
+      child_spent_q <= '0;
+      child_left_q  <= '0;
+      decision_q    <= '{default: PARTITION_SPLIT};
+      part_wait_q   <= '0;
+      part_rate_q   <= '0;
+    end else if (stop_i) begin
+      state_q <= ST_IDLE;
+    end else begin
+      unique case (state_q)
+        ST_IDLE: begin
+          if (sb_start_i) begin
+            code_q     <= 1'b0;
+            level_q    <= '0;
+            z_q        <= '0;
+            allow_q[0] <= UNITS_W'(guard_limit_i);
+            closed_q   <= '0;
+            state_q    <= ST_NODE;
+          end
+        end
+
+        // A node outside the frame is passed over. The allowance of a node
+        // below 64x64 is set here from its parent's SPLIT.
+        ST_NODE: begin
+          if (!node_inside) begin
+            state_q <= ST_NEXT;
+          end else begin
+            step_q[level]        <= '0;
+            tried_q[level]       <= 1'b0;
+            best_valid_q[level]  <= 1'b0;
+            best_last_q[level]   <= 1'b0;
+            split_valid_q[level] <= 1'b0;
+            none_skip_q[level]   <= 1'b0;
+            spent_q[level]       <= '0;
+            if (level != 2'd0) begin
+              allow_q[level]        <= child_allow;
+              closed_q[level]       <= closed_q[parent]
+                                       || (guard_en_i && !code_q && (child_allow < first_units));
+              child_left_q[parent]  <= child_left_q[parent] - 3'd1;
+            end else begin
+              closed_q[0] <= guard_en_i && !code_q && (allow_q[0] < first_units);
+            end
+            state_q <= ST_SELECT;
+          end
+        end
+
+        ST_SELECT: begin
+          if (closed_end || prune_end || (code_q && step_q[level] != 2'd0)) begin
+            state_q <= ST_NODE_END;
+          end else if (run_option) begin
+            opt_q[level]       <= option;
+            cur_units_q[level] <= '0;
+            block_idx_q        <= '0;
+            state_q            <= tried_q[level] ? ST_RESTORE : ST_PART;
+          end else begin
+            step_q[level] <= step_q[level] + 2'd1;
+            if (step_q[level] == 2'd3) begin
+              state_q <= ST_NODE_END;
+            end
+          end
+        end
+
+        ST_RESTORE: state_q <= ST_PART;
+
+        // The coding walk writes the partition item here
+        ST_PART: begin
+          part_wait_q <= '0;
+          state_q     <= ST_PART_WAIT;
+        end
+
+        ST_PART_WAIT: begin
+          part_wait_q <= part_wait_q + 2'd1;
+          if (part_wait_q == 2'd1) begin
+            part_rate_q <= (part_code == PART_CODE_NONE) ? '0 : cost_i;
+            state_q     <= ST_PART_COST;
+          end
+        end
+
+        ST_PART_COST: begin
+          cur_cost_q[level] <= (part_product + COST_J_W'(128)) >> 8;
+          if (leaf) begin
+            state_q <= ST_BLOCK;
+          end else begin
+            split_allow_q[level] <= (allow_q[level] > spent_q[level]) ? allow_q[level] - spent_q[level] : '0;
+            child_spent_q[level] <= '0;
+            child_left_q[level]  <= visited;
+            level_q              <= level_q + 3'd1;
+            state_q              <= ST_NODE;
+          end
+        end
+
+        ST_BLOCK: state_q <= ST_BLOCK_WAIT;
+
+        ST_BLOCK_WAIT: begin
+          if (blk_done) begin
+            cur_cost_q[level]  <= cur_cost_q[level] + blk_cost;
+            cur_units_q[level] <= cur_units_q[level] + UNITS_W'(block_units);
+            if (opt_q[level] == PARTITION_NONE) begin
+              none_skip_q[level] <= blk_skip;
+            end
+            if (second && block_idx_q == '0) begin
+              block_idx_q <= 2'd1;
+              state_q     <= ST_BLOCK;
+            end else begin
+              state_q <= ST_OPT_END;
+            end
+          end
+        end
+
+        // Least cost, a tie to the earlier of NONE, HORZ, VERT, SPLIT
+        ST_OPT_END: begin
+          tried_q[level] <= 1'b1;
+          spent_q[level] <= spent_q[level] + cur_units_q[level];
+          if (opt_q[level] == PARTITION_NONE) begin
+            none_cost_q[level] <= cur_cost_q[level];
+          end
+          if (opt_q[level] == PARTITION_SPLIT) begin
+            split_cost_q[level]  <= cur_cost_q[level];
+            split_valid_q[level] <= 1'b1;
+          end
+          best_last_q[level] <= node_better;
+          if (node_better) begin
+            best_valid_q[level] <= 1'b1;
+            best_cost_q[level]  <= cur_cost_q[level];
+            best_opt_q[level]   <= opt_q[level];
+          end
+          if (code_q) begin
+            state_q <= ST_NODE_END;
+          end else begin
+            if (step_q[level] == 2'd3) begin
+              state_q <= ST_NODE_END;
+            end else begin
+              step_q[level] <= step_q[level] + 2'd1;
+              state_q       <= ST_SELECT;
+            end
+          end
+        end
+
+        // The winner's state is loaded here unless it was the last tried
+        ST_NODE_END: begin
+          if (!code_q) begin
+            decision_q[decision_index] <= best_opt_q[level];
+          end
+          if (level == 2'd0) begin
+            state_q <= code_q ? ST_COMMIT : ST_CODE_START;
+          end else begin
+            cur_cost_q[parent]    <= cur_cost_q[parent] + best_cost_q[level];
+            cur_units_q[parent]   <= cur_units_q[parent] + spent_q[level];
+            child_spent_q[parent] <= child_spent_q[parent] + spent_q[level];
+            state_q               <= ST_NEXT;
+          end
+        end
+
+        // Next sibling, or the end of the parent's SPLIT
+        ST_NEXT: begin
+          if ((next_z & ((7'd64 >> {level - 2'd1, 1'b0}) - 7'd1)) == '0) begin
+            level_q <= level_q - 3'd1;
+            z_q     <= 6'(next_z - (7'd64 >> {level - 2'd1, 1'b0}));
+            state_q <= ST_OPT_END;
+          end else begin
+            z_q     <= 6'(next_z);
+            state_q <= ST_NODE;
+          end
+        end
+
+        ST_CODE_START: begin
+          code_q  <= 1'b1;
+          state_q <= ST_NODE;
+        end
+
+        ST_COMMIT: state_q <= ST_END;
+
+        // The SB's end item is written here
+        ST_END: state_q <= ST_IDLE;
+
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+endmodule : wv_md_srch
