@@ -39,6 +39,7 @@ wv_md_srch        search and coding walks, node stack and decisions
 wv_md_node        option order, pruning and guard of the current node
 wv_md_blk         one block of the search: both tiers, rates and cost
 wv_md_tier        first-tier ranking of a merged candidate list
+wv_md_chain       transform block chains of a block, one per plane
 wv_md_sctx        search contexts with their per-level copies
 wv_md_item        item words
 wv_md_cmd         transform block commands of the current block
@@ -71,11 +72,18 @@ The node position is a Morton index of its first 8x8 unit, so the next
 node after a finished one follows from the index and the level.
 
 Options are evaluated one after the other in the order of section 7.1.
-Each block of a leaf option goes through wv_md_blk, which ranks the first
-tier (section 5) and then runs the luma and chroma winners through the
-predictor and wv_tq with one transform block in flight, so every
-transform block sees the reconstruction and nonzero flags of the one
-before it. The block returns its J, its units and its skip flag. A SPLIT
+Each block of a leaf option goes through wv_md_blk. It reads every
+candidate entry of the block and both skip rates in its first cycles,
+ranks the first tier (section 5) one coded position at a time, and hands
+each winner to wv_md_chain as soon as it is known. Each plane is a chain
+of its own there, because a transform block predicts from its own plane
+and reads only its own plane's nonzero flags. A plane issues its next
+transform block once its previous result is back, so up to three are in
+flight, and luma starts while the first tier still ranks the later
+positions of a sub-8x8 block and the chroma list. The coding walk issues
+in item order (luma, then U, then V), because results return in issue
+order. The block returns its J and its skip flag, and the walker charges
+its units. A SPLIT
 above 8x8 pushes its first visited child, and a finished child adds its
 cost and units to the parent's option before the next child is entered.
 

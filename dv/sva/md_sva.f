@@ -3,3 +3,5 @@ dv/sva/wv_md_ctrl_chk.sv
 dv/sva/wv_md_rd_chk.sv
 dv/sva/wv_md_txb_chk.sv
 dv/sva/wv_md_obank_chk.sv
+dv/sva/wv_md_srch_chk.sv
+dv/sva/wv_md_chain_chk.sv

@@ -17,6 +17,7 @@ rtl/md/wv_md_seq.sv
 rtl/md/wv_md_ctrl.sv
 rtl/md/wv_md_sctx.sv
 rtl/md/wv_md_tier.sv
+rtl/md/wv_md_chain.sv
 rtl/md/wv_md_blk.sv
 rtl/md/wv_md_node.sv
 rtl/md/wv_md_srch.sv

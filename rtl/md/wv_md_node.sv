@@ -7,28 +7,28 @@ module wv_md_node
   import wv_md_pkg::*;
 (
     // node
-    input  logic          [                2:0] level_i,
-    input  logic          [                2:0] node_r_i,
-    input  logic          [                2:0] node_c_i,
-    input  logic                                has_rows_i,
-    input  logic                                has_cols_i,
-    input  logic          [                6:0] luma_w_i,
-    input  logic          [                6:0] luma_h_i,
+    input  logic          [            2:0] level_i,
+    input  logic          [            2:0] node_r_i,
+    input  logic          [            2:0] node_c_i,
+    input  logic                            has_rows_i,
+    input  logic                            has_cols_i,
+    input  logic          [            6:0] luma_w_i,
+    input  logic          [            6:0] luma_h_i,
     // option at a step of the order
-    input  logic          [                1:0] step_i,
-    input  logic                                code_i,
-    input  wv_partition_e                       decided_i,
-    output wv_partition_e                       option_o,
-    output logic                                legal_o,
-    output logic                                leaf_o,
-    output logic                                second_o,
-    output logic          [        UNITS_W-1:0] first_units_o,
-    output logic          [        UNITS_W-1:0] option_units_o,
+    input  logic          [            1:0] step_i,
+    input  logic                            code_i,
+    input  wv_partition_e                   decided_i,
+    output wv_partition_e                   option_o,
+    output logic                            legal_o,
+    output logic                            leaf_o,
+    output logic                            second_o,
+    output logic          [    UNITS_W-1:0] first_units_o,
+    output logic          [    UNITS_W-1:0] option_units_o,
     // blocks of the option in progress
-    input  wv_partition_e                       run_option_i,
-    input  logic                                block_index_i,
-    output wv_md_shape_t                        shape_o,
-    output logic          [    BLK_UNITS_W-1:0] shape_units_o
+    input  wv_partition_e                   run_option_i,
+    input  logic                            block_index_i,
+    output wv_md_shape_t                    shape_o,
+    output logic          [BLK_UNITS_W-1:0] shape_units_o
 );
 
   logic          full;
@@ -81,8 +81,8 @@ module wv_md_node
                                                 input logic [2:0] c, input wv_partition_e option,
                                                 input logic index);
     wv_md_shape_t shape;
-    logic [2:0]   side;
-    logic [2:0]   half;
+    logic [2:0] side;
+    logic [2:0] half;
     side             = 3'd4 - level;
     half             = 3'(4'd4 >> level);
     shape.row        = r;
@@ -116,23 +116,26 @@ module wv_md_node
       input logic [2:0] level, input logic [2:0] r, input logic [2:0] c,
       input wv_partition_e option, input logic has_rows, input logic has_cols,
       input logic [6:0] luma_w, input logic [6:0] luma_h);
-    logic [UNITS_W-1:0] units;
-    units = '0;
+    logic [UNITS_W-1:0] total;
+    total = '0;
     if (option_leaf(level, option)) begin
-      units = UNITS_W'(shape_units(option_shape(level, r, c, option, 1'b0), luma_w, luma_h));
+      total = UNITS_W'(shape_units(option_shape(level, r, c, option, 1'b0), luma_w, luma_h));
       if (option_second(level, option, has_rows, has_cols)) begin
-        units = units + UNITS_W'(shape_units(option_shape(level, r, c, option, 1'b1), luma_w, luma_h));
+        total = total +
+            UNITS_W'(shape_units(option_shape(level, r, c, option, 1'b1), luma_w, luma_h));
       end
     end
-    return units;
+    return total;
   endfunction
 
-  assign leaf_o        = option_leaf(level_i, option_o);
-  assign second_o      = option_second(level_i, run_option_i, has_rows_i, has_cols_i);
-  assign first_units_o = option_units(level_i, node_r_i, node_c_i, first, has_rows_i, has_cols_i,
-                                      luma_w_i, luma_h_i);
-  assign option_units_o = option_units(level_i, node_r_i, node_c_i, option_o, has_rows_i,
-                                       has_cols_i, luma_w_i, luma_h_i);
+  assign leaf_o = option_leaf(level_i, option_o);
+  assign second_o = option_second(level_i, run_option_i, has_rows_i, has_cols_i);
+  assign first_units_o = option_units(
+      level_i, node_r_i, node_c_i, first, has_rows_i, has_cols_i, luma_w_i, luma_h_i
+  );
+  assign option_units_o = option_units(
+      level_i, node_r_i, node_c_i, option_o, has_rows_i, has_cols_i, luma_w_i, luma_h_i
+  );
   assign shape_o = option_shape(level_i, node_r_i, node_c_i, run_option_i, block_index_i);
   assign shape_units_o = shape_units(shape_o, luma_w_i, luma_h_i);
 

@@ -264,20 +264,22 @@ package wv_md_pkg;
   } wv_md_copy_t;
 
   function automatic wv_bsize_e shape_bsize(input wv_md_shape_t shape);
-    unique case ({shape.width_log, shape.height_log})
-      {3'd0, 3'd0}: return BLOCK_4X4;
-      {3'd0, 3'd1}: return BLOCK_4X8;
-      {3'd1, 3'd0}: return BLOCK_8X4;
-      {3'd1, 3'd1}: return BLOCK_8X8;
-      {3'd1, 3'd2}: return BLOCK_8X16;
-      {3'd2, 3'd1}: return BLOCK_16X8;
-      {3'd2, 3'd2}: return BLOCK_16X16;
-      {3'd2, 3'd3}: return BLOCK_16X32;
-      {3'd3, 3'd2}: return BLOCK_32X16;
-      {3'd3, 3'd3}: return BLOCK_32X32;
-      {3'd3, 3'd4}: return BLOCK_32X64;
-      {3'd4, 3'd3}: return BLOCK_64X32;
-      default:      return BLOCK_64X64;
+    unique case ({
+      shape.width_log, shape.height_log
+    })
+      {3'd0, 3'd0} : return BLOCK_4X4;
+      {3'd0, 3'd1} : return BLOCK_4X8;
+      {3'd1, 3'd0} : return BLOCK_8X4;
+      {3'd1, 3'd1} : return BLOCK_8X8;
+      {3'd1, 3'd2} : return BLOCK_8X16;
+      {3'd2, 3'd1} : return BLOCK_16X8;
+      {3'd2, 3'd2} : return BLOCK_16X16;
+      {3'd2, 3'd3} : return BLOCK_16X32;
+      {3'd3, 3'd2} : return BLOCK_32X16;
+      {3'd3, 3'd3} : return BLOCK_32X32;
+      {3'd3, 3'd4} : return BLOCK_32X64;
+      {3'd4, 3'd3} : return BLOCK_64X32;
+      default:       return BLOCK_64X64;
     endcase
   endfunction
 
@@ -320,12 +322,12 @@ package wv_md_pkg;
     wv_md_txb_grid_t grid;
     wv_tx_size_e     luma_tx;
     wv_tx_size_e     chroma_tx;
-    luma_tx           = shape_luma_tx(shape);
-    chroma_tx         = shape_chroma_tx(shape);
-    grid.luma_cols    = area_log(shape.width_log) != 3'(luma_tx);
-    grid.luma_rows    = area_log(shape.height_log) != 3'(luma_tx);
-    grid.chroma_cols  = area_log(shape.width_log) != 3'(chroma_tx) + 3'd1;
-    grid.chroma_rows  = area_log(shape.height_log) != 3'(chroma_tx) + 3'd1;
+    luma_tx          = shape_luma_tx(shape);
+    chroma_tx        = shape_chroma_tx(shape);
+    grid.luma_cols   = area_log(shape.width_log) != 3'(luma_tx);
+    grid.luma_rows   = area_log(shape.height_log) != 3'(luma_tx);
+    grid.chroma_cols = area_log(shape.width_log) != 3'(chroma_tx) + 3'd1;
+    grid.chroma_rows = area_log(shape.height_log) != 3'(chroma_tx) + 3'd1;
     return grid;
   endfunction
 
@@ -342,26 +344,26 @@ package wv_md_pkg;
   } wv_md_txb_pos_t;
 
   function automatic wv_md_txb_pos_t shape_txb(input wv_md_shape_t shape, input logic [2:0] index);
-    wv_md_txb_pos_t  pos;
-    wv_md_txb_grid_t grid;
-    logic [2:0]      luma_count;
-    logic [2:0]      chroma_count;
-    logic [1:0]      k;
-    logic            kx;
-    logic            ky;
+    wv_md_txb_pos_t        pos;
+    wv_md_txb_grid_t       grid;
+    logic            [2:0] luma_count;
+    logic            [2:0] chroma_count;
+    logic            [1:0] k;
+    logic                  kx;
+    logic                  ky;
     grid         = shape_grid(shape);
     luma_count   = 3'd1 << (2'(grid.luma_cols) + 2'(grid.luma_rows));
     chroma_count = 3'd1 << (2'(grid.chroma_cols) + 2'(grid.chroma_rows));
     pos          = '0;
     if (index < luma_count) begin
-      k               = 2'(index);
-      pos.valid       = 1'b1;
-      pos.plane       = PLANE_Y;
-      pos.tx_size     = shape_luma_tx(shape);
+      k           = 2'(index);
+      pos.valid   = 1'b1;
+      pos.plane   = PLANE_Y;
+      pos.tx_size = shape_luma_tx(shape);
     end else begin
-      k               = 2'(index - luma_count);
-      pos.valid       = (index - luma_count) < (chroma_count << 1);
-      pos.plane       = ((index - luma_count) < chroma_count) ? PLANE_U : PLANE_V;
+      k         = 2'(index - luma_count);
+      pos.valid = (index - luma_count) < (chroma_count << 1);
+      pos.plane = ((index - luma_count) < chroma_count) ? PLANE_U : PLANE_V;
       if (pos.plane == PLANE_V) begin
         k = 2'(index - luma_count - chroma_count);
       end
@@ -393,7 +395,7 @@ package wv_md_pkg;
 
   // A transform block is coded when its first pixel lies inside the frame
   function automatic logic txb_pos_inside(input wv_md_txb_pos_t pos, input logic [6:0] luma_w,
-                                      input logic [6:0] luma_h);
+                                          input logic [6:0] luma_h);
     if (pos.plane == PLANE_Y) begin
       return (7'(pos.x) < luma_w) && (7'(pos.y) < luma_h);
     end
@@ -411,19 +413,18 @@ package wv_md_pkg;
 
   // Guard units of a block: two for the first tier, then the latency of
   // every coded transform block
-  function automatic logic [BLK_UNITS_W-1:0] shape_units(input wv_md_shape_t shape,
-                                                         input logic [6:0] luma_w,
-                                                         input logic [6:0] luma_h);
-    logic [BLK_UNITS_W-1:0] units;
-    wv_md_txb_pos_t         pos;
-    units = BLK_UNITS_W'(2);
+  function automatic logic [BLK_UNITS_W-1:0] shape_units(
+      input wv_md_shape_t shape, input logic [6:0] luma_w, input logic [6:0] luma_h);
+    logic           [BLK_UNITS_W-1:0] total;
+    wv_md_txb_pos_t                   pos;
+    total = BLK_UNITS_W'(2);
     for (int index = 0; index < 8; index++) begin
       pos = shape_txb(shape, 3'(index));
       if (pos.valid && txb_pos_inside(pos, luma_w, luma_h)) begin
-        units = units + txb_latency(pos.tx_size);
+        total = total + txb_latency(pos.tx_size);
       end
     end
-    return units;
+    return total;
   endfunction
 
   // Partition context value of a block side (64 gives 0 up to 4 giving F)
@@ -438,12 +439,10 @@ package wv_md_pkg;
   endfunction
 
   // Candidate entry of a block size (log2 of 4-sample count) at a 4x4 unit
-  function automatic logic [CAND_ADDR_W-1:0] cand_entry_addr(input logic chroma,
-                                                             input logic [2:0] size_log,
-                                                             input logic [3:0] x4,
-                                                             input logic [3:0] y4);
+  function automatic logic [CAND_ADDR_W-1:0] cand_entry_addr(
+      input logic chroma, input logic [2:0] size_log, input logic [3:0] x4, input logic [3:0] y4);
     logic [CAND_ADDR_W-1:0] base;
-    logic [7:0]             index;
+    logic [            7:0] index;
     if (chroma) begin
       unique case (size_log)
         3'd4:    base = CAND_ADDR_W'(428);

@@ -6,41 +6,46 @@ module wv_md_sctx
   import wv_pkg::*;
   import wv_md_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
     // line buffer row
-    input  logic                         capture_i,
-    input  wv_md_ctx_row_t               row_i,
-    input  logic                         load_i,
-    input  logic                         have_top_sb_i,
-    input  logic                         have_left_sb_i,
-    output wv_md_ctx_row_t               row_o,
+    input  logic                      capture_i,
+    input  wv_md_ctx_row_t            row_i,
+    input  logic                      load_i,
+    input  logic                      have_top_sb_i,
+    input  logic                      have_left_sb_i,
+    output wv_md_ctx_row_t            row_o,
     // copies
-    input  wv_md_copy_t                  copy_i,
+    input  wv_md_copy_t               copy_i,
     // partition context of a node
-    input  logic           [2:0]         node_r_i,
-    input  logic           [2:0]         node_c_i,
-    input  logic           [1:0]         level_i,
-    output logic                         above_bit_o,
-    output logic                         left_bit_o,
+    input  logic           [2:0]      node_r_i,
+    input  logic           [2:0]      node_c_i,
+    input  logic           [1:0]      level_i,
+    output logic                      above_bit_o,
+    output logic                      left_bit_o,
     // block contexts and their update
-    input  wv_md_shape_t                 shape_i,
-    input  logic                         block_end_i,
-    input  logic                         skip_i,
-    input  logic           [3:1][3:0]    ymode_i,
-    output logic           [1:0]         skip_ctx_o,
-    output logic           [1:0][3:0]    above_mode_o,
-    output logic           [1:0][3:0]    left_mode_o,
+    input  wv_md_shape_t              shape_i,
+    input  logic                      block_end_i,
+    input  logic                      skip_i,
+    input  logic           [3:1][3:0] ymode_i,
+    output logic           [1:0]      skip_ctx_o,
+    output logic           [1:0][3:0] above_mode_o,
+    output logic           [1:0][3:0] left_mode_o,
     // nonzero flags of the transform block in flight
-    input  wv_plane_e                    plane_i,
-    input  logic           [3:0]         x4_i,
-    input  logic           [3:0]         y4_i,
-    input  logic           [3:0]         n4_i,
-    input  logic           [6:0]         luma_w_i,
-    input  logic           [6:0]         luma_h_i,
-    output logic           [1:0]         nz_ctx_o,
-    input  logic                         nz_write_i,
-    input  logic                         nz_value_i
+    input  wv_plane_e                 plane_i,
+    input  logic           [3:0]      x4_i,
+    input  logic           [3:0]      y4_i,
+    input  logic           [3:0]      n4_i,
+    input  logic           [6:0]      luma_w_i,
+    input  logic           [6:0]      luma_h_i,
+    input  logic                      nz_write_i,
+    input  logic                      nz_value_i,
+    // nonzero context of the transform block being issued
+    input  wv_plane_e                 cmd_plane_i,
+    input  logic           [3:0]      cmd_x4_i,
+    input  logic           [3:0]      cmd_y4_i,
+    input  logic           [3:0]      cmd_n4_i,
+    output logic           [1:0]      cmd_nz_ctx_o
 );
 
   // ===========================================================================
@@ -61,10 +66,10 @@ module wv_md_sctx
     logic [7:0]       left_nz_v;
   } wv_md_sctx_t;
 
-  wv_md_sctx_t                  cur_q;
-  wv_md_sctx_t [LEVELS-1:0]     start_q;
-  wv_md_sctx_t [LEVELS-1:1]     best_q;
-  wv_md_ctx_row_t               row_q;
+  wv_md_sctx_t                 cur_q;
+  wv_md_sctx_t    [LEVELS-1:0] start_q;
+  wv_md_sctx_t    [LEVELS-1:1] best_q;
+  wv_md_ctx_row_t              row_q;
 
   always_ff @(posedge clk_i) begin
     if (capture_i) begin
@@ -96,11 +101,11 @@ module wv_md_sctx
   logic [3:0] col4;
   logic [3:0] row4;
 
-  assign col4        = {shape_i.col, 1'b0};
-  assign row4        = {shape_i.row, 1'b0};
-  assign above_bit_o = cur_q.above_part[node_c_i][2'd3-level_i];
-  assign left_bit_o  = cur_q.left_part[node_r_i][2'd3-level_i];
-  assign skip_ctx_o  = 2'(cur_q.above_skip[shape_i.col]) + 2'(cur_q.left_skip[shape_i.row]);
+  assign col4            = {shape_i.col, 1'b0};
+  assign row4            = {shape_i.row, 1'b0};
+  assign above_bit_o     = cur_q.above_part[node_c_i][2'd3-level_i];
+  assign left_bit_o      = cur_q.left_part[node_r_i][2'd3-level_i];
+  assign skip_ctx_o      = 2'(cur_q.above_skip[shape_i.col]) + 2'(cur_q.left_skip[shape_i.row]);
 
   assign above_mode_o[0] = cur_q.above_mode[col4];
   assign above_mode_o[1] = cur_q.above_mode[col4+4'd1];
@@ -109,8 +114,6 @@ module wv_md_sctx
 
   logic [ 4:0] inside_w4;
   logic [ 4:0] inside_h4;
-  logic [15:0] nz_above_row;
-  logic [15:0] nz_left_row;
   logic [15:0] nz_mask_x;
   logic [15:0] nz_mask_y;
 
@@ -118,27 +121,46 @@ module wv_md_sctx
   assign inside_h4 = (plane_i == PLANE_Y) ? 5'(luma_h_i >> 2) : 5'(luma_h_i >> 3);
 
   always_comb begin
-    unique case (plane_i)
-      PLANE_Y: begin
-        nz_above_row = cur_q.above_nz_y;
-        nz_left_row  = cur_q.left_nz_y;
-      end
-      PLANE_U: begin
-        nz_above_row = {8'd0, cur_q.above_nz_u};
-        nz_left_row  = {8'd0, cur_q.left_nz_u};
-      end
-      default: begin
-        nz_above_row = {8'd0, cur_q.above_nz_v};
-        nz_left_row  = {8'd0, cur_q.left_nz_v};
-      end
-    endcase
     for (int pos = 0; pos < 16; pos++) begin
       nz_mask_x[pos] = (5'(pos) >= 5'(x4_i)) && (5'(pos) < 5'(x4_i) + 5'(n4_i)) && (5'(pos) < inside_w4);
       nz_mask_y[pos] = (5'(pos) >= 5'(y4_i)) && (5'(pos) < 5'(y4_i) + 5'(n4_i)) && (5'(pos) < inside_h4);
     end
   end
 
-  assign nz_ctx_o = 2'(|(nz_above_row & nz_mask_x)) + 2'(|(nz_left_row & nz_mask_y));
+  logic [ 4:0] cmd_inside_w4;
+  logic [ 4:0] cmd_inside_h4;
+  logic [15:0] cmd_above_row;
+  logic [15:0] cmd_left_row;
+  logic [15:0] cmd_mask_x;
+  logic [15:0] cmd_mask_y;
+
+  assign cmd_inside_w4 = (cmd_plane_i == PLANE_Y) ? 5'(luma_w_i >> 2) : 5'(luma_w_i >> 3);
+  assign cmd_inside_h4 = (cmd_plane_i == PLANE_Y) ? 5'(luma_h_i >> 2) : 5'(luma_h_i >> 3);
+
+  always_comb begin
+    unique case (cmd_plane_i)
+      PLANE_Y: begin
+        cmd_above_row = cur_q.above_nz_y;
+        cmd_left_row  = cur_q.left_nz_y;
+      end
+      PLANE_U: begin
+        cmd_above_row = {8'd0, cur_q.above_nz_u};
+        cmd_left_row  = {8'd0, cur_q.left_nz_u};
+      end
+      default: begin
+        cmd_above_row = {8'd0, cur_q.above_nz_v};
+        cmd_left_row  = {8'd0, cur_q.left_nz_v};
+      end
+    endcase
+    for (int pos = 0; pos < 16; pos++) begin
+      cmd_mask_x[pos] = (5'(pos) >= 5'(cmd_x4_i)) && (5'(pos) < 5'(cmd_x4_i) + 5'(cmd_n4_i))
+                        && (5'(pos) < cmd_inside_w4);
+      cmd_mask_y[pos] = (5'(pos) >= 5'(cmd_y4_i)) && (5'(pos) < 5'(cmd_y4_i) + 5'(cmd_n4_i))
+                        && (5'(pos) < cmd_inside_h4);
+    end
+  end
+
+  assign cmd_nz_ctx_o = 2'(|(cmd_above_row & cmd_mask_x)) + 2'(|(cmd_left_row & cmd_mask_y));
 
   // ===========================================================================
   // Block extent
@@ -168,11 +190,11 @@ module wv_md_sctx
         end
         PLANE_U: begin
           next.above_nz_u = (cur_q.above_nz_u & ~nz_mask_x[7:0]) | (nz_mask_x[7:0] & {8{nz_value_i}});
-          next.left_nz_u  = (cur_q.left_nz_u & ~nz_mask_y[7:0]) | (nz_mask_y[7:0] & {8{nz_value_i}});
+          next.left_nz_u = (cur_q.left_nz_u & ~nz_mask_y[7:0]) | (nz_mask_y[7:0] & {8{nz_value_i}});
         end
         default: begin
           next.above_nz_v = (cur_q.above_nz_v & ~nz_mask_x[7:0]) | (nz_mask_x[7:0] & {8{nz_value_i}});
-          next.left_nz_v  = (cur_q.left_nz_v & ~nz_mask_y[7:0]) | (nz_mask_y[7:0] & {8{nz_value_i}});
+          next.left_nz_v = (cur_q.left_nz_v & ~nz_mask_y[7:0]) | (nz_mask_y[7:0] & {8{nz_value_i}});
         end
       endcase
     end

@@ -103,13 +103,13 @@ module wv_md_seq
 
   always_ff @(posedge clk_i) begin
     if (pipe_start_i && state_q == ST_IDLE) begin
-      mi_cols_q   <= cfg_i.mi_cols;
-      mi_rows_q   <= cfg_i.mi_rows;
-      sb_cols_q   <= cfg_i.sb_cols;
-      sb_rows_q   <= cfg_i.sb_rows;
-      tile_log2_q <= cfg_i.tile_cols_log2;
-      qindex_q    <= cfg_i.seg_enable ? cfg_i.seg_qindex[0] : cfg_i.base_qindex;
-      lf_level_q  <= cfg_i.lf_level;
+      mi_cols_q     <= cfg_i.mi_cols;
+      mi_rows_q     <= cfg_i.mi_rows;
+      sb_cols_q     <= cfg_i.sb_cols;
+      sb_rows_q     <= cfg_i.sb_rows;
+      tile_log2_q   <= cfg_i.tile_cols_log2;
+      qindex_q      <= cfg_i.seg_enable ? cfg_i.seg_qindex[0] : cfg_i.base_qindex;
+      lf_level_q    <= cfg_i.lf_level;
       search_q      <= (cfg_i.fixed_part == FIXED_PART_OFF);
       prune_en_q    <= cfg_i.search_ctrl.prune_en;
       guard_en_q    <= cfg_i.search_ctrl.guard_en;

@@ -82,18 +82,18 @@ module wv_md_srch
     ST_END
   } wv_md_srch_state_e;
 
-  wv_md_srch_state_e state_q;
-  logic              code_q;  // coding walk of the chosen tree
+  wv_md_srch_state_e                 state_q;
+  logic                              code_q;  // coding walk of the chosen tree
 
   // ===========================================================================
   // Multipliers of the frame
   // ===========================================================================
   // These settle within three cycles of a qindex change, long before the
   // first decision of a frame.
-  logic [  QSTEP_W-1:0] dcq_q;
-  logic [2*QSTEP_W-1:0] dcq_square_q;
-  logic [ RDMULT_W-1:0] rdmult_q;
-  logic [          4:0] satd_lambda_q;
+  logic              [  QSTEP_W-1:0] dcq_q;
+  logic              [2*QSTEP_W-1:0] dcq_square_q;
+  logic              [ RDMULT_W-1:0] rdmult_q;
+  logic              [          4:0] satd_lambda_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,59 +112,59 @@ module wv_md_srch
   // ===========================================================================
   // Node stack, one entry a level
   // ===========================================================================
-  logic          [          2:0]                level_q;
-  logic          [          5:0]                z_q;  // Morton index of the node's first 8x8
-  logic          [          1:0]                block_idx_q;
-  logic          [   LEVELS-1:0][          1:0] step_q;
-  wv_partition_e [   LEVELS-1:0]                opt_q;
-  logic          [   LEVELS-1:0]                tried_q;
-  logic          [   LEVELS-1:0]                best_valid_q;
-  logic          [   LEVELS-1:0]                best_last_q;
-  wv_partition_e [   LEVELS-1:0]                best_opt_q;
-  logic          [   LEVELS-1:0][COST_J_W-1:0]  best_cost_q;
-  logic          [   LEVELS-1:0][COST_J_W-1:0]  cur_cost_q;
-  logic          [   LEVELS-1:0][ UNITS_W-1:0]  cur_units_q;
-  logic          [   LEVELS-1:0][COST_J_W-1:0]  none_cost_q;
-  logic          [   LEVELS-1:0][COST_J_W-1:0]  split_cost_q;
-  logic          [   LEVELS-1:0]                split_valid_q;
-  logic          [   LEVELS-1:0]                none_skip_q;
-  logic          [   LEVELS-1:0][ UNITS_W-1:0]  allow_q;
-  logic          [   LEVELS-1:0][ UNITS_W-1:0]  spent_q;
-  logic          [   LEVELS-1:0]                closed_q;
-  logic          [   LEVELS-1:0][ UNITS_W-1:0]  split_allow_q;
-  logic          [   LEVELS-1:0][ UNITS_W-1:0]  child_spent_q;
-  logic          [   LEVELS-1:0][          2:0] child_left_q;
-  wv_partition_e [DECISIONS-1:0]                decision_q;
+  logic          [          2:0]               level_q;
+  logic          [          5:0]               z_q;  // Morton index of the node's first 8x8
+  logic          [          1:0]               block_idx_q;
+  logic          [   LEVELS-1:0][         1:0] step_q;
+  wv_partition_e [   LEVELS-1:0]               opt_q;
+  logic          [   LEVELS-1:0]               tried_q;
+  logic          [   LEVELS-1:0]               best_valid_q;
+  logic          [   LEVELS-1:0]               best_last_q;
+  wv_partition_e [   LEVELS-1:0]               best_opt_q;
+  logic          [   LEVELS-1:0][COST_J_W-1:0] best_cost_q;
+  logic          [   LEVELS-1:0][COST_J_W-1:0] cur_cost_q;
+  logic          [   LEVELS-1:0][ UNITS_W-1:0] cur_units_q;
+  logic          [   LEVELS-1:0][COST_J_W-1:0] none_cost_q;
+  logic          [   LEVELS-1:0][COST_J_W-1:0] split_cost_q;
+  logic          [   LEVELS-1:0]               split_valid_q;
+  logic          [   LEVELS-1:0]               none_skip_q;
+  logic          [   LEVELS-1:0][ UNITS_W-1:0] allow_q;
+  logic          [   LEVELS-1:0][ UNITS_W-1:0] spent_q;
+  logic          [   LEVELS-1:0]               closed_q;
+  logic          [   LEVELS-1:0][ UNITS_W-1:0] split_allow_q;
+  logic          [   LEVELS-1:0][ UNITS_W-1:0] child_spent_q;
+  logic          [   LEVELS-1:0][         2:0] child_left_q;
+  wv_partition_e [DECISIONS-1:0]               decision_q;
 
   // ===========================================================================
   // Node geometry
   // ===========================================================================
-  logic [        2:0] node_r;
-  logic [        2:0] node_c;
-  logic [        2:0] node_hbs;
-  logic [MI_ROW_W:0]  node_mi_row;
-  logic [MI_COL_W:0]  node_mi_col;
-  logic               node_inside;
-  logic               has_rows;
-  logic               has_cols;
-  logic [        6:0] node_area;
-  logic [        6:0] next_z;
-  logic [        1:0] level;
-  logic [        1:0] parent;
-  logic [        6:0] decision_index;
+  logic          [          2:0]               node_r;
+  logic          [          2:0]               node_c;
+  logic          [          2:0]               node_hbs;
+  logic          [   MI_ROW_W:0]               node_mi_row;
+  logic          [   MI_COL_W:0]               node_mi_col;
+  logic                                        node_inside;
+  logic                                        has_rows;
+  logic                                        has_cols;
+  logic          [          6:0]               node_area;
+  logic          [          6:0]               next_z;
+  logic          [          1:0]               level;
+  logic          [          1:0]               parent;
+  logic          [          6:0]               decision_index;
 
-  assign level       = level_q[1:0];
-  assign parent      = level - 2'd1;
-  assign node_r      = {z_q[5], z_q[3], z_q[1]};
-  assign node_c      = {z_q[4], z_q[2], z_q[0]};
-  assign node_hbs    = 3'(4'd4 >> level_q);
+  assign level = level_q[1:0];
+  assign parent = level - 2'd1;
+  assign node_r = {z_q[5], z_q[3], z_q[1]};
+  assign node_c = {z_q[4], z_q[2], z_q[0]};
+  assign node_hbs = 3'(4'd4 >> level_q);
   assign node_mi_row = (MI_ROW_W + 1)'({sb_row_i, 3'b000}) + (MI_ROW_W + 1)'(node_r);
   assign node_mi_col = (MI_COL_W + 1)'({sb_col_i, 3'b000}) + (MI_COL_W + 1)'(node_c);
   assign node_inside = (node_mi_row < (MI_ROW_W + 1)'(mi_rows_i)) && (node_mi_col < (MI_COL_W + 1)'(mi_cols_i));
-  assign has_rows    = (node_mi_row + (MI_ROW_W + 1)'(node_hbs)) < (MI_ROW_W + 1)'(mi_rows_i);
-  assign has_cols    = (node_mi_col + (MI_COL_W + 1)'(node_hbs)) < (MI_COL_W + 1)'(mi_cols_i);
-  assign node_area   = 7'd64 >> {level_q, 1'b0};
-  assign next_z      = 7'(z_q) + node_area;
+  assign has_rows = (node_mi_row + (MI_ROW_W + 1)'(node_hbs)) < (MI_ROW_W + 1)'(mi_rows_i);
+  assign has_cols = (node_mi_col + (MI_COL_W + 1)'(node_hbs)) < (MI_COL_W + 1)'(mi_cols_i);
+  assign node_area = 7'd64 >> {level_q, 1'b0};
+  assign next_z = 7'(z_q) + node_area;
 
   always_comb begin
     unique case (level)
@@ -182,8 +182,8 @@ module wv_md_srch
   logic                            legal;
   logic                            leaf;
   logic                            second;
-  logic          [  UNITS_W-1:0]   first_units;
-  logic          [  UNITS_W-1:0]   option_units;
+  logic          [    UNITS_W-1:0] first_units;
+  logic          [    UNITS_W-1:0] option_units;
   wv_md_shape_t                    shape;
   logic          [BLK_UNITS_W-1:0] block_units;
 
@@ -211,46 +211,48 @@ module wv_md_srch
   );
 
   // Pruning and guard at the option of the current step
-  logic                          full;
-  logic                          prune;
-  logic                          guard_open;
-  logic [COST_J_W+3:0]           none_scaled;
-  logic [COST_J_W+3:0]           split_scaled;
-  logic                          prune_end;
-  logic                          prune_skip;
-  logic                          guard_skip;
-  logic                          closed_end;
-  logic                          run_option;
+  logic                full;
+  logic                prune;
+  logic                guard_open;
+  logic [COST_J_W+3:0] none_scaled;
+  logic [COST_J_W+3:0] split_scaled;
+  logic                prune_end;
+  logic                prune_skip;
+  logic                guard_skip;
+  logic                closed_end;
+  logic                run_option;
 
-  assign full         = has_rows && has_cols;
-  assign prune        = prune_en_i && full && !closed_q[level] && !code_q;
-  assign guard_open   = guard_en_i && !closed_q[level] && !code_q;
-  assign none_scaled  = (COST_J_W + 4)'(none_cost_q[level]) << 4;
+  assign full = has_rows && has_cols;
+  assign prune = prune_en_i && full && !closed_q[level] && !code_q;
+  assign guard_open = guard_en_i && !closed_q[level] && !code_q;
+  assign none_scaled = (COST_J_W + 4)'(none_cost_q[level]) << 4;
   assign split_scaled = ((COST_J_W + 4)'(split_cost_q[level]) << 4) - ((COST_J_W + 4)'(split_cost_q[level]) << 1);
-  assign prune_end    = prune && (option != PARTITION_NONE) && none_skip_q[level];
+  assign prune_end = prune && (option != PARTITION_NONE) && none_skip_q[level];
   assign prune_skip   = prune && (option == PARTITION_HORZ || option == PARTITION_VERT)
                         && split_valid_q[level] && (none_scaled < split_scaled);
   assign guard_skip   = guard_open && (step_q[level] != 2'd0) && leaf
                         && (allow_q[level] < spent_q[level] + option_units);
-  assign closed_end   = closed_q[level] && (step_q[level] != 2'd0);
-  assign run_option   = legal && !prune_skip && !guard_skip;
+  assign closed_end = closed_q[level] && (step_q[level] != 2'd0);
+  assign run_option = legal && !prune_skip && !guard_skip;
 
   // ===========================================================================
   // Partition rate
   // ===========================================================================
-  logic                   above_bit;
-  logic                   left_bit;
-  logic [            3:0] part_ctx;
-  wv_part_code_e          part_code;
-  logic [COST_ADDR_W-1:0] part_addr;
-  logic [            1:0] part_wait_q;
-  logic [     COST_W-1:0] part_rate_q;
-  logic [COST_J_W-1:0]        part_product;
+  logic                            above_bit;
+  logic                            left_bit;
+  logic          [            3:0] part_ctx;
+  wv_part_code_e                   part_code;
+  logic          [COST_ADDR_W-1:0] part_addr;
+  logic          [            1:0] part_wait_q;
+  logic          [     COST_W-1:0] part_rate_q;
+  logic          [   COST_J_W-1:0] part_product;
 
   assign part_ctx = {level, left_bit, above_bit};
 
   always_comb begin
-    unique case ({has_rows, has_cols})
+    unique case ({
+      has_rows, has_cols
+    })
       2'b11:   part_code = PART_CODE_FULL;
       2'b01:   part_code = PART_CODE_HORZ;
       2'b10:   part_code = PART_CODE_VERT;
@@ -270,26 +272,30 @@ module wv_md_srch
   // ===========================================================================
   // Block engine and contexts
   // ===========================================================================
-  logic                   blk_start;
-  logic                   blk_done;
-  logic [   COST_J_W-1:0] blk_cost;
-  logic                   blk_skip;
-  logic                   blk_cost_en;
-  logic [COST_ADDR_W-1:0] blk_cost_addr;
-  logic [            1:0] skip_ctx;
-  logic [       1:0][3:0] above_mode;
-  logic [       1:0][3:0] left_mode;
-  logic [            1:0] nz_ctx;
-  logic                   block_end;
-  logic [       3:1][3:0] ymode;
-  wv_plane_e              nz_plane;
-  logic [            3:0] nz_x4;
-  logic [            3:0] nz_y4;
-  logic [            3:0] nz_n4;
-  logic                   nz_write;
-  logic                   nz_value;
-  logic                   part_wr;
-  logic                   end_wr;
+  logic                             blk_start;
+  logic                             blk_done;
+  logic      [   COST_J_W-1:0]      blk_cost;
+  logic                             blk_skip;
+  logic                             blk_cost_en;
+  logic      [COST_ADDR_W-1:0]      blk_cost_addr;
+  logic      [            1:0]      skip_ctx;
+  logic      [            1:0][3:0] above_mode;
+  logic      [            1:0][3:0] left_mode;
+  wv_plane_e                        cmd_plane;
+  logic      [            3:0]      cmd_x4;
+  logic      [            3:0]      cmd_y4;
+  logic      [            3:0]      cmd_n4;
+  logic      [            1:0]      cmd_nz_ctx;
+  logic                             block_end;
+  logic      [            3:1][3:0] ymode;
+  wv_plane_e                        nz_plane;
+  logic      [            3:0]      nz_x4;
+  logic      [            3:0]      nz_y4;
+  logic      [            3:0]      nz_n4;
+  logic                             nz_write;
+  logic                             nz_value;
+  logic                             part_wr;
+  logic                             end_wr;
 
   assign blk_start = (state_q == ST_BLOCK);
   assign part_wr   = code_q && (state_q == ST_PART);
@@ -321,7 +327,11 @@ module wv_md_srch
       .skip_ctx_i      (skip_ctx),
       .above_mode_i    (above_mode),
       .left_mode_i     (left_mode),
-      .nz_ctx_i        (nz_ctx),
+      .cmd_plane_o     (cmd_plane),
+      .cmd_x4_o        (cmd_x4),
+      .cmd_y4_o        (cmd_y4),
+      .cmd_n4_o        (cmd_n4),
+      .cmd_nz_ctx_i    (cmd_nz_ctx),
       .block_end_o     (block_end),
       .ymode_o         (ymode),
       .nz_plane_o      (nz_plane),
@@ -390,9 +400,13 @@ module wv_md_srch
       .n4_i          (nz_n4),
       .luma_w_i      (luma_w_i),
       .luma_h_i      (luma_h_i),
-      .nz_ctx_o      (nz_ctx),
       .nz_write_i    (nz_write),
-      .nz_value_i    (nz_value)
+      .nz_value_i    (nz_value),
+      .cmd_plane_i   (cmd_plane),
+      .cmd_x4_i      (cmd_x4),
+      .cmd_y4_i      (cmd_y4),
+      .cmd_n4_i      (cmd_n4),
+      .cmd_nz_ctx_o  (cmd_nz_ctx)
   );
 
   // ===========================================================================
@@ -500,10 +514,10 @@ module wv_md_srch
             none_skip_q[level]   <= 1'b0;
             spent_q[level]       <= '0;
             if (level != 2'd0) begin
-              allow_q[level]        <= child_allow;
+              allow_q[level] <= child_allow;
               closed_q[level]       <= closed_q[parent]
                                        || (guard_en_i && !code_q && (child_allow < first_units));
-              child_left_q[parent]  <= child_left_q[parent] - 3'd1;
+              child_left_q[parent] <= child_left_q[parent] - 3'd1;
             end else begin
               closed_q[0] <= guard_en_i && !code_q && (allow_q[0] < first_units);
             end
@@ -550,9 +564,9 @@ module wv_md_srch
           end else begin
             split_allow_q[level] <= (allow_q[level] > spent_q[level]) ? allow_q[level] - spent_q[level] : '0;
             child_spent_q[level] <= '0;
-            child_left_q[level]  <= visited;
-            level_q              <= level_q + 3'd1;
-            state_q              <= ST_NODE;
+            child_left_q[level] <= visited;
+            level_q <= level_q + 3'd1;
+            state_q <= ST_NODE;
           end
         end
 

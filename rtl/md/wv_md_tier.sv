@@ -32,15 +32,15 @@ module wv_md_tier
   // ===========================================================================
   // Merged list
   // ===========================================================================
-  logic [     CAND_W-1:0]                  entry_a_q;
-  logic [     CAND_W-1:0]                  entry_b_q;
-  logic                                    two_q;
-  logic [COST_ADDR_W-1:0]                  rate_base_q;
-  logic [      SLOTS-1:0][            3:0] slot_mode;
-  logic [      SLOTS-1:0]                  slot_valid;
-  logic [      SLOTS-1:0][    EST_W-1:0]   slot_estimate;
-  logic [            1:0][            2:0][3:0] entry_mode;
-  logic [            1:0][            2:0][IE_COST_W-1:0] entry_cost;
+  logic [     CAND_W-1:0]                           entry_a_q;
+  logic [     CAND_W-1:0]                           entry_b_q;
+  logic                                             two_q;
+  logic [COST_ADDR_W-1:0]                           rate_base_q;
+  logic [      SLOTS-1:0][      3:0]                slot_mode;
+  logic [      SLOTS-1:0]                           slot_valid;
+  logic [      SLOTS-1:0][EST_W-1:0]                slot_estimate;
+  logic [            1:0][      2:0][          3:0] entry_mode;
+  logic [            1:0][      2:0][IE_COST_W-1:0] entry_cost;
 
   always_comb begin
     for (int k = 0; k < 3; k++) begin
@@ -65,9 +65,8 @@ module wv_md_tier
   end
 
   // Estimate: each entry's cost of the mode, or its third cost
-  function automatic logic [IE_COST_W-1:0] entry_estimate(input logic [1:0][3:0] modes,
-                                                          input logic [2:0][IE_COST_W-1:0] costs,
-                                                          input logic [3:0] mode);
+  function automatic logic [IE_COST_W-1:0] entry_estimate(
+      input logic [1:0][3:0] modes, input logic [2:0][IE_COST_W-1:0] costs, input logic [3:0] mode);
     if (modes[0] == mode) begin
       return costs[0];
     end else if (modes[1] == mode) begin
@@ -78,10 +77,11 @@ module wv_md_tier
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_estimate[slot] = EST_W'(entry_estimate(entry_mode[0][1:0], entry_cost[0], slot_mode[slot]));
+      slot_estimate[slot] =
+          EST_W'(entry_estimate(entry_mode[0][1:0], entry_cost[0], slot_mode[slot]));
       if (two_q) begin
-        slot_estimate[slot] = slot_estimate[slot]
-                              + EST_W'(entry_estimate(entry_mode[1][1:0], entry_cost[1], slot_mode[slot]));
+        slot_estimate[slot] = slot_estimate[slot] +
+            EST_W'(entry_estimate(entry_mode[1][1:0], entry_cost[1], slot_mode[slot]));
       end
     end
   end
@@ -89,25 +89,36 @@ module wv_md_tier
   // ===========================================================================
   // Rate reads and ranking
   // ===========================================================================
-  // One read a cycle, slot order; the cost returns two cycles later.
+  // One read a cycle over the slots left after merging, in slot order; the
+  // cost returns two cycles later.
   logic                   active_q;
-  logic [            2:0] issue_q;
-  logic [            1:0] ret_valid_q;
-  logic [1:0][       2:0] ret_slot_q;
+  logic [       2:0]      issue_q;
+  logic [       1:0]      ret_valid_q;
+  logic [       1:0][2:0] ret_slot_q;
   logic                   best_valid_q;
-  logic [       C1_W-1:0] best_q;
-  logic [            3:0] best_mode_q;
-  logic [     COST_W-1:0] best_rate_q;
+  logic [  C1_W-1:0]      best_q;
+  logic [       3:0]      best_mode_q;
+  logic [COST_W-1:0]      best_rate_q;
   logic                   issue;
-  logic [       C1_W-1:0] c1;
-  logic [            2:0] ret_slot;
+  logic [  C1_W-1:0]      c1;
+  logic [       2:0]      ret_slot;
+  logic [       2:0]      next_slot;
 
-  assign issue       = active_q && (issue_q < 3'(SLOTS));
-  assign cost_en_o   = issue && slot_valid[issue_q];
-  assign cost_addr_o = rate_base_q + COST_ADDR_W'(slot_mode[issue_q]);
+  always_comb begin
+    next_slot = 3'(SLOTS);
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (3'(slot) >= issue_q && slot_valid[slot]) begin
+        next_slot = 3'(slot);
+      end
+    end
+  end
+
+  assign issue       = active_q && (next_slot < 3'(SLOTS));
+  assign cost_en_o   = issue;
+  assign cost_addr_o = rate_base_q + COST_ADDR_W'(slot_mode[next_slot]);
   assign ret_slot    = ret_slot_q[1];
-  assign c1 = (C1_W'(slot_estimate[ret_slot]) << 8) + C1_W'(satd_lambda_i) * C1_W'(cost_i);
-  assign done_o      = active_q && (issue_q == 3'(SLOTS)) && (ret_valid_q == '0);
+  assign c1          = (C1_W'(slot_estimate[ret_slot]) << 8) + C1_W'(satd_lambda_i) * C1_W'(cost_i);
+  assign done_o      = active_q && !issue && (ret_valid_q == '0);
   assign mode_o      = best_mode_q;
   assign rate_o      = best_rate_q;
 
@@ -140,10 +151,10 @@ module wv_md_tier
       end else if (done_o) begin
         active_q <= 1'b0;
       end else if (issue) begin
-        issue_q <= issue_q + 1'b1;
+        issue_q <= next_slot + 3'd1;
       end
       ret_valid_q <= {ret_valid_q[0], cost_en_o};
-      ret_slot_q  <= {ret_slot_q[0], issue_q};
+      ret_slot_q  <= {ret_slot_q[0], next_slot};
       // Least C1 wins, a tie keeping the earlier slot
       if (ret_valid_q[1] && (!best_valid_q || c1 < best_q)) begin
         best_valid_q <= 1'b1;

@@ -1,0 +1,60 @@
+// =============================================================================
+// wv_md_srch_chk.sv : search walk assertions
+// =============================================================================
+
+module wv_md_srch_chk
+  import wv_pkg::*;
+  import wv_md_pkg::*;
+(
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              stop_i,
+    input logic              walk_done_o,
+    input logic        [2:0] level_q,
+    input logic              code_q,
+    input logic              blk_start,
+    input logic              blk_done,
+    input logic              cost_en_o,
+    input logic              blk_cost_en,
+    input logic              part_wr,
+    input logic              item_wr_o,
+    input wv_md_copy_t       copy_o
+);
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni || stop_i);
+
+  logic block_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_busy_q <= 1'b0;
+    end else if (stop_i || blk_done) begin
+      block_busy_q <= 1'b0;
+    end else if (blk_start) begin
+      block_busy_q <= 1'b1;
+    end
+  end
+
+  // Node levels from 64x64 to 8x8
+  assert property (level_q <= 3'd3);
+
+  // One block at a time, and the partition rate read only between blocks
+  assert property (blk_start |-> !block_busy_q);
+  assert property (cost_en_o && !blk_cost_en |-> !block_busy_q);
+
+  // Items and level store writes only in the coding walk
+  assert property (item_wr_o |-> code_q || walk_done_o);
+  assert property (part_wr |-> code_q && !block_busy_q);
+
+  // The coding walk takes no copies
+  assert property (code_q |-> !(copy_o.start_save || copy_o.best_save || copy_o.best_load));
+
+  // A copy never coincides with a block in flight
+  assert property ((copy_o.start_save || copy_o.start_load || copy_o.best_save || copy_o.best_load)
+                   |-> !block_busy_q);
+
+endmodule : wv_md_srch_chk
+
+bind wv_md_srch wv_md_srch_chk u_wv_md_srch_chk (.*);
