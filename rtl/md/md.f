@@ -1,9 +1,3 @@
-rtl/common/wv_pkg.sv
-rtl/common/wv_quant_pkg.sv
-rtl/prob/wv_prob_cost_pkg.sv
-rtl/common/wv_ram_sp.sv
-rtl/common/wv_ram_1r1w.sv
-rtl/common/wv_fifo.sv
 rtl/md/wv_md_pkg.sv
 rtl/md/wv_md_edge.sv
 rtl/md/wv_md_kept.sv

@@ -1,4 +1,10 @@
 -f rtl/macros.f
+rtl/common/wv_pkg.sv
+rtl/common/wv_quant_pkg.sv
+rtl/prob/wv_prob_cost_pkg.sv
+rtl/common/wv_ram_sp.sv
+rtl/common/wv_ram_1r1w.sv
+rtl/common/wv_fifo.sv
 -f rtl/md/md.f
 -f rtl/ie/intra_pred.f
 -f dv/sva/md_sva.f

@@ -1,25 +1,7 @@
 -f rtl/macros.f
+-f rtl/tq/tq.f
+rtl/common/wv_ram_sp.sv
 -f rtl/md/md.f
 -f rtl/ie/intra_pred.f
-rtl/tq/wv_tq_tables_pkg.sv
-rtl/tq/wv_tq_pkg.sv
-rtl/tq/wv_tq_inv_pkg.sv
-rtl/prob/wv_prob_bitcost_pkg.sv
-rtl/tq/wv_tq_rate_pkg.sv
-rtl/tq/wv_tq_ram_fifo.sv
-rtl/tq/wv_tq_fwd_pass.sv
-rtl/tq/wv_tq_inv_pass.sv
-rtl/tq/wv_tq_transpose.sv
-rtl/tq/wv_tq_quant.sv
-rtl/tq/wv_tq_recon.sv
-rtl/tq/wv_tq_short_fwd.sv
-rtl/tq/wv_tq_short_inv.sv
-rtl/tq/wv_tq_short.sv
-rtl/tq/wv_tq_order.sv
-rtl/tq/wv_tq_rate_store.sv
-rtl/tq/wv_tq_rate_scan.sv
-rtl/tq/wv_tq_rate_sum.sv
-rtl/tq/wv_tq_rate.sv
-rtl/tq/wv_tq.sv
 -f dv/sva/md_sva.f
 dv/units/md/tb_md.sv
