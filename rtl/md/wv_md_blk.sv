@@ -88,7 +88,6 @@ module wv_md_blk
     ST_RANK_WAIT,
     ST_RANK,
     ST_TXB,
-    ST_RATE,
     ST_PRODUCT,
     ST_COST,
     ST_END
@@ -568,13 +567,9 @@ module wv_md_blk
 
         ST_TXB: begin
           if (chain_done) begin
-            state_q <= ST_RATE;
+            rate_q <= mode_rate_q + RATE_W'(skip_rate_q[!any_nz_q]) + (any_nz_q ? coef_rate_q : '0);
+            state_q <= ST_PRODUCT;
           end
-        end
-
-        ST_RATE: begin
-          rate_q  <= mode_rate_q + RATE_W'(skip_rate_q[!any_nz_q]) + (any_nz_q ? coef_rate_q : '0);
-          state_q <= ST_PRODUCT;
         end
 
         ST_PRODUCT: begin

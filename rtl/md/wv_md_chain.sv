@@ -59,6 +59,7 @@ module wv_md_chain
   logic            [       2:0]      plane_pick;
   logic            [       2:0]      plane_ready;
   logic            [       2:0]      plane_first;
+  logic            [       2:0]      plane_free;
   logic            [       1:0]      pick;
   logic                              pick_any;
   wv_md_txb_pos_t                    pick_pos;
@@ -85,9 +86,11 @@ module wv_md_chain
     plane_ready[0] = ymode_known_i[luma_next.sub];
     plane_ready[1] = uv_known_i;
     plane_ready[2] = uv_known_i;
+    // A plane whose result arrives now may offer its next block at once
     for (int plane = 0; plane < 3; plane++) begin
-      plane_left[plane]  = plane_next_q[plane] != plane_count[plane];
-      plane_first[plane] = plane_left[plane] && !plane_busy_q[plane] && plane_ready[plane];
+      plane_free[plane]  = !plane_busy_q[plane] || (res_valid_i && flight_pos_q[0].plane == wv_plane_e'(plane));
+      plane_left[plane] = plane_next_q[plane] != plane_count[plane];
+      plane_first[plane] = plane_left[plane] && plane_free[plane] && plane_ready[plane];
     end
     plane_pick = plane_first;
     if (final_i) begin
@@ -149,6 +152,13 @@ module wv_md_chain
       plane_busy_q   <= '0;
       flight_count_q <= '0;
     end else begin
+      if (res_valid_i) begin
+        for (int slot = 0; slot + 1 < FLIGHT; slot++) begin
+          flight_pos_q[slot] <= flight_pos_q[slot+1];
+          flight_nz_q[slot]  <= flight_nz_q[slot+1];
+        end
+        plane_busy_q[flight_pos_q[0].plane] <= 1'b0;
+      end
       // Transform blocks outside the frame are passed over
       if (!offer_q && pick_any) begin
         plane_next_q[pick] <= plane_next_q[pick] + 3'd1;
@@ -162,13 +172,6 @@ module wv_md_chain
         offer_q <= 1'b0;
       end
 
-      if (res_valid_i) begin
-        for (int slot = 0; slot + 1 < FLIGHT; slot++) begin
-          flight_pos_q[slot] <= flight_pos_q[slot+1];
-          flight_nz_q[slot]  <= flight_nz_q[slot+1];
-        end
-        plane_busy_q[flight_pos_q[0].plane] <= 1'b0;
-      end
       if (offer_take) begin
         flight_pos_q[2'(flight_count_q-3'(res_valid_i))] <= offer_pos_q;
         flight_nz_q[2'(flight_count_q-3'(res_valid_i))]  <= cmd_nz_ctx_i;

@@ -77,56 +77,43 @@ module wv_md_ctrl
     ST_END
   } wv_md_state_e;
 
-  wv_md_state_e              state_q;
+  wv_md_state_e       state_q;
 
   // ===========================================================================
   // Walker state
   // ===========================================================================
-  logic         [       5:0] z_q;  // 8x8 Morton index inside the SB
-  logic         [       2:0] level_q;  // 0 for 64x64 .. 3 for 8x8
-  logic         [       2:0] node_r;
-  logic         [       2:0] node_c;
-  logic         [       3:0] node_span;  // mi width of the node
-  logic         [       6:0] node_area;  // 8x8 count of the node
-  logic         [       2:0] node_hbs;
-  logic                      node_inside;
-  logic                      has_rows;
-  logic                      has_cols;
-  logic                      node_none;
-  logic                      node_split4;
-  logic         [MI_ROW_W:0] node_mi_row;
-  logic         [MI_COL_W:0] node_mi_col;
-  logic         [       6:0] next_z;
-  logic         [       2:0] next_level;
-  logic                      block_is4x4_q;
-  logic         [       2:0] block_level_q;
+  logic         [5:0] z_q;  // 8x8 Morton index inside the SB
+  logic         [2:0] level_q;  // 0 for 64x64 .. 3 for 8x8
+  logic         [2:0] node_r;
+  logic         [2:0] node_c;
+  logic               node_inside;
+  logic               has_rows;
+  logic               has_cols;
+  logic               node_none;
+  logic               node_split4;
+  logic         [6:0] next_z;
+  logic         [2:0] next_level;
+  logic               block_is4x4_q;
+  logic         [2:0] block_level_q;
 
-  assign node_r = {z_q[5], z_q[3], z_q[1]};
-  assign node_c = {z_q[4], z_q[2], z_q[0]};
-  assign node_span = 4'd8 >> level_q;
-  assign node_area = 7'd64 >> {level_q, 1'b0};
-  assign node_hbs = 3'(node_span >> 1);
-  assign node_mi_row = (MI_ROW_W + 1)'({sb_row_i, 3'b000}) + (MI_ROW_W + 1)'(node_r);
-  assign node_mi_col = (MI_COL_W + 1)'({sb_col_i, 3'b000}) + (MI_COL_W + 1)'(node_c);
-  assign node_inside = (node_mi_row < (MI_ROW_W + 1)'(mi_rows_i)) && (node_mi_col < (MI_COL_W + 1)'(mi_cols_i));
-  assign has_rows = (node_mi_row + (MI_ROW_W + 1)'(node_hbs)) < (MI_ROW_W + 1)'(mi_rows_i);
-  assign has_cols = (node_mi_col + (MI_COL_W + 1)'(node_hbs)) < (MI_COL_W + 1)'(mi_cols_i);
-  assign node_none = (level_q >= fixed_level_i) && has_rows && has_cols;
+  wv_md_walk u_walk (
+      .sb_col_i     (sb_col_i),
+      .sb_row_i     (sb_row_i),
+      .mi_cols_i    (mi_cols_i),
+      .mi_rows_i    (mi_rows_i),
+      .z_i          (z_q),
+      .level_i      (level_q),
+      .node_r_o     (node_r),
+      .node_c_o     (node_c),
+      .node_inside_o(node_inside),
+      .has_rows_o   (has_rows),
+      .has_cols_o   (has_cols),
+      .next_z_o     (next_z),
+      .next_level_o (next_level)
+  );
+
+  assign node_none   = (level_q >= fixed_level_i) && has_rows && has_cols;
   assign node_split4 = (level_q == 3'd3) && !node_none;
-
-  // After a node of level_q, the next node starts at next_z on the coarsest
-  // level that z is aligned to, never coarser than the finished one.
-  assign next_z = 7'(z_q) + node_area;
-  always_comb begin
-    if (next_z[3:0] != '0) begin
-      next_level = (next_z[1:0] != '0) ? 3'd3 : 3'd2;
-    end else begin
-      next_level = (next_z[5:4] != '0) ? 3'd1 : 3'd0;
-    end
-    if (next_level > level_q) begin
-      next_level = level_q;
-    end
-  end
 
   // ===========================================================================
   // Block state

@@ -69,9 +69,7 @@ module wv_md_srch
     ST_NODE,
     ST_SELECT,
     ST_RESTORE,
-    ST_PART,
-    ST_PART_WAIT,
-    ST_PART_COST,
+    ST_PUSH,
     ST_BLOCK,
     ST_BLOCK_WAIT,
     ST_OPT_END,
@@ -134,6 +132,8 @@ module wv_md_srch
   logic          [   LEVELS-1:0][ UNITS_W-1:0] split_allow_q;
   logic          [   LEVELS-1:0][ UNITS_W-1:0] child_spent_q;
   logic          [   LEVELS-1:0][         2:0] child_left_q;
+  logic          [   LEVELS-1:0]               part_above_q;
+  logic          [   LEVELS-1:0]               part_left_q;
   wv_partition_e [DECISIONS-1:0]               decision_q;
 
   // ===========================================================================
@@ -141,30 +141,33 @@ module wv_md_srch
   // ===========================================================================
   logic          [          2:0]               node_r;
   logic          [          2:0]               node_c;
-  logic          [          2:0]               node_hbs;
-  logic          [   MI_ROW_W:0]               node_mi_row;
-  logic          [   MI_COL_W:0]               node_mi_col;
   logic                                        node_inside;
   logic                                        has_rows;
   logic                                        has_cols;
-  logic          [          6:0]               node_area;
+  logic          [          2:0]               next_level;
   logic          [          6:0]               next_z;
   logic          [          1:0]               level;
   logic          [          1:0]               parent;
   logic          [          6:0]               decision_index;
 
-  assign level = level_q[1:0];
+  assign level  = level_q[1:0];
   assign parent = level - 2'd1;
-  assign node_r = {z_q[5], z_q[3], z_q[1]};
-  assign node_c = {z_q[4], z_q[2], z_q[0]};
-  assign node_hbs = 3'(4'd4 >> level_q);
-  assign node_mi_row = (MI_ROW_W + 1)'({sb_row_i, 3'b000}) + (MI_ROW_W + 1)'(node_r);
-  assign node_mi_col = (MI_COL_W + 1)'({sb_col_i, 3'b000}) + (MI_COL_W + 1)'(node_c);
-  assign node_inside = (node_mi_row < (MI_ROW_W + 1)'(mi_rows_i)) && (node_mi_col < (MI_COL_W + 1)'(mi_cols_i));
-  assign has_rows = (node_mi_row + (MI_ROW_W + 1)'(node_hbs)) < (MI_ROW_W + 1)'(mi_rows_i);
-  assign has_cols = (node_mi_col + (MI_COL_W + 1)'(node_hbs)) < (MI_COL_W + 1)'(mi_cols_i);
-  assign node_area = 7'd64 >> {level_q, 1'b0};
-  assign next_z = 7'(z_q) + node_area;
+
+  wv_md_walk u_walk (
+      .sb_col_i     (sb_col_i),
+      .sb_row_i     (sb_row_i),
+      .mi_cols_i    (mi_cols_i),
+      .mi_rows_i    (mi_rows_i),
+      .z_i          (z_q),
+      .level_i      (level_q),
+      .node_r_o     (node_r),
+      .node_c_o     (node_c),
+      .node_inside_o(node_inside),
+      .has_rows_o   (has_rows),
+      .has_cols_o   (has_cols),
+      .next_z_o     (next_z),
+      .next_level_o (next_level)
+  );
 
   always_comb begin
     unique case (level)
@@ -238,16 +241,21 @@ module wv_md_srch
   // ===========================================================================
   // Partition rate
   // ===========================================================================
-  logic                            above_bit;
-  logic                            left_bit;
-  logic          [            3:0] part_ctx;
-  wv_part_code_e                   part_code;
-  logic          [COST_ADDR_W-1:0] part_addr;
-  logic          [            1:0] part_wait_q;
-  logic          [     COST_W-1:0] part_rate_q;
-  logic          [   COST_J_W-1:0] part_product;
+  logic                                 above_bit;
+  logic                                 left_bit;
+  logic          [            3:0]      part_ctx;
+  wv_part_code_e                        part_code;
+  logic          [COST_ADDR_W-1:0]      part_addr;
+  logic                                 part_issue;
+  logic          [            2:0]      part_token_q;
+  logic          [            2:0][1:0] part_level_q;
+  logic          [            1:0]      part_none_q;
+  logic          [     COST_W-1:0]      part_rate_q;
+  logic          [   COST_J_W-1:0]      part_product;
 
-  assign part_ctx = {level, left_bit, above_bit};
+  // The context bits are taken as the node is entered, because an earlier
+  // option has changed the arrays by the time a later one starts.
+  assign part_ctx = {level, part_left_q[level], part_above_q[level]};
 
   always_comb begin
     unique case ({
@@ -259,15 +267,20 @@ module wv_md_srch
       default: part_code = PART_CODE_NONE;
     endcase
     unique case (part_code)
-      PART_CODE_FULL: part_addr = COST_ADDR_W'(COST_PART) + COST_ADDR_W'({part_ctx, opt_q[level]});
+      PART_CODE_FULL: part_addr = COST_ADDR_W'(COST_PART) + COST_ADDR_W'({part_ctx, option});
       PART_CODE_HORZ:
-      part_addr = COST_ADDR_W'(COST_PART_EDGE) + COST_ADDR_W'({part_ctx, 1'b0, opt_q[level] == PARTITION_SPLIT});
+      part_addr = COST_ADDR_W'(COST_PART_EDGE) + COST_ADDR_W'({part_ctx, 1'b0, option == PARTITION_SPLIT});
       default:
-      part_addr = COST_ADDR_W'(COST_PART_EDGE) + COST_ADDR_W'({part_ctx, 1'b1, opt_q[level] == PARTITION_SPLIT});
+      part_addr = COST_ADDR_W'(COST_PART_EDGE) + COST_ADDR_W'({part_ctx, 1'b1, option == PARTITION_SPLIT});
     endcase
   end
 
   assign part_product = COST_J_W'(part_rate_q) * COST_J_W'(rdmult_q);
+
+  // The partition rate of an option is read as the option starts and its
+  // cost is added three cycles later, long before its first block ends.
+  assign part_issue = (state_q == ST_SELECT) && !(closed_end || prune_end || (code_q && step_q[level] != 2'd0))
+                      && run_option;
 
   // ===========================================================================
   // Block engine and contexts
@@ -298,7 +311,7 @@ module wv_md_srch
   logic                             end_wr;
 
   assign blk_start = (state_q == ST_BLOCK);
-  assign part_wr   = code_q && (state_q == ST_PART);
+  assign part_wr   = code_q && part_issue;
   assign end_wr    = (state_q == ST_END);
 
   wv_md_blk u_blk (
@@ -350,11 +363,11 @@ module wv_md_srch
       .sb_start_i      (sb_start_i),
       .part_wr_i       (part_wr),
       .part_level_i    (level),
-      .part_partition_i(opt_q[level]),
+      .part_partition_i(option),
       .part_has_rows_i (has_rows),
       .part_has_cols_i (has_cols),
-      .part_above_bit_i(above_bit),
-      .part_left_bit_i (left_bit),
+      .part_above_bit_i(part_above_q[level]),
+      .part_left_bit_i (part_left_q[level]),
       .part_r_i        (node_r),
       .part_c_i        (node_c),
       .end_wr_i        (end_wr),
@@ -369,7 +382,7 @@ module wv_md_srch
       .lfi_data_o      (lfi_data_o)
   );
 
-  assign cost_en_o   = blk_cost_en || ((state_q == ST_PART) && (part_code != PART_CODE_NONE));
+  assign cost_en_o   = blk_cost_en || (part_issue && (part_code != PART_CODE_NONE));
   assign cost_addr_o = blk_cost_en ? blk_cost_addr : part_addr;
 
   wv_md_sctx u_sctx (
@@ -482,8 +495,12 @@ module wv_md_srch
       split_allow_q <= '0;
       child_spent_q <= '0;
       child_left_q  <= '0;
+      part_above_q  <= '0;
+      part_left_q   <= '0;
       decision_q    <= '{default: PARTITION_SPLIT};
-      part_wait_q   <= '0;
+      part_token_q  <= '0;
+      part_level_q  <= '0;
+      part_none_q   <= '0;
       part_rate_q   <= '0;
     end else if (stop_i) begin
       state_q <= ST_IDLE;
@@ -507,6 +524,8 @@ module wv_md_srch
             state_q <= ST_NEXT;
           end else begin
             step_q[level]        <= '0;
+            part_above_q[level]  <= above_bit;
+            part_left_q[level]   <= left_bit;
             tried_q[level]       <= 1'b0;
             best_valid_q[level]  <= 1'b0;
             best_last_q[level]   <= 1'b0;
@@ -530,9 +549,16 @@ module wv_md_srch
             state_q <= ST_NODE_END;
           end else if (run_option) begin
             opt_q[level]       <= option;
+            cur_cost_q[level]  <= '0;
             cur_units_q[level] <= '0;
             block_idx_q        <= '0;
-            state_q            <= tried_q[level] ? ST_RESTORE : ST_PART;
+            if (tried_q[level]) begin
+              state_q <= ST_RESTORE;
+            end else if (leaf) begin
+              state_q <= ST_BLOCK;
+            end else begin
+              state_q <= ST_PUSH;
+            end
           end else begin
             step_q[level] <= step_q[level] + 2'd1;
             if (step_q[level] == 2'd3) begin
@@ -541,33 +567,15 @@ module wv_md_srch
           end
         end
 
-        ST_RESTORE: state_q <= ST_PART;
+        ST_RESTORE: state_q <= leaf ? ST_BLOCK : ST_PUSH;
 
-        // The coding walk writes the partition item here
-        ST_PART: begin
-          part_wait_q <= '0;
-          state_q     <= ST_PART_WAIT;
-        end
-
-        ST_PART_WAIT: begin
-          part_wait_q <= part_wait_q + 2'd1;
-          if (part_wait_q == 2'd1) begin
-            part_rate_q <= (part_code == PART_CODE_NONE) ? '0 : cost_i;
-            state_q     <= ST_PART_COST;
-          end
-        end
-
-        ST_PART_COST: begin
-          cur_cost_q[level] <= (part_product + COST_J_W'(128)) >> 8;
-          if (leaf) begin
-            state_q <= ST_BLOCK;
-          end else begin
-            split_allow_q[level] <= (allow_q[level] > spent_q[level]) ? allow_q[level] - spent_q[level] : '0;
-            child_spent_q[level] <= '0;
-            child_left_q[level] <= visited;
-            level_q <= level_q + 3'd1;
-            state_q <= ST_NODE;
-          end
+        // First child of a SPLIT
+        ST_PUSH: begin
+          split_allow_q[level] <= (allow_q[level] > spent_q[level]) ? allow_q[level] - spent_q[level] : '0;
+          child_spent_q[level] <= '0;
+          child_left_q[level] <= visited;
+          level_q <= level_q + 3'd1;
+          state_q <= ST_NODE;
         end
 
         ST_BLOCK: state_q <= ST_BLOCK_WAIT;
@@ -634,7 +642,7 @@ module wv_md_srch
 
         // Next sibling, or the end of the parent's SPLIT
         ST_NEXT: begin
-          if ((next_z & ((7'd64 >> {level - 2'd1, 1'b0}) - 7'd1)) == '0) begin
+          if (next_level < level_q) begin
             level_q <= level_q - 3'd1;
             z_q     <= 6'(next_z - (7'd64 >> {level - 2'd1, 1'b0}));
             state_q <= ST_OPT_END;
@@ -656,6 +664,16 @@ module wv_md_srch
 
         default: state_q <= ST_IDLE;
       endcase
+
+      part_token_q <= {part_token_q[1:0], part_issue};
+      part_level_q <= {part_level_q[1:0], level};
+      part_none_q  <= {part_none_q[0], part_code == PART_CODE_NONE};
+      if (part_token_q[1]) begin
+        part_rate_q <= part_none_q[1] ? '0 : cost_i;
+      end
+      if (part_token_q[2]) begin
+        cur_cost_q[part_level_q[2]] <= cur_cost_q[part_level_q[2]] + ((part_product + COST_J_W'(128)) >> 8);
+      end
     end
   end
 
