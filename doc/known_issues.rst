@@ -20,9 +20,13 @@ The following table lists the failing tests and the targets that the block misse
 
    * - Item
      - Reason
-   * - Top-level partition search tests (``top_search_*``)
-     - The RTL codes the fixed partition only, so the streams of these tests differ from the model's,
-       which searches. The model side runs and its streams decode.
+   * - Stage M throughput in search mode (``top_search_642_q100``, ``top_search_cycles_642_q100``)
+     - The streams and recons equal the model's, but the search evaluates one option at a time, so an
+       SB costs about its guard units (mode decision unit document, section 18). At the production
+       SEARCH_CTRL on 642x358 frames the walks of stage M take a mean of 10,143 cycles per SB and at most
+       24,199 on testsrc2, and 15,446 and 25,554 on mandelbrot, against the stage's mean of 8,000 and
+       bound of 12,000. The two tests fail the testbench's throughput check (9,000 cycles per SB over the
+       frame, 12,000 between SB fetches) for this reason.
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
        next, so the transform unit's short path sets the pace, and each sub-block adds its rate and
@@ -70,12 +74,16 @@ The following features of the requirements are not built yet.
 
    * - Feature
      - State
-   * - Partition search, HORZ and VERT, sub-8x8 shapes, pruning, the budget guard
-     - Specified in the mode decision unit document (sections 3 to 9, SEARCH_CTRL in the interface
-       specification) and modelled, but not built in the RTL. Mode decision codes the descriptor's fixed
-       partition only, and a descriptor with fixed_part 0 is coded as fixed 4x4 blocks. The chain
-       scheduler and the sub-8x8 lanes of the unit document are not built either. The design review rows
-       R1-3, R1-4, R3-1, R3-2 and S-4 are therefore not covered by a test.
+   * - Chain scheduler and sub-8x8 lanes of the partition search
+     - The search is built and matches the model, but evaluates the options of a node one after the
+       other, and the chosen tree is coded in a second walk. The interleaving of independent chains on
+       the transform unit and the sub-8x8 lanes (mode decision unit document, section 18.1) are not
+       built, so the design review rows R1-3, R3-1 and R3-2, which rely on them for the stage's budget,
+       are not met. The edge and context copies of the search are held in flops at full SB width.
+   * - Stop during a search walk
+     - No test stops a frame while the search walks an SB. The stop clears the walker, the block engine
+       and its chains like the fixed-partition walker, but only the fixed-partition mode is stopped in
+       ``md_stop`` and the top-level abort tests.
    * - Inter frames, motion estimation and the window fills
      - The memory engine has the window and MV field clients and their IDs, tied off at the top.
    * - References of the layer pattern
@@ -127,8 +135,8 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - ``make search-quality`` runs the model's pruned search against its exhaustive search, with a worst
        excess of 1.66% at SEARCH_CTRL 0x4E200003. The first tier ranks modes by the open-loop intra
        estimation costs, and rectangles and sub-8x8 shapes estimate a missing mode with the third
-       candidate's cost. The guard's units have not been related to real cycles, because the search
-       engine is not built.
+       candidate's cost. The RTL's search walk costs about its guard units, because it evaluates one
+       option at a time.
    * - Loop filter levels
      - Each lane takes its level from the filter entry that the decoder reads, which matches the decoder
        while all blocks share one level. Per-block levels are not tested.

@@ -35,6 +35,7 @@ Module            Role
 wv_md             top level, line buffer RAMs, predictor and transform instances
 wv_md_seq         SB sequence, input banks, line buffer loads and stores
 wv_md_ctrl        fixed-partition walker and block decisions
+wv_md_walk        node position and frame edges, shared by both walkers
 wv_md_srch        search and coding walks, node stack and decisions
 wv_md_node        option order, pruning and guard of the current node
 wv_md_blk         one block of the search: both tiers, rates and cost
@@ -741,14 +742,18 @@ NONE, HORZ, VERT, 64 to 16   9 x 6,144               32          1,728
 ===========================  ======================  ==========  ==========
 
 The throughput bound is therefore about 3,100 cycles. The engine of this
-revision keeps one transform block in flight, so each transform block
-costs its latency plus a few cycles of issue, and the search walk of an
-SB costs about its guard units (section 9.1) plus about 12 cycles per
-block for the first tier and the rate reads. The coding walk adds the
-latencies of the chosen tree once more. At the production setting
-(section 9.2) an SB charges at most about 20,000 units and a mean of about
-11,000 to 14,000 on the search-quality clips, which is above both budgets
-of stage M (a mean of 8,000 cycles and no SB above 12,000).
+revision evaluates one option at a time. Inside a block the three planes
+run as separate chains and the luma chain starts as soon as its first mode
+is ranked, so a block costs about its luma chain: each luma transform
+block waits for the one before it, for the transform unit's latency plus
+the prediction and the source reads. An option adds a few cycles of walk
+and a block a few of rate and cost. The search walk of an SB therefore
+costs about its guard units (section 9.1), and the coding walk adds the
+chosen tree once more. At the production setting (section 9.2) an SB
+charges up to about 20,000 units and a mean of about 11,000 to 14,000 on
+the search-quality clips, so this engine cannot hold the bound of 12,000
+cycles, and it meets the mean of 8,000 only on content that prunes well
+(section 18.2).
 
 The budgets need the transform unit kept busy across independent chains.
 The options of a node predict only from the node's outside neighbours, so
@@ -772,11 +777,27 @@ overstate those of interleaved chains.
 18.2 Measured
 -------------
 
-The search mode has not been measured yet. The cycles that the
-stage spends on each SB in the fixed-partition mode (from taking its banks
-to releasing them, with the output banks always free) are given in the
-following table, as printed by the tests named. The specification's budget
-for stage M is a mean of 8,000 cycles per SB with no SB above 12,000.
+The cycles of the search walk and the coding walk of each SB (from the
+SB's start to the end of its coding walk) are printed for every frame by a
+monitor bound into wv_md. The following table gives them at the
+production setting of SEARCH_CTRL (prune_en 1, guard_en 1, guard_limit
+20,000), with the whole frame's cycles per SB as the top-level testbench
+reports them. The specification's budget for stage M is a mean of 8,000
+cycles per SB with no SB above 12,000.
+
+==========================  ===================  =========  =========  =============
+Test (make test)            Clip                 Walk mean  Walk max   Frame per SB
+==========================  ===================  =========  =========  =============
+top_search_cycles_642_q100  testsrc2, 642x358    10,143     24,199     11,521
+top_search_642_q100         mandelbrot, 642x358  15,446     25,554     17,392
+==========================  ===================  =========  =========  =============
+
+Both miss the bound of 12,000 cycles, and the mean misses the budget,
+because the engine evaluates one option at a time (section 18.1).
+
+The cycles that the stage spends on each SB in the fixed-partition mode
+(from taking its banks to releasing them, with the output banks always
+free) are given in the following table, as printed by the tests named.
 
 ==========  =====================================  =====================================
 Fixed size  Transform stand-in, mean per SB        wv_tq, mean per SB
@@ -836,4 +857,13 @@ md_p<size>_640x360            a partial last SB row, every fixed size
 Assertions in wv_md_seq_chk, wv_md_ctrl_chk, wv_md_rd_chk, wv_md_txb_chk
 and wv_md_obank_chk cover the request handshakes, bank ownership, the
 source credit, the walker's range and the order of cost fetches and
-choices.
+choices. wv_md_srch_chk and wv_md_chain_chk cover the search walk: one
+block at a time, no copy of edges or contexts while a block runs, items
+only in the coding walk, one transform block in flight a plane, and
+results only for blocks in flight.
+
+The search mode is checked at the top level only, because the unit
+reference does not model it. The top_search tests of the top-level test
+list compare the stream and the recon of every frame with the encoder
+model's, byte for byte, over exhaustive, pruned and guarded settings,
+partial SBs at both frame edges, and two memory timings.

@@ -86,6 +86,7 @@ $(eval $(call top_test,search_128_lat_slow,+test=encode +cfg=$(TOP_CFG)/search_1
 # printed at the end of the frame by a monitor bound into wv_md
 $(eval $(call top_test,search_cycles_642_q100,+test=encode +cfg=$(TOP_CFG)/search_642_q100.cfg +clip=testsrc2 +watchdog=20000000))
 top_search_cycles_642_q100_FILES := dv/units/md/tb_top_walk.f
+top_search_642_q100_FILES        := dv/units/md/tb_top_walk.f
 
 # Longer search runs, outside CI (make test-search-long)
 SEARCH_LONG :=
