@@ -109,10 +109,13 @@ tier gives the same results, so no scratch of items, levels or recon is
 kept for the losing options. The price is that the chosen blocks pass
 through the transform unit a second time (section 18.1).
 
-Only the walk state is sequential. The guard arithmetic of section 9.2
-works on 17-bit values with shifts and adds (W[3] = 5 is 4 + 1), the
-pruning test compares ``Jnone << 4`` with ``(Jsplit << 4) - (Jsplit << 1)``,
-and the products of section 4 are registered in a cycle of their own.
+The guard arithmetic of section 9.2 uses shifts and adds (W[3] = 5 is
+4 + 1) on 20-bit counts, which give the results of the 17-bit rule and
+leave room for the counts of an SB without the guard. The pruning test
+compares ``Jnone << 4`` with ``(Jsplit << 4) - (Jsplit << 1)``. The
+partition rate of an option is read as the option starts and its cost is
+added three cycles later, while the first block runs, and the product of
+a block's cost is registered in a cycle of its own.
 
 1.2 Fixed-partition engine
 --------------------------
