@@ -79,7 +79,7 @@ The following features of the requirements are not built yet.
        other, and the chosen tree is coded in a second walk. The interleaving of independent chains on
        the transform unit and the sub-8x8 lanes (mode decision unit document, section 18.1) are not
        built, so the design review rows R1-3, R3-1 and R3-2, which rely on them for the stage's budget,
-       are not met. The edge and context copies of the search are held in flops at full SB width.
+       are not met.
    * - Stop during a search walk
      - No test stops a frame while the search walks an SB. The stop clears the walker, the block engine
        and its chains like the fixed-partition walker, but only the fixed-partition mode is stopped in

@@ -48,6 +48,7 @@ wv_md_ctx         above and left entropy contexts
 wv_md_rd          mode cost reads and the rate-distortion choice of a candidate
 wv_md_txb         transform blocks through prediction and transform
 wv_md_edge        reconstructed edges of one plane (three instances)
+wv_md_edge_copy   start and best edges of one node level
 wv_md_obank       output banks, their ring and the recon writer
 ================  ==============================================================
 
@@ -93,6 +94,10 @@ working edges of wv_md_edge (the above row, the left column and the
 corner cells of each plane) and the contexts of wv_md_sctx. Both keep, for
 each of levels 1 to 3, a start copy taken when a node of that level is
 entered and a best copy taken when an option becomes the least cost. An
+option changes the edges only over its node's columns, rows and 4x4
+cells, so an edge copy (wv_md_edge_copy) holds just that square, and a
+load writes it back over the working edges. The context copies hold the
+whole above and left arrays. An
 option other than the first starts from the start copy, and a node whose
 winner is not the last option tried loads the best copy before the walk
 moves on. Level 0 needs neither copy, because the coding walk starts from

@@ -37,6 +37,30 @@ module wv_md_srch_chk
     end
   end
 
+  // Copies of each level: a load names the node of the last start save,
+  // and a best load follows a best save of that node
+  logic [3:1][5:0] saved_node_q;
+  logic [3:1]      best_saved_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saved_node_q <= '0;
+      best_saved_q <= '0;
+    end else begin
+      if (copy_o.start_save && copy_o.level != '0) begin
+        saved_node_q[copy_o.level] <= {copy_o.row, copy_o.col};
+        best_saved_q[copy_o.level] <= 1'b0;
+      end
+      if (copy_o.best_save && copy_o.level != '0) begin
+        best_saved_q[copy_o.level] <= 1'b1;
+      end
+    end
+  end
+
+  assert property ((copy_o.start_load || copy_o.best_load) && copy_o.level != '0
+                   |-> saved_node_q[copy_o.level] == {copy_o.row, copy_o.col});
+  assert property (copy_o.best_load && copy_o.level != '0 |-> best_saved_q[copy_o.level]);
+
   // Node levels from 64x64 to 8x8
   assert property (level_q <= 3'd3);
 

@@ -1,4 +1,5 @@
 rtl/md/wv_md_pkg.sv
+rtl/md/wv_md_edge_copy.sv
 rtl/md/wv_md_edge.sv
 rtl/md/wv_md_kept.sv
 rtl/md/wv_md_txb.sv

@@ -57,27 +57,27 @@ module wv_md_edge
 
   // Start and best copies of node levels 1 to 3, for the search. Level 0
   // starts from the committed copy.
-  logic [LEVELS-1:1][ SIZE-1:0][      7:0]      start_above_q;
-  logic [LEVELS-1:1][ SIZE-1:0][      7:0]      start_left_q;
-  logic [LEVELS-1:1][CELLS-1:0][CELLS-1:0][7:0] start_cell_q;
-  logic [LEVELS-1:1][ SIZE-1:0][      7:0]      best_above_q;
-  logic [LEVELS-1:1][ SIZE-1:0][      7:0]      best_left_q;
-  logic [LEVELS-1:1][CELLS-1:0][CELLS-1:0][7:0] best_cell_q;
+  logic [LEVELS-1:1][ SIZE-1:0][      7:0]      load_above;
+  logic [LEVELS-1:1][ SIZE-1:0][      7:0]      load_left;
+  logic [LEVELS-1:1][CELLS-1:0][CELLS-1:0][7:0] load_cell;
   logic                                         copy_upper;
 
   assign copy_upper = (copy_i.level != '0);
 
-  always_ff @(posedge clk_i) begin
-    if (copy_i.start_save && copy_upper) begin
-      start_above_q[copy_i.level] <= wrk_above_q;
-      start_left_q[copy_i.level]  <= wrk_left_q;
-      start_cell_q[copy_i.level]  <= wrk_cell_q;
-    end
-    if (copy_i.best_save && copy_upper) begin
-      best_above_q[copy_i.level] <= wrk_above_q;
-      best_left_q[copy_i.level]  <= wrk_left_q;
-      best_cell_q[copy_i.level]  <= wrk_cell_q;
-    end
+  for (genvar level = 1; level < LEVELS; level++) begin : g_copy
+    wv_md_edge_copy #(
+        .SIZE (SIZE),
+        .LEVEL(level)
+    ) u_copy (
+        .clk_i       (clk_i),
+        .copy_i      (copy_i),
+        .wrk_above_i (wrk_above_q),
+        .wrk_left_i  (wrk_left_q),
+        .wrk_cell_i  (wrk_cell_q),
+        .load_above_o(load_above[level]),
+        .load_left_o (load_left[level]),
+        .load_cell_o (load_cell[level])
+    );
   end
 
   // ===========================================================================
@@ -109,14 +109,10 @@ module wv_md_edge
       wrk_above_q <= sb_start_i ? sb_above_i : com_above_q;
       wrk_left_q  <= com_left_q;
       wrk_cell_q  <= com_cell_q;
-    end else if (copy_i.start_load) begin
-      wrk_above_q <= start_above_q[copy_i.level];
-      wrk_left_q  <= start_left_q[copy_i.level];
-      wrk_cell_q  <= start_cell_q[copy_i.level];
-    end else if (copy_i.best_load && copy_upper) begin
-      wrk_above_q <= best_above_q[copy_i.level];
-      wrk_left_q  <= best_left_q[copy_i.level];
-      wrk_cell_q  <= best_cell_q[copy_i.level];
+    end else if (copy_i.start_load || (copy_i.best_load && copy_upper)) begin
+      wrk_above_q <= load_above[copy_i.level];
+      wrk_left_q  <= load_left[copy_i.level];
+      wrk_cell_q  <= load_cell[copy_i.level];
     end else if (rec_valid_i) begin
       for (int row = 0; row < SIZE; row++) begin
         if (7'(row) >= beat_row0 && 7'(row) < beat_row0 + 7'(rows_per_beat)) begin

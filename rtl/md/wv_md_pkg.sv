@@ -261,6 +261,8 @@ package wv_md_pkg;
     logic       best_save;
     logic       best_load;
     logic [1:0] level;
+    logic [2:0] row;         // node origin in mi units inside the SB
+    logic [2:0] col;
   } wv_md_copy_t;
 
   function automatic wv_bsize_e shape_bsize(input wv_md_shape_t shape);

@@ -16,7 +16,9 @@ module wv_md_sctx
     input  logic                      have_left_sb_i,
     output wv_md_ctx_row_t            row_o,
     // copies
+    /* verilator lint_off UNUSEDSIGNAL */  // contexts are copied whole, so the node is not needed
     input  wv_md_copy_t               copy_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // partition context of a node
     input  logic           [2:0]      node_r_i,
     input  logic           [2:0]      node_c_i,

@@ -435,6 +435,8 @@ module wv_md_srch
   always_comb begin
     copy_o            = '0;
     copy_o.level      = level;
+    copy_o.row        = node_r;
+    copy_o.col        = node_c;
     copy_o.start_save = (state_q == ST_NODE) && node_inside && !code_q;
     copy_o.start_load = (state_q == ST_RESTORE) || (state_q == ST_CODE_START);
     copy_o.best_save  = (state_q == ST_OPT_END) && !code_q && node_better;
