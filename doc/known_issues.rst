@@ -81,9 +81,9 @@ The following features of the requirements are not built yet.
        built, so the design review rows R1-3, R3-1 and R3-2, which rely on them for the stage's budget,
        are not met.
    * - Stop during a search walk
-     - No test stops a frame while the search walks an SB. The stop clears the walker, the block engine
-       and its chains like the fixed-partition walker, but only the fixed-partition mode is stopped in
-       ``md_stop`` and the top-level abort tests.
+     - ``md_stop_search`` stops a frame in the middle of a search walk and checks the fixed-partition
+       frame after it against the unit reference. No test checks a search frame after a stop, because
+       the unit reference does not model the search and the top-level abort tests use fixed partitions.
    * - Inter frames, motion estimation and the window fills
      - The memory engine has the window and MV field clients and their IDs, tied off at the top.
    * - References of the layer pattern

@@ -854,6 +854,7 @@ md_p<size>_72x40              two partial SBs, forced splits at both frame edges
 md_tq_p<size>_72x40           as above through wv_tq
 md_tq_p<size>_128x128         as above through wv_tq
 md_stop                       stop with a bank held and an SB in flight, then a frame
+md_stop_search                as md_stop, stopping a search walk before a fixed frame
 md_tiles                      four tile columns at 1024x72, corner modes forced
 md_p4_16x16                   the smallest frame
 md_p16_24x200                 a frame one SB column wide

@@ -46,6 +46,14 @@ md_stop_CSRC  := dv/units/md/md_ref.cc
 md_stop_ARGS  := +fixed=2 +width=136 +height=72 +seed=7 +stop_at=5000
 md_stop_SEED  := 7
 
+# The same stop in the middle of a search walk, with a fixed frame after it
+TESTS += md_stop_search
+md_stop_search_FILES := dv/units/md/tb_md.f
+md_stop_search_TOP   := tb_md
+md_stop_search_CSRC  := dv/units/md/md_ref.cc
+md_stop_search_ARGS  := +fixed=2 +width=136 +height=72 +seed=7 +stop_at=5000 +stop_search=1
+md_stop_search_SEED  := 7
+
 # Four tile columns, whose first SBs see no left column and reset the left
 # contexts
 TESTS += md_tiles

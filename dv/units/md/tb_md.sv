@@ -68,6 +68,7 @@ module tb_md;
   int   stall = 1;
   int   real_tq = 0;
   int   stop_at = 0;
+  int   stop_search = 0;
   int   tiles = 0;
   int   smooth = 0;
   bit   consume = 1'b0;
@@ -253,12 +254,16 @@ module tb_md;
     end
   end
 
-  // Cost table: two cycles from read to data, Y and UV mode entries only
+  // Cost table: two cycles from read to data, Y and UV mode entries only,
+  // and the partition and skip entries too while a search runs
   logic [COST_W-1:0] cost_stage;
+  logic [COST_W-1:0] cost_end;
+
+  assign cost_end = (cfg.fixed_part == FIXED_PART_OFF) ? 16'd20352 : 16'd20192;
 
   always @(posedge clk) begin
     if (rst_n && cost_en) begin
-      if (cost_addr < 16'd18432 || cost_addr >= 16'd20192) begin
+      if (cost_addr < 16'd18432 || cost_addr >= cost_end) begin
         $error("cost read outside the mode entries: %0d", cost_addr);
         errors++;
       end
@@ -508,6 +513,7 @@ module tb_md;
     void'($value$plusargs("stall=%d", stall));
     void'($value$plusargs("real_tq=%d", real_tq));
     void'($value$plusargs("stop_at=%d", stop_at));
+    void'($value$plusargs("stop_search=%d", stop_search));
     void'($value$plusargs("tiles=%d", tiles));
     void'($value$plusargs("smooth=%d", smooth));
     md_ref_tiles(tiles);
@@ -532,6 +538,13 @@ module tb_md;
     cfg.fixed_part     = wv_fixed_part_e'(fixed_level + 1);
     cfg.base_qindex    = QINDEX_W'(qindex);
     cfg.lf_level       = LF_LEVEL_W'(lf_level);
+    // The stopped frame may search instead, with the checked frame fixed
+    if (stop_search != 0) begin
+      cfg.fixed_part              = FIXED_PART_OFF;
+      cfg.search_ctrl.prune_en    = 1'b1;
+      cfg.search_ctrl.guard_en    = 1'b1;
+      cfg.search_ctrl.guard_limit = 16'd20000;
+    end
     stop               = 1'b0;
     pipe_start         = 1'b0;
     busy_cycles        = 0;
@@ -554,9 +567,14 @@ module tb_md;
         $error("frame finished before the stop");
         errors++;
       end
+      if (stop_search != 0 && dut.u_srch.state_q == dut.u_srch.ST_IDLE) begin
+        $error("the search walk is not running at the stop");
+        errors++;
+      end
       stop = 1'b1;
       @(negedge clk);
       stop = 1'b0;
+      cfg.fixed_part = wv_fixed_part_e'(fixed_level + 1);
       repeat (5) @(negedge clk);
       if (tok_valid || lf_valid || src_done) begin
         $error("output banks or source release survive the stop");
