@@ -85,25 +85,25 @@ flight, and luma starts while the first tier still ranks the later
 positions of a sub-8x8 block and the chroma list. The coding walk issues
 in item order (luma, then U, then V), because results return in issue
 order. The block returns its J and its skip flag, and the walker charges
-its units. A SPLIT
-above 8x8 pushes its first visited child, and a finished child adds its
-cost and units to the parent's option before the next child is entered.
+its units. A SPLIT above 8x8 pushes its first visited child, and a
+finished child adds its cost and units to the parent's option before the
+next child is entered.
 
-The state that an option changes is the reconstruction held in the
-working edges of wv_md_edge (the above row, the left column and the
-corner cells of each plane) and the contexts of wv_md_sctx. Both keep, for
-each of levels 1 to 3, a start copy taken when a node of that level is
-entered and a best copy taken when an option becomes the least cost. An
-option changes the edges only over its node's columns, rows and 4x4
-cells, so an edge copy (wv_md_edge_copy) holds just that square, and a
-load writes it back over the working edges. The context copies hold the
-whole above and left arrays. An
-option other than the first starts from the start copy, and a node whose
-winner is not the last option tried loads the best copy before the walk
-moves on. Level 0 needs neither copy, because the coding walk starts from
-the SB's committed state, which the edges and contexts keep until the end
-of the SB. The winner of every node is written into a decision table of 85
-entries (one 64x64, four 32x32, 16 16x16 and 64 8x8 nodes).
+The state that an option changes is the reconstruction held in the working
+edges of wv_md_edge (the above row, the left column and the corner cells
+of each plane) and the contexts of wv_md_sctx. Both keep, for each of
+levels 1 to 3, a start copy taken when a node of that level is entered and
+a best copy taken when an option becomes the least cost. An option changes
+the edges only over its node's columns, rows and 4x4 cells, so an edge
+copy (wv_md_edge_copy) holds just that square, and a load writes it back
+over the working edges. The context copies hold the whole above and left
+arrays. An option other than the first starts from the start copy, and a
+node whose winner is not the last option tried loads the best copy before
+the walk moves on. Level 0 needs no best copy, because the coding walk
+starts again from the SB's start: the edges take it from their committed
+copy, which they keep until the end of the SB, and the contexts from their
+level 0 start copy. The winner of every node is written into a decision
+table of 85 entries (one 64x64, four 32x32, 16 16x16 and 64 8x8 nodes).
 
 The coding walk restores the SB's start state and visits the chosen tree
 with one option per node. Its blocks go through the same block engine,
