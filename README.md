@@ -38,6 +38,10 @@ What the RTL does now:
   probabilities at setup. Forward DCT and ADST with a rounding-deadzone quantizer, the decoder's exact
   inverse, the VP9 loop filter, tokens with their contexts, and one to eight tile columns coded on two
   boolean coders.
+- Partition search for a descriptor with fixed_part 0: NONE, HORZ, VERT and SPLIT from 64x64 to 8x8
+  and the 8x4, 4x8 and 4x4 shapes, with a first tier on the intra estimation costs, a second tier
+  through the transform unit, pruning and the budget guard of SEARCH_CTRL. Its streams and recons equal
+  the model's byte for byte; its throughput misses the target (see below).
 - Probability life cycle: compressed-header updates of the coefficient and skip probabilities chosen
   by bit savings from the frame's counts, backward adaptation of the coefficient probabilities, and four
   saved contexts with the keyframe, intra-only and error-resilient reset rules, written only when a frame
@@ -50,8 +54,8 @@ What the RTL does now:
   with forced error resilience, and a loop filter level chosen per frame from qindex and content.
   TLAYER_EN=0 removes the layer logic.
 
-Not built yet: the partition search (specified in the mode decision unit document and modelled, but a
-descriptor with fixed_part 0 is coded as fixed 4x4 blocks), inter frames and motion estimation, and ROI
+Not built yet: the interleaving of independent search chains that the search needs for its throughput,
+inter frames and motion estimation, and ROI
 segmentation (the build parameter ROI_EN reduces the register file only). The adaptation of the
 inter-frame probabilities is built but exercised only by its unit test. The full list, with reasons, is
 in the known issues document (`doc/known_issues.rst`).
@@ -100,8 +104,10 @@ The requirement's throughput target (a mean of at most 9,000 cycles per SB and n
 by the 642x358 runs, whose longest interval between source fetches of consecutive SBs was 7,925 cycles.
 The 128x128 frames have too few SBs to hide the frame setup and write phase, so they are not held to it.
 Mode decision alone measures 12,837 cycles per SB with fixed 4x4 blocks (`md_tq_p4_128x128`), above the
-stage's 8,000 mean and its 12,000 bound. These runs use fixed partitions, so the throughput with the
-partition search is not known.
+stage's 8,000 mean and its 12,000 bound. With the partition search at the production SEARCH_CTRL,
+mode decision takes a mean of 10,143 cycles per SB on testsrc2 and 15,446 on mandelbrot at 642x358, with
+SBs up to about 25,500 (`top_search_cycles_642_q100`, `top_search_642_q100`), so these frames miss the
+throughput target (11,521 and 17,392 cycles per SB over the frame).
 
 Frame sequences with compressed-header updates, adaptation, intra-only frames, drops, aborts in each
 phase and CBR and capped VBR (`top_seq_*`) match the model byte for byte and decode in ffmpeg. An abort
@@ -115,7 +121,8 @@ keyframes and hidden intra-only frames only, because inter frames are not built.
 
 The search-quality target is measured on the model only (`make search-quality`): the pruned search's
 total cost is at most 1.66% above the exhaustive search's at SEARCH_CTRL 0x4E200003, on four clips at
-640x360 and 1280x720 and qindex 40, 100 and 180. The RTL does not search yet.
+640x360 and 1280x720 and qindex 40, 100 and 180. The RTL's search gives the model's streams byte for
+byte (`top_search_*`).
 
 Synthesis of each unit at the slow corner (`make synth`, figures in `syn/README.rst`) meets 1,667 ps
 register to register in every unit but mode decision, whose transform unit misses it by 532 ps. Timing is
