@@ -875,4 +875,5 @@ The search mode is checked at the top level only, because the unit
 reference does not model it. The top_search tests of the top-level test
 list compare the stream and the recon of every frame with the encoder
 model's, byte for byte, over exhaustive, pruned and guarded settings,
-partial SBs at both frame edges, and two memory timings.
+partial SBs at both frame edges, odd mi counts, two tile columns and two
+memory timings.

@@ -88,6 +88,10 @@ $(eval $(call top_test,search_cycles_642_q100,+test=encode +cfg=$(TOP_CFG)/searc
 top_search_cycles_642_q100_FILES := dv/units/md/tb_top_walk.f
 top_search_642_q100_FILES        := dv/units/md/tb_top_walk.f
 
+# A frame of odd mi counts, and two tile columns, in search mode
+$(eval $(call top_test,search_18x34_q60,+test=encode +cfg=$(TOP_CFG)/search_18x34_q60.cfg +clip=testsrc2 +watchdog=5000000))
+$(eval $(call top_test,search_tiles_512x64_q100,+test=encode +cfg=$(TOP_CFG)/search_tiles_512x64_q100.cfg +clip=smptebars +watchdog=5000000))
+
 # Longer search runs, outside CI (make test-search-long)
 SEARCH_LONG :=
 
