@@ -51,6 +51,7 @@ rtl/ie/wv_ie_satd.sv
 rtl/ie/wv_ie_cost.sv
 rtl/ie/wv_ie_seq.sv
 rtl/ie/wv_ie.sv
+rtl/md/wv_md_edge_copy.sv
 rtl/md/wv_md_edge.sv
 rtl/md/wv_md_kept.sv
 rtl/md/wv_md_txb.sv
@@ -60,7 +61,14 @@ rtl/md/wv_md_cmd.sv
 rtl/md/wv_md_rd.sv
 rtl/md/wv_md_item.sv
 rtl/md/wv_md_seq.sv
+rtl/md/wv_md_walk.sv
 rtl/md/wv_md_ctrl.sv
+rtl/md/wv_md_sctx.sv
+rtl/md/wv_md_tier.sv
+rtl/md/wv_md_chain.sv
+rtl/md/wv_md_blk.sv
+rtl/md/wv_md_node.sv
+rtl/md/wv_md_srch.sv
 rtl/md/wv_md.sv
 rtl/tq/wv_tq_ram_fifo.sv
 rtl/tq/wv_tq_fwd4.sv

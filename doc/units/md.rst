@@ -35,10 +35,12 @@ Module            Role
 wv_md             top level, line buffer RAMs, predictor and transform instances
 wv_md_seq         SB sequence, input banks, line buffer loads and stores
 wv_md_ctrl        fixed-partition walker and block decisions
+wv_md_walk        node position and frame edges, shared by both walkers
 wv_md_srch        search and coding walks, node stack and decisions
 wv_md_node        option order, pruning and guard of the current node
 wv_md_blk         one block of the search: both tiers, rates and cost
 wv_md_tier        first-tier ranking of a merged candidate list
+wv_md_chain       transform block chains of a block, one per plane
 wv_md_sctx        search contexts with their per-level copies
 wv_md_item        item words
 wv_md_cmd         transform block commands of the current block
@@ -46,6 +48,7 @@ wv_md_ctx         above and left entropy contexts
 wv_md_rd          mode cost reads and the rate-distortion choice of a candidate
 wv_md_txb         transform blocks through prediction and transform
 wv_md_edge        reconstructed edges of one plane (three instances)
+wv_md_edge_copy   start and best edges of one node level
 wv_md_obank       output banks, their ring and the recon writer
 ================  ==============================================================
 
@@ -71,25 +74,36 @@ The node position is a Morton index of its first 8x8 unit, so the next
 node after a finished one follows from the index and the level.
 
 Options are evaluated one after the other in the order of section 7.1.
-Each block of a leaf option goes through wv_md_blk, which ranks the first
-tier (section 5) and then runs the luma and chroma winners through the
-predictor and wv_tq with one transform block in flight, so every
-transform block sees the reconstruction and nonzero flags of the one
-before it. The block returns its J, its units and its skip flag. A SPLIT
-above 8x8 pushes its first visited child, and a finished child adds its
-cost and units to the parent's option before the next child is entered.
+Each block of a leaf option goes through wv_md_blk. It reads every
+candidate entry of the block and both skip rates in its first cycles,
+ranks the first tier (section 5) one coded position at a time, and hands
+each winner to wv_md_chain as soon as it is known. Each plane is a chain
+of its own there, because a transform block predicts from its own plane
+and reads only its own plane's nonzero flags. A plane issues its next
+transform block once its previous result is back, so up to three are in
+flight, and luma starts while the first tier still ranks the later
+positions of a sub-8x8 block and the chroma list. The coding walk issues
+in item order (luma, then U, then V), because results return in issue
+order. The block returns its J and its skip flag, and the walker charges
+its units. A SPLIT above 8x8 pushes its first visited child, and a
+finished child adds its cost and units to the parent's option before the
+next child is entered.
 
-The state that an option changes is the reconstruction held in the
-working edges of wv_md_edge (the above row, the left column and the
-corner cells of each plane) and the contexts of wv_md_sctx. Both keep, for
-each of levels 1 to 3, a start copy taken when a node of that level is
-entered and a best copy taken when an option becomes the least cost. An
-option other than the first starts from the start copy, and a node whose
-winner is not the last option tried loads the best copy before the walk
-moves on. Level 0 needs neither copy, because the coding walk starts from
-the SB's committed state, which the edges and contexts keep until the end
-of the SB. The winner of every node is written into a decision table of 85
-entries (one 64x64, four 32x32, 16 16x16 and 64 8x8 nodes).
+The state that an option changes is the reconstruction held in the working
+edges of wv_md_edge (the above row, the left column and the corner cells
+of each plane) and the contexts of wv_md_sctx. Both keep, for each of
+levels 1 to 3, a start copy taken when a node of that level is entered and
+a best copy taken when an option becomes the least cost. An option changes
+the edges only over its node's columns, rows and 4x4 cells, so an edge
+copy (wv_md_edge_copy) holds just that square, and a load writes it back
+over the working edges. The context copies hold the whole above and left
+arrays. An option other than the first starts from the start copy, and a
+node whose winner is not the last option tried loads the best copy before
+the walk moves on. Level 0 needs no best copy, because the coding walk
+starts again from the SB's start: the edges take it from their committed
+copy, which they keep until the end of the SB, and the contexts from their
+level 0 start copy. The winner of every node is written into a decision
+table of 85 entries (one 64x64, four 32x32, 16 16x16 and 64 8x8 nodes).
 
 The coding walk restores the SB's start state and visits the chosen tree
 with one option per node. Its blocks go through the same block engine,
@@ -100,10 +114,13 @@ tier gives the same results, so no scratch of items, levels or recon is
 kept for the losing options. The price is that the chosen blocks pass
 through the transform unit a second time (section 18.1).
 
-Only the walk state is sequential. The guard arithmetic of section 9.2
-works on 17-bit values with shifts and adds (W[3] = 5 is 4 + 1), the
-pruning test compares ``Jnone << 4`` with ``(Jsplit << 4) - (Jsplit << 1)``,
-and the products of section 4 are registered in a cycle of their own.
+The guard arithmetic of section 9.2 uses shifts and adds (W[3] = 5 is
+4 + 1) on 20-bit counts, which give the results of the 17-bit rule and
+leave room for the counts of an SB without the guard. The pruning test
+compares ``Jnone << 4`` with ``(Jsplit << 4) - (Jsplit << 1)``. The
+partition rate of an option is read as the option starts and its cost is
+added three cycles later, while the first block runs, and the product of
+a block's cost is registered in a cycle of its own.
 
 1.2 Fixed-partition engine
 --------------------------
@@ -733,14 +750,18 @@ NONE, HORZ, VERT, 64 to 16   9 x 6,144               32          1,728
 ===========================  ======================  ==========  ==========
 
 The throughput bound is therefore about 3,100 cycles. The engine of this
-revision keeps one transform block in flight, so each transform block
-costs its latency plus a few cycles of issue, and the search walk of an
-SB costs about its guard units (section 9.1) plus about 12 cycles per
-block for the first tier and the rate reads. The coding walk adds the
-latencies of the chosen tree once more. At the production setting
-(section 9.2) an SB charges at most about 20,000 units and a mean of about
-11,000 to 14,000 on the search-quality clips, which is above both budgets
-of stage M (a mean of 8,000 cycles and no SB above 12,000).
+revision evaluates one option at a time. Inside a block the three planes
+run as separate chains and the luma chain starts as soon as its first mode
+is ranked, so a block costs about its luma chain: each luma transform
+block waits for the one before it, for the transform unit's latency plus
+the prediction and the source reads. An option adds a few cycles of walk
+and a block a few of rate and cost. The search walk of an SB therefore
+costs about its guard units (section 9.1), and the coding walk adds the
+chosen tree once more. At the production setting (section 9.2) an SB
+charges up to about 20,000 units and a mean of about 11,000 to 14,000 on
+the search-quality clips, so this engine cannot hold the bound of 12,000
+cycles, and it meets the mean of 8,000 only on content that prunes well
+(section 18.2).
 
 The budgets need the transform unit kept busy across independent chains.
 The options of a node predict only from the node's outside neighbours, so
@@ -764,11 +785,27 @@ overstate those of interleaved chains.
 18.2 Measured
 -------------
 
-The search mode has not been measured yet. The cycles that the
-stage spends on each SB in the fixed-partition mode (from taking its banks
-to releasing them, with the output banks always free) are given in the
-following table, as printed by the tests named. The specification's budget
-for stage M is a mean of 8,000 cycles per SB with no SB above 12,000.
+The cycles of the search walk and the coding walk of each SB (from the
+SB's start to the end of its coding walk) are printed for every frame by a
+monitor bound into wv_md. The following table gives them at the
+production setting of SEARCH_CTRL (prune_en 1, guard_en 1, guard_limit
+20,000), with the whole frame's cycles per SB as the top-level testbench
+reports them. The specification's budget for stage M is a mean of 8,000
+cycles per SB with no SB above 12,000.
+
+==========================  ===================  =========  =========  =============
+Test (make test)            Clip                 Walk mean  Walk max   Frame per SB
+==========================  ===================  =========  =========  =============
+top_search_cycles_642_q100  testsrc2, 642x358    10,143     24,199     11,521
+top_search_642_q100         mandelbrot, 642x358  15,446     25,554     17,392
+==========================  ===================  =========  =========  =============
+
+Both miss the bound of 12,000 cycles, and the mean misses the budget,
+because the engine evaluates one option at a time (section 18.1).
+
+The cycles that the stage spends on each SB in the fixed-partition mode
+(from taking its banks to releasing them, with the output banks always
+free) are given in the following table, as printed by the tests named.
 
 ==========  =====================================  =====================================
 Fixed size  Transform stand-in, mean per SB        wv_tq, mean per SB
@@ -817,6 +854,7 @@ md_p<size>_72x40              two partial SBs, forced splits at both frame edges
 md_tq_p<size>_72x40           as above through wv_tq
 md_tq_p<size>_128x128         as above through wv_tq
 md_stop                       stop with a bank held and an SB in flight, then a frame
+md_stop_search                as md_stop, stopping a search walk before a fixed frame
 md_tiles                      four tile columns at 1024x72, corner modes forced
 md_p4_16x16                   the smallest frame
 md_p16_24x200                 a frame one SB column wide
@@ -828,4 +866,14 @@ md_p<size>_640x360            a partial last SB row, every fixed size
 Assertions in wv_md_seq_chk, wv_md_ctrl_chk, wv_md_rd_chk, wv_md_txb_chk
 and wv_md_obank_chk cover the request handshakes, bank ownership, the
 source credit, the walker's range and the order of cost fetches and
-choices.
+choices. wv_md_srch_chk and wv_md_chain_chk cover the search walk: one
+block at a time, no copy of edges or contexts while a block runs, items
+only in the coding walk, one transform block in flight a plane, and
+results only for blocks in flight.
+
+The search mode is checked at the top level only, because the unit
+reference does not model it. The top_search tests of the top-level test
+list compare the stream and the recon of every frame with the encoder
+model's, byte for byte, over exhaustive, pruned and guarded settings,
+partial SBs at both frame edges, odd mi counts, two tile columns and two
+memory timings.
