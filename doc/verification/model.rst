@@ -158,6 +158,11 @@ The keys below are model options and not descriptor fields.
    * - dump_levels
      - With dump_prefix, adds the levels of every transform block, in raster
        order, to PREFIX.items.txt
+   * - layer_streams
+     - Given in the first descriptor: also writes, for every layer L below
+       the top layer of the coded frames, PREFIX.layersL.ivf with the frames
+       of layers 0 to L (a check stream as above) and PREFIX.layersL.nv12
+       with the recon of the frames it shows
    * - dump_counts
      - With dump_prefix, writes PREFIX.counts.txt, the nonzero fields of the
        count store of every frame as ``word field count`` lines (Tokenizer
@@ -255,16 +260,24 @@ count, the last frame's size and flags, the pending keyframe request, the
 reference slot sizes and the four saved probability contexts. It resolves
 the frame type and the context fields (External Interface, sections 3.2 to
 3.4) and applies the descriptor checks of the External Interface, section
-8.4, that do not concern addresses, buffer sizes or references. It codes
-keyframes and hidden intra-only frames with a fixed partition
+8.4, that do not concern addresses or buffer sizes. Of the references it
+checks that an inter frame enables one and that its LAST, GOLDEN and ALTREF
+slots hold a frame of its size. It codes keyframes, hidden intra-only
+frames and shown inter frames whose blocks are all intra (Tokenizer and
+counts, section 2.3), with a fixed partition
 (FRAME_CTRL.fixed_part 1 to 5) or a partition search under SEARCH_CTRL
 (fixed_part 0, section 6), one or more tile columns, and the loop filter
 at the level of the selection function (Loop filter, section 2) or at
 LF_CTRL.level with level_override set.
-At the end of each frame the model counts the frame's symbols as the
-tokenizer does, chooses the compressed-header updates of the coefficient
-and skip probabilities, and runs the backward adaptation into the pending
-context, which it saves at commit under the reset and refresh rules
+An inter frame codes its slots with sign bias 0, takes its size from
+LAST, and codes intra_inter, the y modes by size group, and the uv modes
+and partitions with the frame context's probabilities. Its bit-cost tables
+hold the size group 1 y mode probabilities in every row (Probability
+Engine Unit, section 7.2). At the end of each frame the model counts the
+frame's symbols as the tokenizer does, chooses the compressed-header
+updates of the coefficient and skip probabilities and, on inter frames,
+of the 184 inter-frame entries, and runs the backward adaptation into the
+pending context, which it saves at commit under the reset and refresh rules
 (Probability Engine Unit, section 4). The boolean coder ends its streams as
 the Bitstream Writer Unit, section 3.3, gives.
 
@@ -290,12 +303,12 @@ frame entering that phase does.
 ----------------
 
 The following are refused with an error, so a test that needs them fails
-instead of passing on a guess: inter frames and ROI segmentation. The
-model has no build parameters and acts as the default build, so
-TLAYER_EN=0 must not be combined with a layer pattern. The probability
-fields that only inter frames code (transform size, modes, references,
-partitions and motion vectors of inter frames) are carried through
-contexts unchanged and hold 0 in the defaults. Bus errors, overflow and
+instead of passing on a guess: ROI segmentation. Inter blocks are not
+modelled, because mode decision gives none. The model has no build
+parameters and acts as the default build, so TLAYER_EN=0 must not be
+combined with a layer pattern. The transform size, interpolation filter,
+compound and high-precision probabilities hold the specification's
+defaults and are never coded. Bus errors, overflow and
 the status record fields other than those of section 2.1 are not
 modelled.
 
@@ -359,6 +372,15 @@ entries are listed in the following table.
      - The descriptor lists of the top-level tests of the same names
        (Top-Level Testbench, section 3), so that the decoder checks every
        frame of them on the model alone
+   * - model_seq_inter_ctx, model_seq_inter_drop_ctx,
+       model_seq_inter_after_key, model_seq_inter_io,
+       model_seq_inter_layers, model_seq_inter_abort,
+       model_seq_inter_refused
+     - The inter-frame descriptor lists of the top-level tests
+       top_seq_inter_* (Top-Level Testbench, section 3). model_seq_inter_layers
+       also decodes the streams of layers 0 and of layers 0 and 1
+       (layer_streams, section 2.2), each of which must equal the recon of
+       the frames it keeps.
    * - model_config_qindex0, model_config_fixed6, model_config_tiles
      - Descriptors that the External Interface, section 8.4, refuses
        (base_qindex 0, fixed_part 6 and 7, two tile columns at 448 wide):

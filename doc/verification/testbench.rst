@@ -181,6 +181,10 @@ section 2.2) are acted on as follows.
    * - hold=1
      - The descriptor is pushed only when every earlier frame has its
        record
+   * - layer_streams=1
+     - Given in the first descriptor: after the check stream, one stream
+       per layer L below the top layer of the coded frames, holding the
+       frames of layers 0 to L, must decode in ffmpeg to their recon
 
 Every abort is measured as in the abort tests: the record must follow
 within 3,000 cycles of the ABORT write response, with the AXI ports idle
@@ -301,6 +305,40 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
      - Two 642x358 keyframes in two tile columns at a fixed qindex of 120
        without context refresh, so that the second frame's pipeline starts
        while coder 0 still codes the first frame's compressed header
+   * - top_seq_inter_ctx_64
+     - A keyframe and thirteen inter frames with adaptation on
+       (refresh_frame_context 1, frame_parallel 0), frame_ctx_idx cycling
+       over the four contexts so that each is loaded with the defaults and
+       adapted, two error-resilient frames among them, and a frame that
+       enables all three references
+   * - top_seq_inter_drop_ctx_64
+     - Inter frames that refresh contexts 1 and 2 under CBR, the second
+       dropped (20 kbit/s, max_qindex 40), then frames that load context 2
+       with the keyframe's defaults and context 1 as the first left it
+   * - top_seq_inter_after_key_64
+     - A keyframe, an inter frame dropped as above, then an inter frame that
+       adapts context 0 with the after-keyframe factor of 128, taken from
+       the committed last-frame-was-key flag, and one that loads the result.
+       Every frame codes 16x16 blocks, so the last one codes with the
+       adapted coefficient probabilities (a model run with the factor 112
+       gave a stream that ffmpeg decodes to other pixels).
+   * - top_seq_inter_io_128
+     - A keyframe, a hidden intra-only frame with reset_frame_context 2 that
+       refreshes slots 1 and 2, then inter frames that take GOLDEN and LAST
+       from slot 1, under 20% backpressure
+   * - top_seq_inter_layers_72x40
+     - Pattern 0, 2, 1, 2 of inter frames at constant QP with the
+       references and refresh flags of each layer, frames after a higher
+       layer coded error-resilient. With layer_streams, the streams of
+       layers 0 and of layers 0 and 1 are decoded too.
+   * - top_seq_inter_abort_64
+     - An inter frame that refreshes context 1, aborted in its write phase
+       while the next frame is set up on its pending context, with writes
+       applied at a B response 50 to 300 cycles late. The next frame must
+       load context 1 with the defaults.
+   * - top_seq_inter_refused_64
+     - An inter frame that enables no reference ends in CONFIG_ERROR, and
+       the next one, with ALTREF alone, is coded
    * - top_seq_random_1, top_seq_random_2, top_seq_random_3
      - Twelve-frame sequences drawn by dv/tests/top/top_random_seq.sh from
        seeds 1 to 3: keyframe requests, intra-only frames with random
@@ -411,13 +449,14 @@ The following are not covered by the top-level tests yet.
   time of one SB in one stage.
 * base_qindex 0 is tested as a CONFIG_ERROR, as the descriptor checks of
   the interface specification (section 8.4) require.
-* Inter frames are not built, so every sequence codes keyframes and hidden
-  intra-only frames. These use context 0 only, so contexts 1 to 3 are never
-  loaded or refreshed, and frame_ctx_idx is tested only as a field that
-  these frames must ignore. The adaptation factor of key and intra-only
-  frames is 112 whatever the last-frame-was-key flag, so
-  top_seq_drop_ctx_64 runs the sequence of a keyframe, a drop and a
-  refreshing frame without showing the flag's effect.
+* Inter frames code intra blocks only, so references, inter modes and
+  motion vectors are tested only as header fields, and the inter mode,
+  single_ref and motion vector probabilities only as update flags of 0.
+* An inter frame whose LAST, GOLDEN or ALTREF slot holds no buffer of its
+  size cannot be reached, because the first frame and every change of size
+  are keyframes, which refresh all slots. top_seq_inter_refused_64 tests
+  the other half of the rule, a frame that enables no reference.
+* The random sequences draw no inter frames.
 * A hidden frame that refreshes no slot is compared with the model only,
   because the check stream cannot show it.
 * The record fields of a frame aborted in its encode phase other than tag,
@@ -437,17 +476,10 @@ becomes a top-level test when its feature lands.
 
    * - Feature
      - Planned case
-   * - Temporal layers
-     - Pattern 0, 2, 1, 2 with inter frames. The stream with every layer-2
-       frame removed must decode in ffmpeg to the recon of the remaining
-       frames.
    * - Budget guard
      - One input encoded under three memory timings (no stall, random
        backpressure, writes applied at B with long latency) with the guard
        active must give the same stream.
-   * - Inter frames
-     - A 32x32 block at mi (8,16) whose NEARESTMV comes from mi row offset -3;
-       a keyframe, a dropped inter frame, then an inter frame with refresh,
-       checking the adaptation update factor; frame_ctx_idx cycling over
-       the four contexts with a dropped frame between two frames that
-       refresh different contexts.
+   * - Inter blocks
+     - A 32x32 block at mi (8,16) whose NEARESTMV comes from mi row offset
+       -3.

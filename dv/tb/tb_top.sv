@@ -590,7 +590,7 @@ module tb_top #(
       "guard_en":       set_bits(44, 1, 1, value);
       "guard_limit":    set_bits(44, 16, 16, value);
       // Testbench events of one descriptor, read by the frame sequence
-      "abort", "kf_reg", "hold": ;
+      "abort", "kf_reg", "hold", "layer_streams": ;
       "frame_ctrl":     desc[0] = 32'(value);
       "frame_size":     desc[1] = 32'(value);
       "ref_ctrl":       desc[2] = 32'(value);

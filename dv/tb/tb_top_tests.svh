@@ -909,6 +909,48 @@
     endcase
   endtask
 
+  // Decodes, for every layer L below the top layer of the coded frames, the
+  // stream of the frames of layers 0 to L and compares it with their recon
+  task automatic check_layer_streams(record_t records[$], model_record_t expected[$],
+                                     longint unsigned out_addrs[$], string source);
+    int top_layer;
+    top_layer = 0;
+    foreach (records[i])
+      if (records[i].outcome == OUTCOME_DONE && int'(records[i].word[0][21:20]) > top_layer)
+        top_layer = int'(records[i].word[0][21:20]);
+    if (top_layer == 0) note_error("layer streams: no frame above layer 0");
+    for (int limit = 0; limit < top_layer; limit++) begin
+      string sub_ivf, sub_recon, list;
+      int    count, index;
+      bit    hidden;
+      sub_ivf   = $sformatf("%s/rtl.layers%0d.ivf", outdir, limit);
+      sub_recon = $sformatf("%s/rtl.layers%0d.nv12", outdir, limit);
+      count = 0;
+      foreach (records[i])
+        if (records[i].outcome == OUTCOME_DONE && int'(records[i].word[0][21:20]) <= limit)
+          count += (records[i].frame_type == 2 && expected[i].refresh != 0) ? 2 : 1;
+      void'($system({"rm -f ", sub_recon}));
+      write_ivf_header(sub_ivf, count);
+      index = 0;
+      list = "";
+      foreach (records[i]) begin
+        if (records[i].outcome != OUTCOME_DONE || int'(records[i].word[0][21:20]) > limit) continue;
+        hidden = records[i].frame_type == 2;
+        append_ivf_frame(sub_ivf, out_addrs[i], records[i].bytes, index++);
+        if (hidden && expected[i].refresh != 0) append_show_existing(sub_ivf, expected[i].refresh, index++);
+        if (!hidden || expected[i].refresh != 0) begin
+          void'($system($sformatf("cat %s/frame%0d.recon.nv12 >> %s", outdir, i, sub_recon)));
+          list = {list, (list == "") ? "" : ",", $sformatf("%0d", i)};
+        end
+      end
+      $display("layer streams: layers 0 to %0d keep source frames %s", limit, list);
+      $fflush();
+      if ($system($sformatf("dv/tests/top/top_decode.sh %s %s %s %0dx%0d %s", sub_ivf, sub_recon,
+                            source, frame_width, frame_height, list)) != 0)
+        note_error($sformatf("layer streams: decoder check of layers 0 to %0d failed, see above", limit));
+    end
+  endtask
+
   task automatic test_frames();
     string           cfg_path, clip, prefix, source, text, acc, shown_list;
     string           parts[$];
@@ -925,6 +967,7 @@
     string           ivf, check_ivf, stream, recon_all, shown, difference;
     int              random_seed;
     int              check_count, check_index;
+    bit              layer_streams;
 
     if ($value$plusargs("random_seed=%d", random_seed)) begin
       string size;
@@ -940,6 +983,13 @@
     text = read_text(cfg_path);
     if (text == "") fail($sformatf("cannot read %s", cfg_path));
     split_frames(text, parts);
+    layer_streams = 1'b0;
+    if (parts.size() > 0) begin
+      string           keys  [$];
+      longint unsigned values[$];
+      split_description(parts[0], keys, values);
+      foreach (keys[k]) if (keys[k] == "layer_streams") layer_streams = values[k] != 0;
+    end
     if (!$value$plusargs("frames=%d", frames)) frames = parts.size();
     if (frames < parts.size()) fail($sformatf("%0d frames for %0d descriptors", frames, parts.size()));
 
@@ -1106,6 +1156,7 @@
                               source, frame_width, frame_height, shown_list)) != 0)
           note_error("decoder check failed, see above");
       end
+      if (layer_streams) check_layer_streams(records, expected, out_addrs, source);
     end
     if (u_mem.protocol_errors != 0)
       note_error($sformatf("%0d AXI protocol errors in the memory model", u_mem.protocol_errors));

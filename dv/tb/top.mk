@@ -105,3 +105,14 @@ test-search-long:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) TEST_TIMEOUT=$(or $(LONG_TIMEOUT),7200) \
 	  $(SEARCH_LONG_RESULTS) || true
 	@dv/summarize.sh "" $(SEARCH_LONG_RESULTS)
+
+# ============================================================================
+# Inter frames of intra blocks
+# ============================================================================
+$(eval $(call top_test,seq_inter_ctx_64,+test=frames +cfg=$(TOP_CFG)/seq_inter_ctx_64.cfg +clip=mandelbrot +watchdog=6000000))
+$(eval $(call top_test,seq_inter_drop_ctx_64,+test=frames +cfg=$(TOP_CFG)/seq_inter_drop_ctx_64.cfg +clip=mandelbrot +watchdog=3000000))
+$(eval $(call top_test,seq_inter_after_key_64,+test=frames +cfg=$(TOP_CFG)/seq_inter_after_key_64.cfg +clip=mandelbrot +watchdog=3000000))
+$(eval $(call top_test,seq_inter_io_128,+test=frames +cfg=$(TOP_CFG)/seq_inter_io_128.cfg +clip=smptebars +mem_bp=20 +mem_rd_lat_max=60 +watchdog=6000000))
+$(eval $(call top_test,seq_inter_layers_72x40,+test=frames +cfg=$(TOP_CFG)/seq_inter_layers_72x40.cfg +clip=testsrc2 +watchdog=5000000))
+$(eval $(call top_test,seq_inter_abort_64,+test=frames +cfg=$(TOP_CFG)/seq_inter_abort_64.cfg +clip=mandelbrot +mem_apply_at_b +mem_wr_lat_min=50 +mem_wr_lat_max=300 +watchdog=3000000))
+$(eval $(call top_test,seq_inter_refused_64,+test=frames +cfg=$(TOP_CFG)/seq_inter_refused_64.cfg +clip=testsrc2 +watchdog=3000000))
