@@ -306,7 +306,7 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
        without context refresh, so that the second frame's pipeline starts
        while coder 0 still codes the first frame's compressed header
    * - top_seq_inter_ctx_64
-     - A keyframe and thirteen inter frames with adaptation on
+     - A keyframe and eleven inter frames with adaptation on
        (refresh_frame_context 1, frame_parallel 0), frame_ctx_idx cycling
        over the four contexts so that each is loaded with the defaults and
        adapted, two error-resilient frames among them, and a frame that

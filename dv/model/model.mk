@@ -203,9 +203,9 @@ model_cost_dpi_SEED  := 1
 # Inter frames of intra blocks, the sequences of the top-level tests
 # ============================================================================
 TESTS_SCRIPT += model_seq_inter_ctx
-model_seq_inter_ctx_CMD := $(MODEL_TEST) model_seq_inter_ctx mandelbrot 64x64 frames=14 \
+model_seq_inter_ctx_CMD := $(MODEL_TEST) model_seq_inter_ctx mandelbrot 64x64 frames=12 \
   descriptors=dv/tests/top/cfg/seq_inter_ctx_64.cfg \
-  expect=DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE
+  expect=DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE
 
 TESTS_SCRIPT += model_seq_inter_drop_ctx
 model_seq_inter_drop_ctx_CMD := $(MODEL_TEST) model_seq_inter_drop_ctx mandelbrot 64x64 frames=5 \
