@@ -314,14 +314,17 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
    * - top_seq_inter_drop_ctx_64
      - Inter frames that refresh contexts 1 and 2 under CBR, the second
        dropped (20 kbit/s, max_qindex 40), then frames that load context 2
-       with the keyframe's defaults and context 1 as the first left it
+       with the keyframe's defaults and context 1 as the first left it (a
+       model run that saved the dropped frame's context gave a stream that
+       ffmpeg decodes to other pixels)
    * - top_seq_inter_after_key_64
      - A keyframe, an inter frame dropped as above, then an inter frame that
        adapts context 0 with the after-keyframe factor of 128, taken from
        the committed last-frame-was-key flag, and one that loads the result.
        Every frame codes 16x16 blocks, so the last one codes with the
-       adapted coefficient probabilities (a model run with the factor 112
-       gave a stream that ffmpeg decodes to other pixels).
+       adapted coefficient probabilities (model runs with the factor 112,
+       or with a drop that clears the flag, gave streams that ffmpeg decodes
+       to other pixels).
    * - top_seq_inter_io_128
      - A keyframe, a hidden intra-only frame with reset_frame_context 2 that
        refreshes slots 1 and 2, then inter frames that take GOLDEN and LAST
