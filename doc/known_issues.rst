@@ -23,11 +23,6 @@ The following table lists the failing tests and the targets that the block misse
    * - Top-level partition search tests (``top_search_*``)
      - The RTL codes the fixed partition only, so the streams of these tests differ from the model's,
        which searches. The model side runs and its streams decode.
-   * - Top-level inter-frame tests (``top_seq_inter_*``)
-     - The RTL does not yet code the inter subset of the specification (inter uncompressed header,
-       intra_inter and size-group y mode records, context partition and uv mode probabilities, the 184
-       inter entries of the compressed header), so the streams of these tests differ from the model's.
-       The model side of each sequence runs in the ``model_seq_inter_*`` tests and decodes in ffmpeg.
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
        next, so the transform unit's short path sets the pace, and each sub-block adds its rate and
@@ -188,10 +183,6 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - The frame end reads one probability a cycle in two passes, 4,457 cycles per frame in
        prob_adapt, and the cost tables take 839 cycles of setup. Both count against the 30,000-cycle
        serial remainder of a frame.
-   * - Contexts 1 to 3 and the update factor after a keyframe at the top level
-     - The inter-frame sequences that load and refresh contexts 1 to 3 and adapt with the
-       after-keyframe factor decode in ffmpeg on the model (``model_seq_inter_*``), but fail at the top
-       level until the RTL codes inter frames (section 1.1).
    * - Hidden frames that refresh no slot
      - The check stream shows a hidden frame through a show_existing_frame header of a slot it
        refreshes. A hidden frame with refresh_frame_flags 0 is compared with the model only.
