@@ -353,6 +353,12 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
        at 64x64 with the default memory, seed 2 at 64x64 with 20%
        backpressure and read latency up to 60, and seed 3 at 128x128 with
        writes applied at a B response 50 to 300 cycles late.
+   * - top_seq_random_inter_6, top_seq_random_inter_10
+     - Eight-frame sequences drawn as above with ``+random_inter``, which
+       makes two frames in three inter frames with drawn LAST, GOLDEN and
+       ALTREF slots and enables, and sets LAST in the layer pattern words.
+       Seed 6 runs at 64x64 and seed 10 at 72x40 with 20% backpressure and
+       read latency up to 60.
    * - top_regs_tlayer0, top_regs_roi0
      - top_regs on the reduced builds, where the layer words (17 to 28) or
        the ROI words (29 to 43) must read as zero
@@ -459,7 +465,6 @@ The following are not covered by the top-level tests yet.
   size cannot be reached, because the first frame and every change of size
   are keyframes, which refresh all slots. top_seq_inter_refused_64 tests
   the other half of the rule, a frame that enables no reference.
-* The random sequences draw no inter frames.
 * A hidden frame that refreshes no slot is compared with the model only,
   because the check stream cannot show it.
 * The record fields of a frame aborted in its encode phase other than tag,

@@ -2,21 +2,34 @@
 # ============================================================================
 # top_random_seq.sh : random descriptor sequence of key and intra-only frames
 # ============================================================================
-# usage: top_random_seq.sh SEED FRAMES WIDTHxHEIGHT OUTPUT.cfg
+# usage: top_random_seq.sh SEED FRAMES WIDTHxHEIGHT OUTPUT.cfg [inter]
 # Every descriptor draws its frame type, context fields, partition and
 # qindex, and every fourth frame on average changes the rate settings.
-# Aborts, register keyframe requests and held pushes are drawn too.
+# Aborts, register keyframe requests and held pushes are drawn too. With
+# inter, two frames in three are inter frames with drawn reference slots,
+# and the other ones intra-only.
 set -euo pipefail
 
 seed=$1
 frames=$2
 size=$3
 output=$4
+mix=${5:-intra}
 RANDOM=$seed
 
-pick() {
-    local list=($*)
-    echo "${list[RANDOM % ${#list[@]}]}"
+# Draws run in this shell, never in a command substitution, because bash
+# reseeds RANDOM in every subshell and the sequence would change from run to
+# run
+draw() {
+    local list=("$@")
+    value=${list[RANDOM % ${#list[@]}]}
+}
+
+field() {
+    local name=$1
+    shift
+    draw "$@"
+    echo "$name=$value"
 }
 
 {
@@ -29,29 +42,44 @@ pick() {
     for ((n = 0; n < frames; n++)); do
         [ $n -gt 0 ] && echo "frame"
         echo "tag=$((n + 1))"
-        echo "kf_req=$(pick 0 0 0 0 1)"
-        echo "intra_only=1"
-        echo "refresh_flags=$(pick 0 1 2 4 8 16 32 64 128 3 255)"
-        echo "error_res=$(pick 0 0 0 1)"
-        echo "refresh_ctx=$(pick 0 1 1)"
-        echo "frame_parallel=$(pick 0 0 1)"
-        echo "frame_ctx_idx=$(pick 0 1 2 3)"
-        echo "reset_ctx=$(pick 0 1 2 3)"
-        echo "fixed_part=$(pick 2 3 3 4)"
-        echo "base_qindex=$(pick 40 80 120 160 200)"
+        field kf_req 0 0 0 0 1
+        if [ "$mix" = inter ]; then
+            field intra_only 0 0 1
+            field last_slot 0 1 2 3 4 5 6 7
+            field golden_slot 0 1 2 3 4 5 6 7
+            field altref_slot 0 1 2 3 4 5 6 7
+            field ref_enable 1 1 3 4 7
+        else
+            echo "intra_only=1"
+        fi
+        field refresh_flags 0 1 2 4 8 16 32 64 128 3 255
+        field error_res 0 0 0 1
+        field refresh_ctx 0 1 1
+        field frame_parallel 0 0 1
+        field frame_ctx_idx 0 1 2 3
+        field reset_ctx 0 1 2 3
+        field fixed_part 2 3 3 4
+        field base_qindex 40 80 120 160 200
         if [ $n -eq 0 ] || [ $((RANDOM % 4)) -eq 0 ]; then
-            mode=$(pick 0 1 1 2)
-            target=$(pick 100 200 400 800)
-            echo "rc_mode=$mode"
+            field rc_mode 0 1 1 2
+            draw 100 200 400 800
+            target=$value
             echo "target_kbps=$target"
             echo "max_kbps=$((target * 3 / 2))"
-            echo "bucket_ms=$(pick 100 300 1000)"
-            echo "initial_ms=$(pick 0 50 100)"
+            field bucket_ms 100 300 1000
+            field initial_ms 0 50 100
             if [ $((RANDOM % 2)) -eq 0 ]; then
                 echo "layers_m1=1"
                 echo "period_m1=1"
-                echo "pattern0=0x$(printf %x $(((RANDOM % 256) << 14)))"
-                echo "pattern1=0x$(printf %x $((1 | ((RANDOM % 256) << 14))))"
+                # Layer, refresh flags, and on inter frames LAST in a drawn slot
+                if [ "$mix" = inter ]; then
+                    word0=$((4 | (RANDOM % 8) << 5 | (RANDOM % 256) << 14))
+                    word1=$((5 | (RANDOM % 8) << 5 | (RANDOM % 256) << 14))
+                else
+                    word0=$(((RANDOM % 256) << 14))
+                    word1=$((1 | (RANDOM % 256) << 14))
+                fi
+                printf 'pattern0=0x%x\npattern1=0x%x\n' "$word0" "$word1"
                 echo "layer_kbps0=$((target / 2))"
                 echo "layer_kbps1=$target"
             else
@@ -60,9 +88,9 @@ pick() {
             fi
         fi
         if [ $n -gt 0 ] && [ $((RANDOM % 6)) -eq 0 ]; then
-            phase=$(pick 1 2 3 3)
-            echo "abort=$phase"
-            [ "$phase" != 3 ] && echo "hold=1"
+            draw 1 2 3 3
+            echo "abort=$value"
+            [ "$value" != 3 ] && echo "hold=1"
         elif [ $n -gt 0 ] && [ $((RANDOM % 8)) -eq 0 ]; then
             echo "kf_reg=1"
         fi
