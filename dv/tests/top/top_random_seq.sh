@@ -90,7 +90,9 @@ field() {
         if [ $n -gt 0 ] && [ $((RANDOM % 6)) -eq 0 ]; then
             draw 1 2 3 3
             echo "abort=$value"
-            [ "$value" != 3 ] && echo "hold=1"
+            if [ "$value" != 3 ]; then
+                echo "hold=1"
+            fi
         elif [ $n -gt 0 ] && [ $((RANDOM % 8)) -eq 0 ]; then
             echo "kf_reg=1"
         fi
