@@ -211,10 +211,9 @@ struct SymRecord {
 // ----------------------------------------------------------------------------
 
 // ----------------------------------------------------------------------------
-// Probability context. coef and skip are the fields that key and intra-only
-// frames code and adapt. The transform-size and inter fields are carried
-// through unchanged, so that a context converts to and from the flat layout
-// of the Probability Engine Unit, section 2, without loss.
+// Probability context in the flat layout of the Probability Engine Unit,
+// section 2. Key and intra-only frames code and adapt coef and skip only.
+// Inter frames also use the inter part, which at() addresses by flat offset.
 // ----------------------------------------------------------------------------
 
 constexpr int kProbOfsTx8   = 0;
