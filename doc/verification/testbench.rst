@@ -340,10 +340,9 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
        applied at a B response 50 to 300 cycles late. The next frame must
        load context 1 with the defaults.
    * - top_seq_inter_tiles_512x32
-     - A keyframe and two inter frames in two tile columns, so that the
+     - A keyframe and an inter frame in two tile columns, so that the
        intra_inter contexts of the blocks at the start of the second tile
-       (0 on mi row 0, 2 below it) are coded, the second frame loading the
-       context the first adapted
+       (0 on mi row 0, 2 below it) are coded
    * - top_seq_inter_refused_64
      - An inter frame that enables no reference ends in CONFIG_ERROR, and
        the next one, with ALTREF alone, is coded

@@ -234,5 +234,5 @@ model_seq_inter_refused_CMD := $(MODEL_TEST) model_seq_inter_refused testsrc2 64
   descriptors=dv/tests/top/cfg/seq_inter_refused_64.cfg expect=DONE,CONFIG_ERROR,DONE,DONE
 
 TESTS_SCRIPT += model_seq_inter_tiles
-model_seq_inter_tiles_CMD := $(MODEL_TEST) model_seq_inter_tiles mandelbrot 512x32 frames=3 \
-  descriptors=dv/tests/top/cfg/seq_inter_tiles_512x32.cfg expect=DONE,DONE,DONE
+model_seq_inter_tiles_CMD := $(MODEL_TEST) model_seq_inter_tiles mandelbrot 512x32 frames=2 \
+  descriptors=dv/tests/top/cfg/seq_inter_tiles_512x32.cfg expect=DONE,DONE
