@@ -375,7 +375,8 @@ entries are listed in the following table.
    * - model_seq_inter_ctx, model_seq_inter_drop_ctx,
        model_seq_inter_after_key, model_seq_inter_io,
        model_seq_inter_layers, model_seq_inter_abort,
-       model_seq_inter_refused, model_seq_inter_tiles
+       model_seq_inter_refused, model_seq_inter_tiles,
+       model_seq_inter_search
      - The inter-frame descriptor lists of the top-level tests
        top_seq_inter_* (Top-Level Testbench, section 3). model_seq_inter_layers
        also decodes the streams of layers 0 and of layers 0 and 1

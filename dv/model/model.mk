@@ -236,3 +236,7 @@ model_seq_inter_refused_CMD := $(MODEL_TEST) model_seq_inter_refused testsrc2 64
 TESTS_SCRIPT += model_seq_inter_tiles
 model_seq_inter_tiles_CMD := $(MODEL_TEST) model_seq_inter_tiles mandelbrot 512x32 frames=2 \
   descriptors=dv/tests/top/cfg/seq_inter_tiles_512x32.cfg expect=DONE,DONE
+
+TESTS_SCRIPT += model_seq_inter_search
+model_seq_inter_search_CMD := $(MODEL_TEST) model_seq_inter_search mandelbrot 128x128 frames=3 \
+  descriptors=dv/tests/top/cfg/seq_inter_search_128.cfg expect=DONE,DONE,DONE
