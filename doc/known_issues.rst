@@ -20,7 +20,7 @@ The following table lists the failing tests and the targets that the block misse
 
    * - Item
      - Reason
-   * - Top-level partition search tests (``top_search_*``, ``top_seq_inter_search_128``)
+   * - Top-level partition search tests (``top_search_*``, ``top_seq_inter_search_64``)
      - The RTL codes the fixed partition only, so the streams of these tests differ from the model's,
        which searches. The model side runs and its streams decode.
    * - Stage M throughput with fixed 4x4 blocks

@@ -343,7 +343,7 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
      - A keyframe and an inter frame in two tile columns, so that the
        intra_inter contexts of the blocks at the start of the second tile
        (0 on mi row 0, 2 below it) are coded
-   * - top_seq_inter_search_128
+   * - top_seq_inter_search_64
      - A keyframe and two inter frames under partition search, so that the
        y modes of rectangular and sub-8x8 blocks are coded by size group
    * - top_seq_inter_refused_64

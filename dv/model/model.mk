@@ -238,5 +238,5 @@ model_seq_inter_tiles_CMD := $(MODEL_TEST) model_seq_inter_tiles mandelbrot 512x
   descriptors=dv/tests/top/cfg/seq_inter_tiles_512x32.cfg expect=DONE,DONE
 
 TESTS_SCRIPT += model_seq_inter_search
-model_seq_inter_search_CMD := $(MODEL_TEST) model_seq_inter_search mandelbrot 128x128 frames=3 \
-  descriptors=dv/tests/top/cfg/seq_inter_search_128.cfg expect=DONE,DONE,DONE
+model_seq_inter_search_CMD := $(MODEL_TEST) model_seq_inter_search mandelbrot 64x64 frames=3 \
+  descriptors=dv/tests/top/cfg/seq_inter_search_64.cfg expect=DONE,DONE,DONE

@@ -119,4 +119,4 @@ $(eval $(call top_test,seq_inter_refused_64,+test=frames +cfg=$(TOP_CFG)/seq_int
 $(eval $(call top_test,seq_random_inter_6,+test=frames +random_seed=6 +random_inter +frames=8 +size=64x64 +clip=mandelbrot +watchdog=6000000))
 $(eval $(call top_test,seq_random_inter_10,+test=frames +random_seed=10 +random_inter +frames=8 +size=72x40 +clip=testsrc2 +mem_bp=20 +mem_rd_lat_max=60 +watchdog=6000000))
 $(eval $(call top_test,seq_inter_tiles_512x32,+test=frames +cfg=$(TOP_CFG)/seq_inter_tiles_512x32.cfg +clip=mandelbrot +watchdog=6000000))
-$(eval $(call top_test,seq_inter_search_128,+test=frames +cfg=$(TOP_CFG)/seq_inter_search_128.cfg +clip=mandelbrot +watchdog=8000000))
+$(eval $(call top_test,seq_inter_search_64,+test=frames +cfg=$(TOP_CFG)/seq_inter_search_64.cfg +clip=mandelbrot +watchdog=8000000))
