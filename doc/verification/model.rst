@@ -378,7 +378,9 @@ entries are listed in the following table.
        model_seq_inter_refused, model_seq_inter_tiles,
        model_seq_inter_search
      - The inter-frame descriptor lists of the top-level tests
-       top_seq_inter_* (Top-Level Testbench, section 3). model_seq_inter_layers
+       top_seq_inter_* (Top-Level Testbench, section 3). Each check stream
+       is also decoded by ffmpeg's libvpx-vp9 decoder, which must give the
+       same frames. model_seq_inter_layers
        also decodes the streams of layers 0 and of layers 0 and 1
        (layer_streams, section 2.2), each of which must equal the recon of
        the frames it keeps.

@@ -204,39 +204,39 @@ model_cost_dpi_SEED  := 1
 # ============================================================================
 TESTS_SCRIPT += model_seq_inter_ctx
 model_seq_inter_ctx_CMD := $(MODEL_TEST) model_seq_inter_ctx mandelbrot 64x64 frames=12 \
-  descriptors=dv/tests/top/cfg/seq_inter_ctx_64.cfg \
+  libvpx=1 descriptors=dv/tests/top/cfg/seq_inter_ctx_64.cfg \
   expect=DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE
 
 TESTS_SCRIPT += model_seq_inter_drop_ctx
 model_seq_inter_drop_ctx_CMD := $(MODEL_TEST) model_seq_inter_drop_ctx mandelbrot 64x64 frames=5 \
-  descriptors=dv/tests/top/cfg/seq_inter_drop_ctx_64.cfg expect=DONE,DONE,DROPPED,DONE,DONE
+  libvpx=1 descriptors=dv/tests/top/cfg/seq_inter_drop_ctx_64.cfg expect=DONE,DONE,DROPPED,DONE,DONE
 
 TESTS_SCRIPT += model_seq_inter_after_key
 model_seq_inter_after_key_CMD := $(MODEL_TEST) model_seq_inter_after_key mandelbrot 64x64 frames=4 \
-  descriptors=dv/tests/top/cfg/seq_inter_after_key_64.cfg expect=DONE,DROPPED,DONE,DONE
+  libvpx=1 descriptors=dv/tests/top/cfg/seq_inter_after_key_64.cfg expect=DONE,DROPPED,DONE,DONE
 
 TESTS_SCRIPT += model_seq_inter_io
 model_seq_inter_io_CMD := $(MODEL_TEST) model_seq_inter_io smptebars 128x128 frames=4 \
-  descriptors=dv/tests/top/cfg/seq_inter_io_128.cfg expect=DONE,DONE,DONE,DONE
+  libvpx=1 descriptors=dv/tests/top/cfg/seq_inter_io_128.cfg expect=DONE,DONE,DONE,DONE
 
 TESTS_SCRIPT += model_seq_inter_layers
 model_seq_inter_layers_CMD := $(MODEL_TEST) model_seq_inter_layers testsrc2 72x40 frames=9 \
-  descriptors=dv/tests/top/cfg/seq_inter_layers_72x40.cfg \
+  libvpx=1 descriptors=dv/tests/top/cfg/seq_inter_layers_72x40.cfg \
   expect=DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE
 
 TESTS_SCRIPT += model_seq_inter_abort
 model_seq_inter_abort_CMD := $(MODEL_TEST) model_seq_inter_abort mandelbrot 64x64 frames=4 \
-  descriptors=dv/tests/top/cfg/seq_inter_abort_64.cfg expect=DONE,ABORTED,DONE,DONE
+  libvpx=1 descriptors=dv/tests/top/cfg/seq_inter_abort_64.cfg expect=DONE,ABORTED,DONE,DONE
 
 # An inter frame that enables no reference is refused
 TESTS_SCRIPT += model_seq_inter_refused
 model_seq_inter_refused_CMD := $(MODEL_TEST) model_seq_inter_refused testsrc2 64x64 frames=4 \
-  descriptors=dv/tests/top/cfg/seq_inter_refused_64.cfg expect=DONE,CONFIG_ERROR,DONE,DONE
+  libvpx=1 descriptors=dv/tests/top/cfg/seq_inter_refused_64.cfg expect=DONE,CONFIG_ERROR,DONE,DONE
 
 TESTS_SCRIPT += model_seq_inter_tiles
 model_seq_inter_tiles_CMD := $(MODEL_TEST) model_seq_inter_tiles mandelbrot 512x32 frames=2 \
-  descriptors=dv/tests/top/cfg/seq_inter_tiles_512x32.cfg expect=DONE,DONE
+  libvpx=1 descriptors=dv/tests/top/cfg/seq_inter_tiles_512x32.cfg expect=DONE,DONE
 
 TESTS_SCRIPT += model_seq_inter_search
 model_seq_inter_search_CMD := $(MODEL_TEST) model_seq_inter_search mandelbrot 64x64 frames=3 \
-  descriptors=dv/tests/top/cfg/seq_inter_search_64.cfg expect=DONE,DONE,DONE
+  libvpx=1 descriptors=dv/tests/top/cfg/seq_inter_search_64.cfg expect=DONE,DONE,DONE

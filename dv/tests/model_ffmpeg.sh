@@ -10,7 +10,9 @@
 # descriptors=FILE runs the descriptor list of FILE instead of the loops, and
 # expect=OUTCOME,... gives the outcome of each frame in order.
 # debug_candidates=1 replaces the intra estimation rule with a cycle through
-# all ten modes, to check every predictor against the decoder.
+# all ten modes, to check every predictor against the decoder. libvpx=1 also
+# decodes a descriptor list's check stream with ffmpeg's libvpx-vp9 decoder,
+# which must give the same frames.
 set -uo pipefail
 
 name=$1
@@ -27,6 +29,7 @@ outcome=DONE
 descriptors=
 expect=
 debug_candidates=0
+libvpx=0
 for arg in "$@"; do
     case ${arg%%=*} in
         qindex)         qindex_list=${arg#*=} ;;
@@ -38,6 +41,7 @@ for arg in "$@"; do
         descriptors)    descriptors=${arg#*=} ;;
         expect)         expect=${arg#*=} ;;
         debug_candidates) debug_candidates=${arg#*=} ;;
+        libvpx)         libvpx=${arg#*=} ;;
         *) echo "TEST FAILED: unknown argument $arg"; exit 1 ;;
     esac
 done
@@ -116,6 +120,17 @@ if [ -n "$descriptors" ]; then
         index=$((index + 1))
     done < "$out/$tag.status.txt"
     check_decode "$tag" "$out/$tag.src.nv12"
+    if [ "$libvpx" = 1 ]; then
+        decoders=$(ffmpeg -hide_banner -decoders 2> /dev/null)
+        [[ $decoders == *" libvpx-vp9 "* ]] || fail "$tag: ffmpeg has no libvpx-vp9 decoder"
+        ffmpeg -nostdin -v error -y -c:v libvpx-vp9 -i "$out/$tag.check.ivf" -fps_mode passthrough \
+            -f rawvideo -pix_fmt nv12 "$out/$tag.libvpx.nv12" > "$out/$tag.libvpx.log" 2>&1 \
+            || fail "$tag: libvpx cannot decode: $(head -1 "$out/$tag.libvpx.log")"
+        [ -s "$out/$tag.libvpx.log" ] && fail "$tag: libvpx reported: $(head -1 "$out/$tag.libvpx.log")"
+        cmp -s "$out/$tag.libvpx.nv12" "$out/$tag.check.nv12" \
+            || fail "$tag: libvpx frames differ from the model's recon"
+        echo "$tag: libvpx decodes the same frames"
+    fi
 
     # With layer_streams, the streams without the upper layers must decode
     # to the recon of the frames they keep
