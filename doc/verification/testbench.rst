@@ -348,7 +348,10 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
        y modes of rectangular and sub-8x8 blocks are coded by size group
    * - top_seq_inter_refused_64
      - An inter frame that enables no reference ends in CONFIG_ERROR, and
-       the next one, with ALTREF alone, is coded
+       the next one, with ALTREF alone, is coded. Then a two-phase pattern
+       whose phase 1 enables no reference: two frames are refused in phase
+       1, because a refused frame does not advance the phase, and
+       LAYER_CTRL.restart takes the next frame back to phase 0.
    * - top_seq_random_1, top_seq_random_2, top_seq_random_3
      - Twelve-frame sequences drawn by dv/tests/top/top_random_seq.sh from
        seeds 1 to 3: keyframe requests, intra-only frames with random

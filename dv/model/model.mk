@@ -228,10 +228,11 @@ TESTS_SCRIPT += model_seq_inter_abort
 model_seq_inter_abort_CMD := $(MODEL_TEST) model_seq_inter_abort mandelbrot 64x64 frames=4 \
   libvpx=1 descriptors=dv/tests/top/cfg/seq_inter_abort_64.cfg expect=DONE,ABORTED,DONE,DONE
 
-# An inter frame that enables no reference is refused
+# Inter frames that enable no reference are refused
 TESTS_SCRIPT += model_seq_inter_refused
-model_seq_inter_refused_CMD := $(MODEL_TEST) model_seq_inter_refused testsrc2 64x64 frames=4 \
-  libvpx=1 descriptors=dv/tests/top/cfg/seq_inter_refused_64.cfg expect=DONE,CONFIG_ERROR,DONE,DONE
+model_seq_inter_refused_CMD := $(MODEL_TEST) model_seq_inter_refused testsrc2 64x64 frames=7 \
+  libvpx=1 descriptors=dv/tests/top/cfg/seq_inter_refused_64.cfg \
+  expect=DONE,CONFIG_ERROR,DONE,DONE,CONFIG_ERROR,CONFIG_ERROR,DONE
 
 TESTS_SCRIPT += model_seq_inter_tiles
 model_seq_inter_tiles_CMD := $(MODEL_TEST) model_seq_inter_tiles mandelbrot 512x32 frames=2 \
