@@ -85,10 +85,10 @@ The following features of the requirements are not built yet.
      - Layers, phases, per-layer buckets and forced error resilience reach the top level through
        intra-only frames (``top_seq_vbr_layers_64``). Inter frames are not built, so the references
        that a PATTERN word gives are exercised only in the control unit's testbench.
-   * - Adaptation of inter-frame probabilities
-     - The frame end adapts the skip, mode, reference, partition and motion vector probabilities of
-       inter frames, but only the unit test prob_adapt exercises it, because inter frames are not
-       coded and the tokenizer does not count their symbols yet.
+   * - Adaptation and updates of the inter-block probabilities
+     - An inter frame codes intra blocks only, so its inter mode, single_ref and motion vector counts
+       are zero. The adaptation and compressed-header updates of these groups are exercised by the
+       unit tests prob_adapt and prob_chdr only.
    * - ROI segmentation
      - The ROI_EN parameter removes registers only. Segment ids are always 0, and the segmentation tree
        probabilities are not derived.
@@ -160,9 +160,6 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Cost table references
      - The unit references of the cost tables take their keyframe and Pareto tables from the same
        typed-in source as the RTL.
-   * - Scan tables held twice
-     - The transform unit and the tokenizer each carry their own generated copy of the VP9 scan tables.
-       One shared package would serve both.
    * - Rate-control accuracy
      - ``make rc-figures`` measures the bitrate over 90 frames on the model, with keyframes and hidden
        intra-only frames only. The rate model of 16 qindex steps per doubling of bits and the keyframe
@@ -183,6 +180,14 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - The frame end reads one probability a cycle in two passes, 4,457 cycles per frame in
        prob_adapt, and the cost tables take 839 cycles of setup. Both count against the 30,000-cycle
        serial remainder of a frame.
+   * - Reference slot size check
+     - An inter frame whose LAST, GOLDEN or ALTREF slot holds a buffer of another size ends with
+       CONFIG_ERROR. Every size change makes a keyframe that refreshes all eight slots, so no legal
+       sequence reaches the check, and no test does.
+   * - Neighbour flags of intra_inter
+     - The tokenizer takes the neighbours' inter flags of the intra_inter context from the block item,
+       where mode decision writes 0 because it codes intra blocks only. Contexts 1 (one intra and one
+       inter neighbour) and those of inter neighbours are reached only in the tokenizer's unit test.
    * - Hidden frames that refresh no slot
      - The check stream shows a hidden frame through a show_existing_frame header of a slot it
        refreshes. A hidden frame with refresh_frame_flags 0 is compared with the model only.

@@ -314,7 +314,10 @@ P_cur holds v at every updated probability and P_pre everywhere else.
 
 On an inter frame whose blocks are all intra, the inter mode, single_ref and
 motion vector counts are zero, so these groups send only flags of 0, while
-intra_inter, y mode and partition can be updated.
+intra_inter, y mode and partition can be updated. The partition counts
+include the partitions that the decoder counts without reading them (a
+block crossing the frame edge), so the gain of a partition probability can
+overstate its saving slightly.
 
 4.5 Adaptation
 --------------
@@ -811,19 +814,24 @@ the section. All four pass in the simulator (``make test``).
        wv_bsw_chdr, with dense, sparse or absent counts and, on inter frames,
        counts of an inter frame of intra blocks (no inter mode, reference or
        motion vector counts, intra_inter 0 only). The coder side stalls at
-       random. The bins are parsed back in the decoder's order by a parser
+       random, and every fifth header is cleared part way and coded again. The bins are parsed back in the decoder's order by a parser
        written from the decoder's loops (dv/units/prob/prob_chdr_ref.cc),
        which checks the probability of every bin, applies every update to
        P_pre, and compares the result with P_cur of the frame-end reference
        at every byte, and update_probs with the reference. The test fails
-       unless coefficient, mode and motion vector updates occur, and unless
-       an inter frame of intra blocks sends no motion vector update.
+       unless coefficient, mode and motion vector updates and cleared headers
+       occur, and unless an inter frame of intra blocks sends no motion
+       vector update.
 
 wv_prob_chk asserts that the saved contexts change only in a commit cycle,
 that a commit has a pending context with the same rules, and that a frame
 end never writes a slot a saved context points at. wv_prob_end_chk asserts
 that counts are read and results written only inside a frame end, and
-that the second pass writes every word and update entry once and in order. dv/formal/prob proves
+that the second pass writes every word and update entry once and in
+order. wv_bsw_chdr_chk asserts that the compressed-header queue has room for
+every read in flight, that a bin offered to the coder is held until it is
+taken, and that the inter-frame walk reads 184 entries and no offset outside
+the inter-frame groups. dv/formal/prob proves
 without a bound (abc pdr) that the saved contexts change only in the cycle
 after a commit and that no pool write reaches a slot a saved or pending
 context holds. The frame-end pipeline takes part in the proof as built, with
