@@ -82,9 +82,10 @@ The following features of the requirements are not built yet.
        The records of inter blocks are not defined, and no frame writes an MV field. The memory
        engine has the window and MV field clients and their IDs, tied off at the top.
    * - References of the layer pattern
-     - Layers, phases, per-layer buckets and forced error resilience reach the top level through
-       intra-only frames (``top_seq_vbr_layers_64``). Inter frames are not built, so the references
-       that a PATTERN word gives are exercised only in the control unit's testbench.
+     - The references and refresh flags that a PATTERN word gives reach the inter-frame header at the
+       top level (``top_seq_inter_layers_72x40``, whose streams without the upper layers decode too),
+       but no block predicts from them, because every block of an inter frame is intra. Per-layer
+       buckets reach the top level through intra-only frames only (``top_seq_vbr_layers_64``).
    * - Adaptation and updates of the inter-block probabilities
      - An inter frame codes intra blocks only, so its inter mode, single_ref and motion vector counts
        are zero. The adaptation and compressed-header updates of these groups are exercised by the
