@@ -27,6 +27,9 @@ The following table lists the failing tests and the targets that the block misse
        24,199 on testsrc2, and 15,446 and 25,554 on mandelbrot, against the stage's mean of 8,000 and
        bound of 12,000. The two tests fail the testbench's throughput check (9,000 cycles per SB over the
        frame, 12,000 between SB fetches) for this reason.
+   * - Top-level partition search tests (``top_search_*``, ``top_seq_inter_search_64``)
+     - The RTL codes the fixed partition only, so the streams of these tests differ from the model's,
+       which searches. The model side runs and its streams decode.
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
        next, so the transform unit's short path sets the pace, and each sub-block adds its rate and
@@ -111,6 +114,10 @@ The following features of the requirements are not built yet.
        intra-only frames (``top_seq_vbr_layers_64``). No top-level test codes inter frames under a
        pattern yet, so the references that a PATTERN word gives are exercised in the control unit's
        testbench and on the model (``model_seq_inter_layers``).
+     - The references and refresh flags that a PATTERN word gives reach the inter-frame header at the
+       top level (``top_seq_inter_layers_72x40``, whose streams without the upper layers decode too),
+       but no block predicts from them, because every block of an inter frame is intra. Per-layer
+       buckets reach the top level through intra-only frames only (``top_seq_vbr_layers_64``).
    * - Adaptation and updates of the inter-block probabilities
      - An inter frame codes intra blocks only, so its inter mode, single_ref and motion vector counts
        are zero. The adaptation and compressed-header updates of these groups are exercised by the
@@ -211,14 +218,6 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - The frame end reads one probability a cycle in two passes, 4,457 cycles per frame in
        prob_adapt, and the cost tables take 839 cycles of setup. Both count against the 30,000-cycle
        serial remainder of a frame.
-   * - Adaptation seen by the decoder
-     - Key and intra-only frames reset or load contexts that only hidden intra-only frames use, so
-       ffmpeg's output never depends on an adapted context yet. Adaptation is checked against the
-       encoder model and the unit reference, both written from the unit document.
-   * - Contexts 1 to 3 and the update factor after a keyframe
-     - Key and intra-only frames load, adapt and save context 0 only, and adapt with the factor 112,
-       so the frame sequences never load or refresh contexts 1 to 3 and never show the effect of the
-       committed last-frame-was-key flag. Both need inter frames.
    * - Reference slot size check
      - An inter frame whose LAST, GOLDEN or ALTREF slot holds a buffer of another size ends with
        CONFIG_ERROR. Every size change makes a keyframe that refreshes all eight slots, so no legal
