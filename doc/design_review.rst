@@ -36,28 +36,28 @@ is built.
      - Thirteen candidates per shape through the transform unit cannot fit the M budget.
      - medium
      - Two-tier decision, see R3-1.
-     - not yet covered (partition search RTL not built; first and second tier in the Partition and Mode
-       Decision Unit document, sections 5 and 6)
+     - top_search_64_q40, top_search_128_q100 and top_search_72x40_q180 (first and second tier, byte for
+       byte with the model). The stage's cycle budget is missed (known issues).
    * - R1-4
      - The budget guard's NONE fallback is illegal at the frame edge (a 32x32 node at mi row 44 of a 640x360
        frame allows only HORZ or SPLIT).
      - high
      - The fallback is the cheapest legal partition by has_rows and has_cols, in the RTL and the model.
-     - not yet covered (guard RTL not built; fallback in the Partition and Mode Decision Unit document,
-       section 9.2)
+     - top_search_guard_136x80_q100 (small guard limit, partial SB row and column)
    * - R1-5, R2-1
      - A keyframe on a descriptor with frame_context_idx 2 saves its context in slot 2, while the decoder
        uses slot 0. The same happens for error-resilient frames and for reset_frame_context on inter frames.
      - high
      - Context fields are derived as the decoder derives them (microarchitecture, section 2.4).
      - prob_ctx and prob_adapt (unit), ctrl_random (unit), top_seq_ctx_64 (key, intra-only and
-       error-resilient frames on every frame_context_idx)
+       error-resilient frames on every frame_context_idx), top_seq_inter_ctx_64 (inter frames over the four
+       contexts)
    * - R2-2
      - After a keyframe and a dropped inter frame, adaptation takes its update factor from the dropped frame.
      - high
      - The last-frame-was-key flag is committed state.
-     - prob_adapt (unit, update factor from the committed flag in the frame configuration). The
-       top-level case needs inter frames, which are not built.
+     - prob_adapt (unit, update factor from the committed flag in the frame configuration),
+       top_seq_inter_after_key_64 (key, dropped inter frame, inter frame)
    * - R2-3
      - A staging read right after its last write can return stale bytes, and a commit before the last B can
        commit a frame whose B later returns SLVERR.
@@ -80,24 +80,26 @@ is built.
      - The partition search needs about 2.5 times its budget.
      - high
      - Two-tier decision with 32 samples a cycle through the transform unit.
-     - not yet covered (partition search RTL not built; transform work per SB in the Partition and Mode
-       Decision Unit document, section 18.1)
+     - top_search_642_q100 and top_search_cycles_642_q100 measure the stage. The search is built and
+       matches the model, but it evaluates one option at a time and misses the budget (known issues).
    * - R3-2
      - Keyframe intra evaluation is bound by transform latency.
      - high
      - Independent chains interleaved on the transform unit, short path for 4x4 and 8x8.
-     - not yet covered (partition search RTL not built). The fixed 4x4 partition, which is latency-bound in
-       the same way, measures 12,837 cycles per SB in md_tq_p4_128x128.
+     - not yet covered. The chains of a node are not interleaved yet, so the search runs one option at a
+       time (top_search_642_q100), and the fixed 4x4 partition measures 12,197 cycles per SB in
+       md_tq_p4_128x128.
    * - R3-3
      - One interpolation engine cannot serve both sub-pel refinement and prediction.
      - high
      - Refinement in stage E on its own engine, a second engine in M.
-     - not yet covered (motion estimation not built)
+     - not yet covered (the sub-pel engine of motion estimation is a unit of its own, not wired at the top)
    * - R3-4
      - Windows addressed modulo their width alias at a row change.
      - high
      - Rings of 64-column slots tagged with their origin, prefetch of the next row.
-     - not yet covered (motion estimation not built)
+     - me_win and me_model_edge (unit, ring of slots across a row change). Motion estimation is not
+       wired at the top yet.
    * - R3-5
      - Serial frame-level work exceeds the per-SB margin at 640x360.
      - high
@@ -122,8 +124,8 @@ is built.
      - high
      - Error-resilient mode is forced on every frame that follows a higher-layer frame, and every keyframe is
        coded as layer 0 and restarts the pattern.
-     - ctrl_layers (unit), top_seq_vbr_layers_64 (intra-only frames of three layers). The pattern's inter
-       references have no top-level test, because inter frames are not built.
+     - ctrl_layers (unit), top_seq_vbr_layers_64 (intra-only frames of three layers),
+       top_seq_inter_layers_72x40 (inter frames of three layers, also decoded with the upper layers removed)
    * - S-4
      - The budget guard's result depends on how interleaved chains reach the transform unit, so the stream
        depends on memory timing.
@@ -131,7 +133,7 @@ is built.
      - Units are charged per evaluation from a fixed table, and each option's allowance is what the options
        before it in a fixed order left, counted in units (Partition and Mode Decision Unit document,
        section 9), so the result depends on the input only.
-     - not yet covered (guard RTL not built)
+     - top_search_128_lat_fast and top_search_128_lat_slow (the same stream under two memory latencies)
    * - S-5
      - A keyframe that overflows the bucket is committed, so the buffer overflows without a declared drop.
      - medium

@@ -192,7 +192,8 @@ rules. The exact rules for intra estimation, mode decision, transform and quanti
 tokens are given in the unit documents, so that the transaction-level model matches the RTL bit for bit.
 
 The intra partition search and its budget guard are specified in the Partition and Mode Decision Unit
-document (sections 3 to 9) and are not built yet. The guard must not depend on how the interleaved search
+document (sections 3 to 9). The search walk decides every node of an SB, and a coding walk then codes the
+chosen tree. The guard must not depend on how the interleaved search
 chains reach the transform unit. It therefore counts work units from a fixed table, and each option of a
 node gets what the options before it in a fixed order left, counted in units, never in cycles. The guard's
 result then depends on the input alone, not on memory timing. The two-tier inter decision is not specified

@@ -519,11 +519,9 @@ rc.mk, and rc_random, rc_drops, rc_reconfig and rc_floor also in Verilator.
 8.3 Not covered
 ---------------
 
-* Inter frames are not built, so at the top level only keyframes and
-  intra-only frames pass through rate control (top_seq_cbr_64,
-  top_seq_vbr_layers_64 and the other sequences of the top-level
-  testbench), and the references of the pattern are exercised only in the
-  control unit's testbench.
+* Inter frames are coded with intra blocks only, so the rate model has not
+  met the rates of real inter frames. The references of the pattern reach
+  the top level in top_seq_inter_layers_72x40.
 * The exact boundaries of the content thresholds (m of 271, 272, 335 and 336)
   are not aimed at by any case.
 
