@@ -1,0 +1,23 @@
+# =============================================================================
+# me.mk : motion estimation unit tests
+# =============================================================================
+
+TESTS += me_win me_win_slow me_win_narrow
+
+# 200x136: four strips, three SB rows, the last strip 8 pixels wide
+me_win_FILES := dv/units/me/tb_me_win.f
+me_win_TOP   := tb_me_win
+me_win_ARGS  := +case=pan +width=200 +height=136
+me_win_SEED  := 1
+
+# 330x198 with long memory latency, stalls and slow window releases
+me_win_slow_FILES := dv/units/me/tb_me_win.f
+me_win_slow_TOP   := tb_me_win
+me_win_slow_ARGS  := +case=slow +width=330 +height=198
+me_win_slow_SEED  := 2
+
+# 48x82: one strip per SB row, height 2 modulo 4
+me_win_narrow_FILES := dv/units/me/tb_me_win.f
+me_win_narrow_TOP   := tb_me_win
+me_win_narrow_ARGS  := +case=pan +width=48 +height=82
+me_win_narrow_SEED  := 3

@@ -1,0 +1,7 @@
+-f rtl/mem/mem.f
+-f rtl/me/me.f
+dv/sva/wv_fifo_chk.sv
+-f dv/sva/me_sva.f
+dv/tb/wv_axi_mem_model.sv
++incdir+dv/units/me
+dv/units/me/tb_me_win.sv
