@@ -312,8 +312,9 @@ For the vector w = c + d in decimated units, the SAD of a 32x32 quadrant q
 ``|S'(8qx + u, 8qy + v) - D(16k + 8qx + u + w.col, 16r + 8qy + v + w.row)|``,
 read with the decimated clamp of section 3.5, and the SAD of the 64x64 is
 the sum of the four. The coarse cost of a shape is
-``(SAD << 4) + MVCOST(4 * w - P0)``. Five best coarse vectors are kept: the
-64x64 first, then the quadrants 0 to 3.
+``(SAD << 4) + MVCOST(16 * w - 4 * P0)``, the difference taken in quarter
+pels. Five best coarse vectors are kept: the 64x64 first, then the
+quadrants 0 to 3.
 
 6.3 Refinement
 --------------
