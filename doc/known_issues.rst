@@ -125,7 +125,7 @@ The following weaknesses were found by the unit designers, the verifiers or the 
        top-level tests compare against the encoder model, which was written from the documents only.
    * - Search quality measured on the model only
      - ``make search-quality`` runs the model's pruned search against its exhaustive search, with a worst
-       excess of 1.66% at SEARCH_CTRL 0x4E200003. The first tier ranks modes by the open-loop intra
+       excess of 2.16% at SEARCH_CTRL 0x4E200003. The first tier ranks modes by the open-loop intra
        estimation costs, and rectangles and sub-8x8 shapes estimate a missing mode with the third
        candidate's cost. The guard's units have not been related to real cycles, because the search
        engine is not built.

@@ -114,7 +114,7 @@ textured pan, CBR at three rates and capped VBR, with no drops and no bucket ove
 keyframes and hidden intra-only frames only, because inter frames are not built.
 
 The search-quality target is measured on the model only (`make search-quality`): the pruned search's
-total cost is at most 1.66% above the exhaustive search's at SEARCH_CTRL 0x4E200003, on four clips at
+total cost is at most 2.16% above the exhaustive search's at SEARCH_CTRL 0x4E200003, on four clips at
 640x360 and 1280x720 and qindex 40, 100 and 180. The RTL does not search yet.
 
 Synthesis of each unit at the slow corner (`make synth`, figures in `syn/README.rst`) meets 1,667 ps
