@@ -132,8 +132,7 @@ int me_mv_cost(int qindex, int row, int col) {
 // Window ring
 // ----------------------------------------------------------------------------
 
-void MeWindow::init(int ref, const MeReference *picture, int sb_cols, int sb_rows) {
-    (void)sb_cols;
+void MeWindow::init(int ref, const MeReference *picture, int sb_rows) {
     const MeRefGeometry &geometry = kGeometry[ref];
     picture_ = picture;
     ref_ = ref;
@@ -358,7 +357,7 @@ bool MotionSearch::start_frame(const MeFrameParams &params, const MeReference *c
             error = "reference " + std::to_string(r) + " enabled without a picture";
             return false;
         }
-        windows_[r].init(r, refs[r], sb_cols_, sb_rows_);
+        windows_[r].init(r, refs[r], sb_rows_);
         windows_[r].fill_to(windows_[r].strips() - 1);
     }
     return true;

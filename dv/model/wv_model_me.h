@@ -95,7 +95,7 @@ int me_mv_cost(int qindex, int row, int col);
 
 class MeWindow {
 public:
-    void init(int ref, const MeReference *picture, int sb_cols, int sb_rows);
+    void init(int ref, const MeReference *picture, int sb_rows);
 
     int slots() const { return slots_; }
     int reach() const { return reach_; }
