@@ -436,7 +436,9 @@ bool MotionSearch::search_sb(int sb_row, int sb_col, const uint8_t *source, MeBa
         coarse(r, sb_row, sb_col, list, centers);
         refine(r, sb_row, sb_col, centers, list[0]);
         left_[r] = {results_[r][0].row / 4, results_[r][0].col / 4};
-        subpel(r, sb_row, sb_col, list[0]);
+        if (subpel_enable_) {
+            subpel(r, sb_row, sb_col, list[0]);
+        }
         if (windows_[r].failed()) {
             error = windows_[r].error();
             return false;

@@ -162,6 +162,10 @@ public:
     bool search_sb(int sb_row, int sb_col, const uint8_t *source, MeBank &bank,
                    std::string &error);
 
+    // Without sub-pel every block keeps its integer result, for a search
+    // engine that is built without it
+    void set_subpel(bool enable) { subpel_enable_ = enable; }
+
     bool searched(int ref) const { return searched_[ref]; }
     const MeWindow &window(int ref) const { return windows_[ref]; }
 
@@ -200,6 +204,7 @@ private:
     MeWindow windows_[kMeRefs];
     Vector left_[kMeRefs] = {{0, 0}, {0, 0}, {0, 0}};
     int next_sb_ = 0;
+    bool subpel_enable_ = true;
     mutable bool range_error_ = false;
 
     uint8_t source_[64][64];

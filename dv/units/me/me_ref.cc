@@ -46,6 +46,7 @@ struct Frame {
 
 Frame g_frame;
 Random g_random;
+bool g_subpel = true;
 
 // Smooth texture, sampled at a quarter-pel offset
 uint8_t smooth(double x, double y, int plane) {
@@ -228,11 +229,19 @@ int me_ref_sb_dpi(int sb_col, int sb_row) {
   for (int y = 0; y < 64; y++)
     for (int x = 0; x < 64; x++)
       source[y * 64 + x] = g_frame.luma[size_t(64 * sb_row + y) * stride + 64 * sb_col + x];
+  g_frame.search.set_subpel(g_subpel);
   std::string error;
   if (!g_frame.search.search_sb(sb_row, sb_col, source, g_frame.bank, error)) {
     std::printf("me_ref_sb_dpi: SB (%d, %d): %s\n", sb_row, sb_col, error.c_str());
     return 1;
   }
+  return 0;
+}
+
+// With enable 0 every block keeps its integer vector and cost. Holds for
+// every later frame. Returns 0.
+int me_ref_subpel_dpi(int enable) {
+  g_subpel = enable != 0;
   return 0;
 }
 
