@@ -56,6 +56,28 @@ package wv_me_pkg;
   } wv_me_row_meta_t;
 
   // ===========================================================================
+  // Integer search
+  // ===========================================================================
+  localparam int unsigned SPAN_PIX = 71;  // 64 columns and 8 offsets
+  localparam int unsigned DEC_SPAN_PIX = 47;  // 16 columns and 32 offsets
+  localparam int unsigned FINE_LANES = 8;  // per offset row, two rows a pass
+  localparam int unsigned COARSE_LANES = 32;
+  localparam int unsigned BLOCK_SAD_W = 14;
+  localparam int unsigned GROUPS = 128;  // sums of eight differences
+  localparam int unsigned PASS_ROW_W = 7;
+
+  typedef struct packed {
+    logic signed [7:0] row;
+    logic signed [7:0] col;
+  } wv_me_vec_t;
+
+  // Vector of lane 0 of the pass's first offset row, and the lanes in use
+  typedef struct packed {
+    wv_me_vec_t base;
+    logic [5:0] lanes;
+  } wv_me_pass_t;
+
+  // ===========================================================================
   // Search results
   // ===========================================================================
   localparam int unsigned ME_COST_W = 20;

@@ -21,3 +21,12 @@ me_win_narrow_FILES := dv/units/me/tb_me_win.f
 me_win_narrow_TOP   := tb_me_win
 me_win_narrow_ARGS  := +case=pan +width=48 +height=82
 me_win_narrow_SEED  := 3
+
+TESTS += me_pan
+
+# 192x128 with the source LAST moved by a known vector: every block of every
+# reference finds its vector with a SAD of zero
+me_pan_FILES := dv/units/me/tb_me.f
+me_pan_TOP   := tb_me
+me_pan_ARGS  := +width=192 +height=128
+me_pan_SEED  := 1
