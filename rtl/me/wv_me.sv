@@ -11,7 +11,9 @@ module wv_me
     // frame control
     input  logic                                  fctl_me_stop_i,
     input  logic                                  fctl_me_pipe_start_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // geometry, reference and MV field fields only
     input  wv_frame_cfg_t                         fctl_me_enc_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                  me_fctl_done_o,
     // window fills, LAST, GOLDEN and ALTREF
     output logic          [ME_REFS-1:0]           win_mem_rd_cmd_valid_o,
@@ -26,7 +28,9 @@ module wv_me
     output wv_dma_cmd_t                           mvf_mem_rd_cmd_o,
     input  logic                                  mem_mvf_rd_valid_i,
     output logic                                  mvf_mem_rd_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // one beat, whose low eight bytes are the entry
     input  wv_dma_rdata_t                         mem_mvf_rd_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // source bank
     input  logic                                  mem_me_src_valid_i,
     input  logic          [SRC_BANK_W-1:0]        mem_me_src_bank_i,
@@ -199,8 +203,10 @@ module wv_me
         .phase_i               (phase_q),
         .md_me_win_done_i      (md_me_win_done_i),
         .filled_o              (filled[ref_idx]),
+        /* verilator lint_off PINCONNECTEMPTY */  // seen by the testbench of the windows
         .released_o            (),
         .tag_o                 (),
+        /* verilator lint_on PINCONNECTEMPTY */
         .win_mem_rd_cmd_valid_o(win_mem_rd_cmd_valid_o[ref_idx]),
         .mem_win_rd_cmd_ready_i(mem_win_rd_cmd_ready_i[ref_idx]),
         .win_mem_rd_cmd_o      (win_mem_rd_cmd_o[ref_idx]),
@@ -294,11 +300,12 @@ module wv_me
   assign mvf_mem_rd_cmd_o       = '{addr: mvf_row_q + axi_addr_t'({k_q, 6'b0}), beats: DMA_BEATS_W'(1)};
   assign mvf_mem_rd_ready_o     = 1'b1;
 
-  function automatic logic signed [7:0] full_pel(input logic [15:0] eighth, input int limit);
+  function automatic logic signed [7:0] full_pel(input logic [15:0] eighth,
+                                                  input logic signed [15:0] limit);
     logic signed [15:0] value;
     value = ($signed(eighth) + 16'sd4) >>> 3;
-    if (value > limit) value = 16'(limit);
-    if (value < -limit) value = -16'(limit);
+    if (value > limit) value = limit;
+    if (value < -limit) value = -limit;
     return 8'(value);
   endfunction
 
@@ -325,8 +332,8 @@ module wv_me
       if (mem_mvf_rd_valid_i && mvf_pending_q) begin
         mvf_pending_q <= 1'b0;
         col_valid_q   <= (mem_mvf_rd_data_i.data[39:32] != '0);
-        col_vec_q.row <= full_pel(mem_mvf_rd_data_i.data[15:0], 127);
-        col_vec_q.col <= full_pel(mem_mvf_rd_data_i.data[31:16], 127);
+        col_vec_q.row <= full_pel(mem_mvf_rd_data_i.data[15:0], 16'sd127);
+        col_vec_q.col <= full_pel(mem_mvf_rd_data_i.data[31:16], 16'sd127);
       end
     end
   end
@@ -394,11 +401,11 @@ module wv_me
   logic              table_write;
   logic              ref_written;
 
+  logic srch_busy_q;
+
   assign srch_start  = (state_q == ST_SEARCH) && !srch_busy_q;
   assign table_write = (state_q == ST_WRITE);
   assign ref_written = table_write && (write_idx_q == ME_IDX_W'(ME_SHAPES - 1));
-
-  logic srch_busy_q;
 
   always_comb begin
     entry        = '0;

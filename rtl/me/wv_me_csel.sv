@@ -16,12 +16,13 @@ module wv_me_csel
     input  logic                                     sad_sel_valid_i,
     input  logic                                     sad_sel_coarse_i,
     input  logic                                     sad_sel_group_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // coarse passes close block rows 0 and 1
     input  logic        [            2:0]            sad_sel_block_row_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wv_me_pass_t                              sad_sel_pass_i,
     input  logic        [GROUPS/2-1:0][BLOCK_SAD_W-1:0] sad_sel_sad_i,
     // best vectors in full pels: the 64x64, then quadrants 0 to 3
     output logic                                     busy_o,
-    output logic        [            4:0]            best_valid_o,
     output wv_me_vec_t  [            4:0]            best_vec_o
 );
 
@@ -265,7 +266,6 @@ module wv_me_csel
   end
 
   assign busy_o       = (pending_q != '0) || c1_valid_q || c2_valid_q || c3_valid_q;
-  assign best_valid_o = best_valid_q;
   assign best_vec_o   = best_vec_q;
 
 endmodule : wv_me_csel

@@ -34,7 +34,9 @@ module wv_me_fill
     output wv_dma_cmd_t                       fill_mem_cmd_o,
     input  logic                              mem_fill_rd_valid_i,
     output logic                              fill_mem_rd_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // the row's beat count gives its end
     input  wv_dma_rdata_t                     mem_fill_rd_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // window writes
     input  logic      [                1:0]   phase_i,
     output logic                              fill_win_luma_we_o,
@@ -98,8 +100,8 @@ module wv_me_fill
   assign strip_x0        = axi_addr_t'({strip_q, 6'b0});
 
   // Rows of the strip, the top one of the window possibly above the frame
-  assign luma_top        = {sb_row_q, 6'b0} - (DIM_W + 2)'(MARGIN);
-  assign chroma_top      = {sb_row_q, 5'b0} - (DIM_W + 2)'(MARGIN / 2);
+  assign luma_top        = (DIM_W + 2)'({sb_row_q, 6'b0}) - (DIM_W + 2)'(MARGIN);
+  assign chroma_top      = (DIM_W + 2)'({sb_row_q, 5'b0}) - (DIM_W + 2)'(MARGIN / 2);
   assign luma_first      = (sb_row_q == '0) ? '0 : DIM_W'(luma_top);
   assign chroma_first    = (sb_row_q == '0) ? '0 : DIM_W'(chroma_top);
   always_comb begin
@@ -217,7 +219,9 @@ module wv_me_fill
       .pop_valid_o (head_valid),
       .pop_ready_i (row_done),
       .pop_data_o  (head_meta),
+      /* verilator lint_off PINCONNECTEMPTY */  // the issue side checks push_ready_o
       .level_o     ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ===========================================================================
@@ -226,7 +230,9 @@ module wv_me_fill
   // A chroma row waits in stage B during the cycle that mode decision owns, so
   // no beat is taken then.
   logic                                 b_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the beat count ends the row before stage B
   wv_me_row_meta_t                      b_meta_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic            [3:0][AXI_DATA_W-1:0] b_row_q;
   logic            [3:0][AXI_DATA_W-1:0] assembly_q;
   logic                                 b_stall;
@@ -234,7 +240,7 @@ module wv_me_fill
   assign b_stall             = b_valid_q && (b_meta_q.plane == FILL_CHROMA) && (phase_i == PHASE_MD);
   assign fill_mem_rd_ready_o = !b_stall;
   assign beat_take           = mem_fill_rd_valid_i && fill_mem_rd_ready_o;
-  assign row_done            = beat_take && (3'(beat_q) == head_meta.beats - 1'b1);
+  assign row_done            = beat_take && head_valid && (3'(beat_q) == head_meta.beats - 1'b1);
 
   always_ff @(posedge clk_i) begin
     if (beat_take) begin
@@ -305,7 +311,9 @@ module wv_me_fill
   // Luma edge replication (stage C)
   // ===========================================================================
   logic                                  c_valid_q;
-  wv_me_row_meta_t                       c_meta_q;
+  logic            [   DIM_W-1:0]        c_y_q;
+  logic            [  SLOT_W-1:0]        c_slot_q;
+  logic            [SLOT_ROW_W-1:0]      c_slot_row_q;
   logic            [STRIP_PIX-1:0][7:0]  c_row_q;
   logic            [STRIP_PIX-1:0][7:0]  b_pixels;
   logic            [            7:0]     edge_pixel;
@@ -325,7 +333,9 @@ module wv_me_fill
 
   always_ff @(posedge clk_i) begin
     if (b_valid_q && (b_meta_q.plane == FILL_LUMA)) begin
-      c_meta_q <= b_meta_q;
+      c_y_q    <= b_meta_q.y;
+      c_slot_q <= b_meta_q.slot;
+      c_slot_row_q <= b_meta_q.row;
       for (int pix = 0; pix < STRIP_PIX; pix++) begin
         c_row_q[pix] <= (6'(pix) > b_meta_q.edge_byte) ? edge_pixel : b_pixels[pix];
       end
@@ -333,15 +343,17 @@ module wv_me_fill
   end
 
   assign fill_win_luma_we_o   = c_valid_q;
-  assign fill_win_luma_slot_o = c_meta_q.slot;
-  assign fill_win_luma_row_o  = c_meta_q.row;
+  assign fill_win_luma_slot_o = c_slot_q;
+  assign fill_win_luma_row_o  = c_slot_row_q;
   assign fill_win_luma_data_o = c_row_q;
 
   // ===========================================================================
   // Decimation (stages D and E)
   // ===========================================================================
   logic                                d_valid_q;
-  wv_me_row_meta_t                     d_meta_q;
+  logic            [   DIM_W-1:0]      d_y_q;
+  logic            [  SLOT_W-1:0]      d_slot_q;
+  logic            [SLOT_ROW_W-1:0]    d_row_q;
   logic            [DEC_PIX-1:0][HSUM_W-1:0] d_sum_q;
   logic            [DEC_PIX-1:0][ ACC_W-1:0] acc_q;
   logic            [DEC_PIX-1:0][ ACC_W-1:0] acc_next;
@@ -364,7 +376,9 @@ module wv_me_fill
 
   always_ff @(posedge clk_i) begin
     if (c_valid_q) begin
-      d_meta_q <= c_meta_q;
+      d_y_q    <= c_y_q;
+      d_slot_q <= c_slot_q;
+      d_row_q  <= c_slot_row_q;
       for (int col = 0; col < DEC_PIX; col++) begin
         d_sum_q[col] <= HSUM_W'(c_row_q[4*col]) + HSUM_W'(c_row_q[4*col+1])
                       + HSUM_W'(c_row_q[4*col+2]) + HSUM_W'(c_row_q[4*col+3]);
@@ -374,9 +388,9 @@ module wv_me_fill
 
   // Rows past the bottom repeat the last frame row, which is therefore
   // counted three times when the height leaves two rows in its group
-  assign d_first  = (d_meta_q.y[1:0] == 2'd0);
-  assign d_triple = (d_meta_q.y == ref_height_i - 1'b1) && ref_height_i[1];
-  assign d_end    = (d_meta_q.y[1:0] == 2'd3) || (d_meta_q.y == ref_height_i - 1'b1);
+  assign d_first  = (d_y_q[1:0] == 2'd0);
+  assign d_triple = (d_y_q == ref_height_i - 1'b1) && ref_height_i[1];
+  assign d_end    = (d_y_q[1:0] == 2'd3) || (d_y_q == ref_height_i - 1'b1);
 
   always_comb begin
     for (int col = 0; col < DEC_PIX; col++) begin
@@ -401,8 +415,8 @@ module wv_me_fill
     end else begin
       e_valid_q <= d_valid_q && d_end;
       if (d_valid_q && d_end) begin
-        e_slot_q <= d_meta_q.slot;
-        e_row_q  <= DEC_ROW_W'(d_meta_q.row >> 2);
+        e_slot_q <= d_slot_q;
+        e_row_q  <= DEC_ROW_W'(d_row_q >> 2);
       end
     end
   end

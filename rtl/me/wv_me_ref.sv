@@ -78,7 +78,7 @@ module wv_me_ref
         released_q <= row_base_q + STRIP_IDX_W'(strips_i);
       end else begin
         done_col_q <= done_col_q + 1'b1;
-        if (done_col_q >= SB_COL_W'(REACH - 1)) begin
+        if (({1'b0, done_col_q} + 1'b1) >= (SB_COL_W + 1)'(REACH)) begin
           released_q <= row_base_q + STRIP_IDX_W'(done_col_q) + 1'b1 - STRIP_IDX_W'(REACH);
         end
       end

@@ -19,7 +19,9 @@ module wv_me_src
     // rows t and t - 1, full or decimated, one cycle after the enable
     input  logic                                    srch_src_en_i,
     input  logic                                    srch_src_coarse_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // row 64 meets row B alone, which is row 63
     input  logic      [        PASS_ROW_W-1:0]      srch_src_row_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic      [         STRIP_PIX-1:0][7:0] src_srch_a_o,
     output logic      [         STRIP_PIX-1:0][7:0] src_srch_b_o
 );
@@ -83,15 +85,15 @@ module wv_me_src
     end
   end
 
-  logic [PASS_ROW_W-1:0]     row_a;
-  logic [PASS_ROW_W-1:0]     row_b;
+  logic [5:0]                row_a;
+  logic [5:0]                row_b;
   logic [ROW_BITS-1:0]       even_rdata;
   logic [ROW_BITS-1:0]       odd_rdata;
   logic                      odd_a_q;
   logic                      fine_read;
 
-  assign row_a     = srch_src_row_i;
-  assign row_b     = srch_src_row_i - 1'b1;
+  assign row_a     = srch_src_row_i[5:0];
+  assign row_b     = srch_src_row_i[5:0] - 1'b1;
   assign fine_read = srch_src_en_i && !srch_src_coarse_i;
 
   // Row t and row t - 1 always differ in parity, so each RAM serves one of them

@@ -77,7 +77,6 @@ module wv_me_srch
   wv_me_vec_t [2:0]       pred_q;
   logic                   csel_busy;
   logic                   fsel_busy;
-  logic [4:0]             coarse_valid;
   wv_me_vec_t [4:0]       coarse_vec;
 
   logic [2:0]             pass_last;
@@ -172,20 +171,22 @@ module wv_me_srch
       logic signed [COORD_W-1:0] right;
       logic signed [COORD_W-1:0] edge_col;
       logic signed [COORD_W-1:0] right_pos;
+      logic signed [COORD_W-1:0] slots;
+      slots       = last_q ? COORD_W'(LAST_SLOTS) : COORD_W'(ALT_SLOTS);
       first_strip = fine_q ? (x_origin_q >>> 6) : (x_origin_q >>> 4);
-      reach_lo    = $signed(COORD_W'(k_q)) - (last_q ? 2 : 1);
-      reach_hi    = $signed(COORD_W'(k_q)) + (last_q ? 2 : 1);
+      reach_lo    = $signed(COORD_W'(k_q)) - (last_q ? COORD_W'(LAST_REACH) : COORD_W'(ALT_REACH));
+      reach_hi    = $signed(COORD_W'(k_q)) + (last_q ? COORD_W'(LAST_REACH) : COORD_W'(ALT_REACH));
       if (reach_lo < 0) reach_lo = 0;
       if (reach_hi > $signed(COORD_W'(strips_i)) - 1) reach_hi = $signed(COORD_W'(strips_i)) - 1;
       for (int pos = 0; pos < 4; pos++) begin
         logic signed [COORD_W-1:0] strip;
         logic signed [COORD_W-1:0] slot;
-        strip = first_strip + pos;
+        strip = first_strip + COORD_W'(pos);
         if (strip < reach_lo) strip = reach_lo;
         if (strip > reach_hi) strip = reach_hi;
         slot = $signed(COORD_W'(slot_k_q)) + strip - $signed(COORD_W'(k_q));
-        if (slot < 0) slot = slot + (last_q ? LAST_SLOTS : ALT_SLOTS);
-        if (slot >= (last_q ? LAST_SLOTS : ALT_SLOTS)) slot = slot - (last_q ? LAST_SLOTS : ALT_SLOTS);
+        if (slot < 0) slot = slot + slots;
+        if (slot >= slots) slot = slot - slots;
         if (pos < 3) luma_slot_q[pos] <= SLOT_W'(slot);
         dec_slot_q[pos] <= SLOT_W'(slot);
       end
@@ -232,10 +233,11 @@ module wv_me_srch
       y = y_origin_q + $signed(COORD_W'(t_q));
       if (fine_q) begin
         if (y > $signed(COORD_W'(height_i)) - 1) y = $signed(COORD_W'(height_i)) - 1;
-        top = $signed({1'b0, r_q, 6'b0}) - (last_q ? LAST_MARGIN : ALT_MARGIN);
+        top = $signed(COORD_W'({r_q, 6'b0})) - (last_q ? COORD_W'(LAST_MARGIN) : COORD_W'(ALT_MARGIN));
       end else begin
         if (y > $signed(COORD_W'(dec_height)) - 1) y = $signed(COORD_W'(dec_height)) - 1;
-        top = $signed({3'b0, r_q, 4'b0}) - (last_q ? LAST_MARGIN / 4 : ALT_MARGIN / 4);
+        top = $signed(COORD_W'({r_q, 4'b0}))
+            - (last_q ? COORD_W'(LAST_MARGIN / 4) : COORD_W'(ALT_MARGIN / 4));
       end
       if (y < 0) y = 0;
       req_coarse_q <= !fine_q;
@@ -423,7 +425,6 @@ module wv_me_srch
       .sad_sel_pass_i     (ev_pass),
       .sad_sel_sad_i      (ev_sad),
       .busy_o             (csel_busy),
-      .best_valid_o       (coarse_valid),
       .best_vec_o         (coarse_vec)
   );
 

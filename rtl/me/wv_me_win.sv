@@ -84,7 +84,10 @@ module wv_me_win
   // ===========================================================================
   // Chroma, kept for motion compensation in mode decision
   // ===========================================================================
+  // The read port belongs to mode decision's span reads, which are not built
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ROW_BITS-1:0] chroma_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [CHROMA_AW-1:0] chroma_addr;
 
   assign chroma_addr = CHROMA_AW'(fill_win_chroma_slot_i) * CHROMA_AW'(ROWS / 2)

@@ -30,3 +30,41 @@ me_pan_FILES := dv/units/me/tb_me.f
 me_pan_TOP   := tb_me
 me_pan_ARGS  := +width=192 +height=128
 me_pan_SEED  := 1
+
+TESTS += me_pan_edge me_pan_golden me_pan_altref
+
+# 200x136: partial SBs on the right and at the bottom, three references, qindex 255
+me_pan_edge_FILES := dv/units/me/tb_me.f
+me_pan_edge_TOP   := tb_me
+me_pan_edge_ARGS  := +width=200 +height=136 +qindex=255
+me_pan_edge_SEED  := 2
+
+# 256x128, LAST and GOLDEN searched, the source moved from GOLDEN, qindex 0
+me_pan_golden_FILES := dv/units/me/tb_me.f
+me_pan_golden_TOP   := tb_me
+me_pan_golden_ARGS  := +width=256 +height=128 +refs=3 +src_ref=1 +qindex=0
+me_pan_golden_SEED  := 3
+
+# 48x82: one strip per SB row, height 2 modulo 4, ALTREF alone
+me_pan_altref_FILES := dv/units/me/tb_me.f
+me_pan_altref_TOP   := tb_me
+me_pan_altref_ARGS  := +width=48 +height=82 +refs=4 +src_ref=2
+me_pan_altref_SEED  := 4
+
+# ============================================================================
+# Lint and elaboration of the unit, which the top does not instantiate yet
+# ============================================================================
+lint: lint-unit-me
+elab: elab-unit-me
+
+lint-unit-me: FORCE
+	@echo "lint wv_me (verilator)"
+	@verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(MACRO_F) -f rtl/me/me_unit.f --top-module wv_me
+	@echo "lint wv_me (slang)"
+	@slang -q -f $(MACRO_F) -f rtl/me/me_unit.f --top wv_me
+
+elab-unit-me: FORCE
+	@mkdir -p $(BUILD)/elab
+	@echo "elab wv_me"
+	@$(call synth_lint,wv_me,rtl/me/me_unit.f,,$(MACRO_MODELS)) > $(BUILD)/elab/me.log 2>&1 \
+	  || { cat $(BUILD)/elab/me.log; exit 1; }

@@ -259,7 +259,12 @@ module tb_me;
                                sb, ref_idx, idx, data.valid, $signed(data.mv.row), $signed(data.mv.col),
                                data.cost, expect_cost));
         end
-        if (ref_idx == src_ref && int'(data.cost)
+        // Past the frame edge the source repeats its last column, which the
+        // moved reference does not, and the coarse vectors of an SB that
+        // crosses the edge need not lie near the motion, so only whole SBs
+        // inside the frame qualify
+        if (ref_idx == src_ref && 64 * k + 64 <= int'(width) && 64 * r + 64 <= int'(height)
+            && int'(data.cost)
             > mv_cost(4 * (pan_row[ref_idx] - p0_row), 4 * (pan_col[ref_idx] - p0_col))) begin
           note_error($sformatf("SB %0d ref %0d entry %0d: cost %0d above that of the true motion %0d,%0d",
                                sb, ref_idx, idx, data.cost, pan_row[ref_idx], pan_col[ref_idx]));
@@ -292,6 +297,23 @@ module tb_me;
   // Mode decision's source bank consumer releases each bank it is given
   always @(posedge clk) begin
     m_src_done <= m_src_valid && !m_src_done;
+  end
+
+  // ===========================================================================
+  // Busy cycles of each SB, from the source copy to the bank hand-over
+  // ===========================================================================
+  int unsigned sb_begin;
+  int unsigned sb_busy_sum = 0;
+  int unsigned sb_busy_max = 0;
+  int unsigned sb_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.copy_start) sb_begin = cycles;
+    if (rst_n && u_dut.u_cand.bank_done_i) begin
+      sb_busy_sum += cycles - sb_begin + 1;
+      if (cycles - sb_begin + 1 > sb_busy_max) sb_busy_max = cycles - sb_begin + 1;
+      sb_count++;
+    end
   end
 
   // ===========================================================================
@@ -362,8 +384,10 @@ module tb_me;
     join
     repeat (20) @(posedge clk);
     if (u_memory.protocol_errors != 0) note_error("memory protocol errors");
-    $display("%0dx%0d: %0d entries checked, %0d cycles per SB", width, height, checked,
+    $display("%0dx%0d: %0d entries checked, %0d cycles per SB in the frame", width, height, checked,
              frame_cycles / (sb_cols * sb_rows));
+    if (sb_count != sb_cols * sb_rows) note_error("bank hand-overs do not match the SBs");
+    $display("busy cycles per SB: mean %0d, largest %0d", sb_busy_sum / sb_count, sb_busy_max);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
