@@ -22,6 +22,8 @@ me_win_narrow_TOP   := tb_me_win
 me_win_narrow_ARGS  := +case=pan +width=48 +height=82
 me_win_narrow_SEED  := 3
 
+ME_REF_CSRC := dv/units/me/me_ref.cc dv/model/wv_model_me.cc
+
 TESTS += me_pan
 
 # 192x128 with the source LAST moved by a known vector: every block of every
@@ -30,6 +32,7 @@ me_pan_FILES := dv/units/me/tb_me.f
 me_pan_TOP   := tb_me
 me_pan_ARGS  := +width=192 +height=128
 me_pan_SEED  := 1
+me_pan_CSRC  := $(ME_REF_CSRC)
 
 TESTS += me_pan_edge me_pan_golden me_pan_altref
 
@@ -38,18 +41,44 @@ me_pan_edge_FILES := dv/units/me/tb_me.f
 me_pan_edge_TOP   := tb_me
 me_pan_edge_ARGS  := +width=200 +height=136 +qindex=255
 me_pan_edge_SEED  := 2
+me_pan_edge_CSRC  := $(ME_REF_CSRC)
 
 # 256x128, LAST and GOLDEN searched, the source moved from GOLDEN, qindex 0
 me_pan_golden_FILES := dv/units/me/tb_me.f
 me_pan_golden_TOP   := tb_me
 me_pan_golden_ARGS  := +width=256 +height=128 +refs=3 +src_ref=1 +qindex=0
 me_pan_golden_SEED  := 3
+me_pan_golden_CSRC  := $(ME_REF_CSRC)
 
 # 48x82: one strip per SB row, height 2 modulo 4, ALTREF alone
 me_pan_altref_FILES := dv/units/me/tb_me.f
 me_pan_altref_TOP   := tb_me
 me_pan_altref_ARGS  := +width=48 +height=82 +refs=4 +src_ref=2
 me_pan_altref_SEED  := 4
+me_pan_altref_CSRC  := $(ME_REF_CSRC)
+
+TESTS += me_model_random me_model_smooth me_model_edge
+
+# 192x128 random pixels, random MV field, entries compared with the reference
+me_model_random_FILES := dv/units/me/tb_me.f
+me_model_random_TOP   := tb_me
+me_model_random_CSRC  := $(ME_REF_CSRC)
+me_model_random_ARGS  := +model +kind=0 +model_seed=1 +width=192 +height=128 +use_prev=1 +qindex=60
+me_model_random_SEED  := 5
+
+# 256x192 smooth picture panned per reference, MV field near the LAST pan
+me_model_smooth_FILES := dv/units/me/tb_me.f
+me_model_smooth_TOP   := tb_me
+me_model_smooth_CSRC  := $(ME_REF_CSRC)
+me_model_smooth_ARGS  := +model +kind=1 +model_seed=7 +width=256 +height=192 +use_prev=1 +qindex=140
+me_model_smooth_SEED  := 6
+
+# 202x134 smooth picture: partial SBs, clamped reads at every edge, no MV field
+me_model_edge_FILES := dv/units/me/tb_me.f
+me_model_edge_TOP   := tb_me
+me_model_edge_CSRC  := $(ME_REF_CSRC)
+me_model_edge_ARGS  := +model +kind=1 +model_seed=3 +width=202 +height=134 +qindex=220
+me_model_edge_SEED  := 7
 
 # ============================================================================
 # Lint and elaboration of the unit, which the top does not instantiate yet

@@ -6,6 +6,45 @@ module tb_me;
   import wv_pkg::*;
   import wv_me_pkg::*;
 
+  import "DPI-C" function int me_ref_frame_dpi(
+    input int width,
+    input int height,
+    input int kind,
+    input int seed,
+    input int qindex,
+    input int ref_enable,
+    input int use_prev_mvs
+  );
+  import "DPI-C" function void me_ref_ref_word_dpi(
+    input int ref_idx,
+    input int plane,
+    input int x16,
+    input int y,
+    output bit [127:0] data
+  );
+  import "DPI-C" function void me_ref_src_word_dpi(
+    input int sb_col,
+    input int sb_row,
+    input int word,
+    output bit [127:0] data
+  );
+  import "DPI-C" function void me_ref_mvf_entry_dpi(
+    input int mi_col,
+    input int mi_row,
+    output bit [63:0] entry
+  );
+  import "DPI-C" function int me_ref_sb_dpi(
+    input int sb_col,
+    input int sb_row
+  );
+  import "DPI-C" function int me_ref_entry_dpi(
+    input int ref_idx,
+    input int index,
+    output int mv_row,
+    output int mv_col,
+    output int cost
+  );
+
   // ===========================================================================
   // Clock, reset, watchdog
   // ===========================================================================
@@ -163,6 +202,88 @@ module tb_me;
   endtask
 
   // ===========================================================================
+  // Frame from the reference model
+  // ===========================================================================
+  bit          use_model = 1'b0;
+  int unsigned kind = 0;
+  int unsigned model_seed = 1;
+  int unsigned use_prev = 0;
+  int unsigned compared = 0;
+
+  task automatic load_model_frame();
+    bit [127:0] word;
+    bit [63:0]  entry;
+    if (me_ref_frame_dpi(int'(width), int'(height), int'(kind), int'(model_seed), int'(qindex),
+                         int'(ref_enable), int'(use_prev)) != 0) begin
+      fail("the reference refused the frame");
+    end
+    for (int ref_idx = 0; ref_idx < 3; ref_idx++) begin
+      for (int plane = 0; plane < 2; plane++) begin
+        for (int y = 0; y < int'(sb_rows) * (plane == 0 ? 64 : 32); y++) begin
+          for (int x16 = 0; x16 < int'(stride) / 16; x16++) begin
+            longint unsigned addr = ref_base(ref_idx) + (plane == 0 ? 0 : stride * 64 * sb_rows)
+                                  + longint'(y) * stride + longint'(16 * x16);
+            me_ref_ref_word_dpi(ref_idx, plane, x16, y, word);
+            for (int i = 0; i < 16; i++) u_memory.write_byte(addr + longint'(i), word[8*i+:8]);
+          end
+        end
+      end
+    end
+    for (int r = 0; r < int'(sb_rows); r++) begin
+      for (int k = 0; k < int'(sb_cols); k++) begin
+        for (int w = 0; w < 384; w++) begin
+          longint unsigned addr;
+          me_ref_src_word_dpi(k, r, w, word);
+          if (w < 256) addr = SRC_Y + longint'(64 * r + w / 4) * stride + longint'(64 * k + 16 * (w % 4));
+          else addr = SRC_UV + longint'(32 * r + (w - 256) / 4) * stride + longint'(64 * k + 16 * (w % 4));
+          for (int i = 0; i < 16; i++) u_memory.write_byte(addr + longint'(i), word[8*i+:8]);
+        end
+      end
+    end
+    for (int mi_row = 0; mi_row < 8 * int'(sb_rows); mi_row++) begin
+      for (int mi_col = 0; mi_col < 8 * int'(sb_cols); mi_col++) begin
+        longint unsigned addr = MVF_BASE + longint'(mi_row * 8 * int'(sb_cols) + mi_col) * 8;
+        me_ref_mvf_entry_dpi(mi_col, mi_row, entry);
+        for (int i = 0; i < 8; i++) u_memory.write_byte(addr + longint'(i), entry[8*i+:8]);
+      end
+    end
+  endtask
+
+  // Square blocks pass the sub-pel refinement in the model, which the RTL
+  // does not have, so only the entries that keep their integer result are
+  // compared: every rectangle, and the 16x16 and 8x8 blocks of GOLDEN and ALTREF
+  function automatic bit integer_entry(int ref_idx, int idx);
+    bit square64 = (idx == 0);
+    bit square32 = (idx >= 5 && idx < 9);
+    bit square16 = (idx >= 25 && idx < 41);
+    bit square8 = (idx >= 105);
+    if (ref_idx == 0) return !(square64 || square32 || square16 || square8);
+    return !(square64 || square32);
+  endfunction
+
+  task automatic compare_sb(int sb);
+    int k = sb % int'(sb_cols);
+    int r = sb / int'(sb_cols);
+    wv_me_cand_t data;
+    int valid, mv_row, mv_col, cost;
+    if (me_ref_sb_dpi(k, r) != 0) fail("the reference failed on an SB");
+    for (int ref_idx = 0; ref_idx < 3; ref_idx++) begin
+      for (int idx = 0; idx < int'(ME_SHAPES); idx++) begin
+        if (!integer_entry(ref_idx, idx)) continue;
+        read_entry(ref_idx, idx, data);
+        valid = me_ref_entry_dpi(ref_idx, idx, mv_row, mv_col, cost);
+        compared++;
+        if (int'(data.valid) != valid || int'($signed(data.mv.row)) != mv_row
+            || int'($signed(data.mv.col)) != mv_col || int'(data.cost) != cost) begin
+          note_error($sformatf("SB %0d ref %0d entry %0d: valid %0d mv %0d,%0d cost %0d, model %0d mv %0d,%0d cost %0d",
+                               sb, ref_idx, idx, data.valid, $signed(data.mv.row), $signed(data.mv.col),
+                               data.cost, valid, mv_row, mv_col, cost));
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Expected costs
   // ===========================================================================
   localparam int unsigned RATE[11] = '{4, 12, 16, 20, 24, 32, 40, 48, 56, 64, 72};
@@ -284,7 +405,8 @@ module tb_me;
   task automatic run_md();
     for (int sb = 0; sb < int'(sb_cols * sb_rows); sb++) begin
       do @(negedge clk); while (!cand_valid);
-      check_sb(sb);
+      if (use_model) compare_sb(sb);
+      else check_sb(sb);
       repeat ($urandom_range(0, 30)) @(posedge clk);
       cand_done <= 1'b1;
       win_done  <= 1'b1;
@@ -327,6 +449,10 @@ module tb_me;
     void'($value$plusargs("qindex=%d", qindex));
     void'($value$plusargs("refs=%d", ref_enable));
     void'($value$plusargs("src_ref=%d", src_ref));
+    void'($value$plusargs("kind=%d", kind));
+    void'($value$plusargs("model_seed=%d", model_seed));
+    void'($value$plusargs("use_prev=%d", use_prev));
+    use_model = $test$plusargs("model");
     sb_cols  = (width + 63) / 64;
     sb_rows  = (height + 63) / 64;
     stride   = 64 * sb_cols;
@@ -359,12 +485,14 @@ module tb_me;
     cfg.recon_buf_size = 32'(buf_size);
     cfg.mvf_base       = axi_addr_t'(MVF_BASE);
     cfg.mvf_buf_size   = 32'(sb_cols * sb_rows * 512);
+    cfg.use_prev_mvs   = use_prev[0];
     for (int ref_idx = 0; ref_idx < 3; ref_idx++) begin
       cfg.ref_buf[ref_idx]    = RECON_IDX_W'(REF_BUF[ref_idx]);
       cfg.ref_width[ref_idx]  = DIM_W'(width);
       cfg.ref_height[ref_idx] = DIM_W'(height);
     end
-    load_frame();
+    if (use_model) load_model_frame();
+    else load_frame();
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -384,6 +512,7 @@ module tb_me;
     join
     repeat (20) @(posedge clk);
     if (u_memory.protocol_errors != 0) note_error("memory protocol errors");
+    if (use_model) $display("%0d entries compared with the reference", compared);
     $display("%0dx%0d: %0d entries checked, %0d cycles per SB in the frame", width, height, checked,
              frame_cycles / (sb_cols * sb_rows));
     if (sb_count != sb_cols * sb_rows) note_error("bank hand-overs do not match the SBs");
