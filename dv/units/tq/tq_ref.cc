@@ -145,28 +145,6 @@ const int16_t kScan32[1024] = {
     923,  954,  985,  1016, 831,  862,  893,  955,  986,  1017, 863,  894,  987,  1018, 895,  1019, 924,  925,  956,  926,  957,  988,  927,  958,  989,  1020, 959,  990,  1021, 991,  1022, 1023};
 
 // =============================================================================
-// Basis of the forward transforms, for the testbench's table check
-// =============================================================================
-int cos64(int m) {
-  m = std::abs(m) % 128;
-  if (m > 64) m = 128 - m;
-  if (m > 32) return -kCos[64 - m];
-  return kCos[m];
-}
-
-int sin9(int j) {
-  j %= 18;
-  if (j > 9) return -kSinpi[j - 9];
-  return kSinpi[j];
-}
-
-int fwd_basis(int n_pts, bool adst, int k, int n) {
-  if (!adst) return k == 0 ? kCos[16] : cos64((2 * n + 1) * k * 32 / n_pts);
-  if (n_pts == 4) return sin9((n + 1) * (2 * k + 1));
-  return cos64(32 - (2 * n + 1) * (2 * k + 1) * 16 / n_pts);
-}
-
-// =============================================================================
 // Forward butterflies as the unit document defines them
 // =============================================================================
 typedef long long w64;
@@ -862,5 +840,4 @@ int tq_ref_dc_q(int qindex) { return kDcQ[qindex]; }
 
 int tq_ref_ac_q(int qindex) { return kAcQ[qindex]; }
 
-int tq_ref_basis(int size, int adst, int k, int n) { return fwd_basis(points(size), adst != 0, k, n); }
 }
