@@ -66,6 +66,9 @@ table.
      - VP9 default probabilities, quantizer steps and scans
    * - wv_model_main.cc, wv_model_dpi.cc
      - Command-line tool and the C entry point for testbenches
+   * - wv_model_me.cc
+     - Motion estimation windows and search (Motion estimation, sections 3
+       to 8), not yet called by the encoder (section 7)
 
 2. Use
 ======
@@ -692,3 +695,63 @@ test, and ``make test-search-long`` (not in CI) runs 640x360 and 1280x720
 keyframes of the four clips at the three qindexes through the RTL, with
 the production SEARCH_CTRL. LONG_TIMEOUT sets its
 time-out per test in seconds (7,200 by default).
+
+
+7. Motion estimation
+====================
+
+7.1 Design
+----------
+
+The motion search follows the Motion Estimation Unit document and is held
+in wv_model_me.cc and wv_model_me.h, which need nothing from the rest of the
+model. A reference is given in the recon buffer layout, so the encoder can
+pass its recon buffers to it once inter frames are coded.
+
+MeWindow holds the ring of strip slots of one reference with their tags and
+the release count. It fills a strip with the right-edge replication and the
+decimation of the document and serves clamped luma, decimated and chroma
+span reads through the ring. A read of a strip that is not resident, or of a
+row that was never fetched, stops the model with an error. MotionSearch
+forms the predictors, runs the coarse and refined integer search over the
+169 blocks with the MV cost and the sub-pel refinement, and fills a
+candidate bank, one SB at a time in raster order. It starts SB n after mode
+decision has left SB n - 2 and fills each window as far as the ring allows.
+It stops with an error when the last strip of SB n is not filled or a strip
+of SB n - 1 has been overwritten.
+
+7.2 Entry points
+----------------
+
+The entry points are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Function
+     - Result
+   * - ``MotionSearch::start_frame``
+     - Takes the frame parameters, the three references and the previous
+       MV field, and starts the window fills
+   * - ``MotionSearch::search_sb``
+     - Searches the next SB from its 64x64 source luma and fills a bank
+   * - ``MotionSearch::set_subpel``
+     - With false, every block keeps its integer result
+   * - ``me_ref_*_dpi`` (dv/units/me/me_ref.cc)
+     - The functions of the unit document, section 12, with
+       ``me_ref_span_dpi`` for a span read and ``me_ref_subpel_dpi`` for
+       set_subpel, on frames that the reference builds from a seed
+
+7.3 Test
+--------
+
+model_me_check (wv_me_check.cc) runs the model on 18 frames from 18x34 to
+330x200 with random references, previous MV fields, qindexes and enabled
+references. It compares every window read over the strips of each SB with a
+direct clamped read of the reference, and every candidate entry with a
+second, straight reading of sections 5 to 7 of the unit document that reads
+the reference directly. On the frames whose source is LAST moved by a whole
+vector, the 64x64 block of every SB away from the frame edges must find that
+vector. A change of one filter tap, of the right-edge replication or of the
+tie rule in the model each made the test fail.

@@ -198,3 +198,9 @@ model_cost_dpi_FILES := dv/model/model_cost_dpi.f
 model_cost_dpi_TOP   := tb_model_cost_dpi
 model_cost_dpi_CSRC  := $(MODEL_DPI_SRCS)
 model_cost_dpi_SEED  := 1
+
+# Motion search against a second reading of its unit document
+TESTS_SCRIPT += model_me_check
+model_me_check_CMD := mkdir -p $(BUILD)/model && g++ -O2 -std=c++17 -Idv/model \
+  dv/model/wv_me_check.cc dv/model/wv_model_me.cc -o $(BUILD)/model/wv_me_check \
+  && $(BUILD)/model/wv_me_check
