@@ -259,6 +259,23 @@ int me_ref_entry_dpi(int ref, int index, int *mv_row, int *mv_col, int *cost) {
   return entry.valid ? 1 : 0;
 }
 
+// Fill command index of strip g of a reference (luma rows, then chroma
+// rows), with its offset from the recon buffer's base. Returns 1, or 0 past
+// the last command.
+int me_ref_fill_cmd_dpi(int ref, int strip, int index, long long *offset, int *beats) {
+  *offset = 0;
+  *beats = 0;
+  if (!g_frame.ready || ref < 0 || ref >= wv::kMeRefs || !g_frame.search.searched(ref)) return 0;
+  const wv::MeWindow &window = g_frame.search.window(ref);
+  if (strip < 0 || strip >= window.strips()) return 0;
+  std::vector<wv::MeFillCommand> commands;
+  window.strip_commands(strip, commands);
+  if (index < 0 || index >= static_cast<int>(commands.size())) return 0;
+  *offset = static_cast<long long>(commands[index].offset);
+  *beats = commands[index].beats;
+  return 1;
+}
+
 // Span of a mode decision read: 72 bytes of one row through the clamp,
 // byte i in bits 8i + 7 to 8i
 void me_ref_span_dpi(int ref, int plane, int x, int y, svBitVecVal *data) {
