@@ -188,6 +188,7 @@ bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, st
         {"guard_limit", &config.guard_limit},
         {"search_exhaustive", &config.search_exhaustive},
         {"search_report", &config.search_report},
+        {"layer_streams", &config.layer_streams},
     };
 
     std::string line;
@@ -388,7 +389,8 @@ bool check_config(const FrameConfig &config, std::string &error) {
 // ----------------------------------------------------------------------------
 
 static const char *kSymNames[] = {"PAD", "PARTITION", "SKIP", "KF_Y_MODE", "UV_MODE",
-                                  "SEG_ID", "COEF", "EOB", "TILE_END"};
+                                  "SEG_ID", "COEF", "EOB", "TILE_END", "Y_MODE",
+                                  "INTRA_INTER"};
 
 static void dump_items(const FrameState &frame, FILE *file, bool levels) {
     for (const SbItems &sb : frame.sbs) {
@@ -530,10 +532,6 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
                           config_.height != state_.last_height || state_.kf_pending ||
                           config_.kf_req;
     const int frame_type = keyframe ? 0 : (config_.intra_only ? 2 : 1);
-    if (frame_type == 1) {
-        error = "inter frames are not modelled";
-        return false;
-    }
     if (config_.roi_enable && config_.roi_count > 0) {
         error = "ROI segmentation is not modelled";
         return false;
@@ -565,6 +563,21 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
     }
     const int next_phase = phase == rc.period_m1 ? 0 : phase + 1;
 
+    // An inter frame codes all three reference slots, and each must hold a
+    // buffer of the frame's size
+    if (frame_type == 1) {
+        const int slots[3] = {resolved.last_slot, resolved.golden_slot, resolved.altref_slot};
+        bool valid = resolved.ref_enable != 0;
+        for (int slot : slots) {
+            valid = valid && state_.slots[slot].width == config_.width &&
+                    state_.slots[slot].height == config_.height;
+        }
+        if (!valid) {
+            status.outcome = "CONFIG_ERROR";
+            return true;
+        }
+    }
+
     FrameState frame;
     frame.config = resolved;
     frame.keyframe = keyframe;
@@ -577,7 +590,7 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
     // Rate control grant
     RcFrame rc_frame;
     rc_frame.layer = layer;
-    rc_frame.intra = 1;
+    rc_frame.intra = frame_type == 1 ? 0 : 1;
     rc_frame.keyframe = keyframe ? 1 : 0;
     rc_frame.sbs = frame.geometry.sb_cols * frame.geometry.sb_rows;
     const RcGrant grant = rc_.grant(rc, rc_frame);
@@ -631,7 +644,7 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
     tok_frame(frame);
     std::vector<uint32_t> counts;
     tok_counts(frame, counts);
-    choose_updates(frame.context, counts, frame.updates);
+    choose_updates(frame.context, counts, frame_type == 1, frame.updates);
     bsw_write_frame(frame);
     loop_filter_frame(frame.recon.planes, frame.geometry.mi_rows, frame.geometry.mi_cols,
                       frame.lf_level, frame.lf_blocks);
@@ -786,6 +799,14 @@ int encode_files(const std::string &config_path, const std::string &input_path,
         return 2;
     }
 
+    // Coded frames by layer, for the streams without the upper layers
+    struct CodedFrame {
+        std::vector<uint8_t> bytes;
+        std::vector<uint8_t> recon;
+        FrameStatus status;
+    };
+    std::vector<CodedFrame> coded;
+
     Encoder encoder;
     uint32_t frames_read = 0;
     std::vector<uint8_t> nv12;
@@ -831,11 +852,44 @@ int encode_files(const std::string &config_path, const std::string &input_path,
         if (config.recon_full) {
             full_file.write(reinterpret_cast<const char *>(recon_buffer.data()), recon_buffer.size());
         }
+        if (config.layer_streams) {
+            coded.push_back({bytes, recon, status});
+        }
     }
     if (input.gcount() != 0 || frames_read == 0) {
         error = "input " + input_path + " does not hold whole frames";
         return 1;
     }
+    // Check streams of layers 0 to L for every L below the top layer
+    int top_layer = 0;
+    for (const CodedFrame &frame : coded) {
+        top_layer = std::max(top_layer, frame.status.layer);
+    }
+    for (int limit = 0; limit < top_layer; limit++) {
+        const std::string name = output_prefix + ".layers" + std::to_string(limit);
+        std::vector<uint8_t> sub;
+        start_ivf(sub, config.width, config.height);
+        std::ofstream sub_recon(name + ".nv12", std::ios::binary);
+        for (const CodedFrame &frame : coded) {
+            if (frame.status.layer > limit) {
+                continue;
+            }
+            add_ivf_frame(sub, frame.bytes);
+            if (!frame.status.show && frame.status.refresh != 0) {
+                add_ivf_frame(sub, show_existing_frame(frame.status.refresh));
+            }
+            if (frame.status.show || frame.status.refresh != 0) {
+                sub_recon.write(reinterpret_cast<const char *>(frame.recon.data()), frame.recon.size());
+            }
+        }
+        std::ofstream sub_file(name + ".ivf", std::ios::binary);
+        sub_file.write(reinterpret_cast<const char *>(sub.data()), sub.size());
+        if (!sub_file || !sub_recon) {
+            error = "cannot write " + name;
+            return 2;
+        }
+    }
+
     std::ofstream ivf_file(output_prefix + ".ivf", std::ios::binary);
     ivf_file.write(reinterpret_cast<const char *>(ivf.data()), ivf.size());
     std::ofstream check_ivf_file(output_prefix + ".check.ivf", std::ios::binary);
