@@ -18,6 +18,7 @@ module wv_md_edge
     // copies
     input  logic                              restore_i,
     input  logic                              commit_i,
+    input  wv_md_copy_t                       copy_i,
     // gather for the transform block being requested
     input  logic        [     PIX_W-1:0]      gather_x_i,
     input  logic        [     PIX_W-1:0]      gather_y_i,
@@ -54,6 +55,31 @@ module wv_md_edge
 
   assign bottom_o = com_above_q;
 
+  // Start and best copies of node levels 1 to 3, for the search. Level 0
+  // starts from the committed copy.
+  logic [LEVELS-1:1][ SIZE-1:0][      7:0]      load_above;
+  logic [LEVELS-1:1][ SIZE-1:0][      7:0]      load_left;
+  logic [LEVELS-1:1][CELLS-1:0][CELLS-1:0][7:0] load_cell;
+  logic                                         copy_upper;
+
+  assign copy_upper = (copy_i.level != '0);
+
+  for (genvar level = 1; level < LEVELS; level++) begin : g_copy
+    wv_md_edge_copy #(
+        .SIZE (SIZE),
+        .LEVEL(level)
+    ) u_copy (
+        .clk_i       (clk_i),
+        .copy_i      (copy_i),
+        .wrk_above_i (wrk_above_q),
+        .wrk_left_i  (wrk_left_q),
+        .wrk_cell_i  (wrk_cell_q),
+        .load_above_o(load_above[level]),
+        .load_left_o (load_left[level]),
+        .load_cell_o (load_cell[level])
+    );
+  end
+
   // ===========================================================================
   // Beat geometry
   // ===========================================================================
@@ -79,10 +105,14 @@ module wv_md_edge
   // Working copy
   // ===========================================================================
   always_ff @(posedge clk_i) begin
-    if (sb_start_i || restore_i) begin
+    if (sb_start_i || restore_i || (copy_i.start_load && !copy_upper)) begin
       wrk_above_q <= sb_start_i ? sb_above_i : com_above_q;
       wrk_left_q  <= com_left_q;
       wrk_cell_q  <= com_cell_q;
+    end else if (copy_i.start_load || (copy_i.best_load && copy_upper)) begin
+      wrk_above_q <= load_above[copy_i.level];
+      wrk_left_q  <= load_left[copy_i.level];
+      wrk_cell_q  <= load_cell[copy_i.level];
     end else if (rec_valid_i) begin
       for (int row = 0; row < SIZE; row++) begin
         if (7'(row) >= beat_row0 && 7'(row) < beat_row0 + 7'(rows_per_beat)) begin
