@@ -166,6 +166,7 @@ prob_md_cost_i             in   [15:0]                     cost in 1/256 bit, tw
 tq_prob_cost_en_o          out  logic                      coefficient cost read of the transform unit
 tq_prob_cost_addr_o        out  [6:0]                      its slice and band
 prob_tq_cost_i             in   [BAND_W-1:0]               its components, as the transform unit document gives
+md_prob_seg_count_o        out  [7:0][17:0]                block count of each segment (section 3.5)
 md_tok_bank_valid_o        out  logic                      an output bank is ready for the tokenizer
 md_tok_bank_o              out  logic                      that bank
 tok_md_bank_done_i         in   logic                      release by the tokenizer
@@ -268,8 +269,8 @@ H_PRED, D153_PRED, D207_PRED        TX_DCT_ADST
 D135_PRED, TM_PRED                  TX_ADST_ADST
 ==================================  ===============
 
-The qindex of every request is seg_qindex[0] when segmentation is enabled
-and base_qindex otherwise. Segment ids are 0.
+The qindex of every request of a block is seg_qindex[s] of the block's
+segment s (section 3.5) when seg_enable is 1, and base_qindex otherwise.
 
 3.4 Partition context
 ---------------------
@@ -302,6 +303,52 @@ BLOCK_4X8     0xF    0xE
 BLOCK_4X4     0xF    0xF
 ============  =====  =====
 
+3.5 Segments
+------------
+
+With cfg.seg_enable 1 every 8x8 unit of the frame belongs to a segment.
+Rectangle r of the frame configuration (r = 0 to roi_count - 1, in 8x8
+units with exclusive ends) contains the unit at mi position (row, col)
+when ``x0 <= col < x1`` and ``y0 <= row < y1``. The unit takes segment
+r + 1 of the highest-numbered rectangle that contains it, and segment 0
+when none does. Rectangles from roi_count up are ignored. With seg_enable
+0 every unit is in segment 0 and the rules below change nothing.
+
+The segment of a block is the segment of its first 8x8 unit. A block must
+not span two segments, so every in-frame 8x8 unit that a block covers
+must have the same segment, and units outside the frame are disregarded.
+An option of a node above 8x8 is legal only when it is legal by the frame
+edges (section 3.1) and none of the blocks it codes (section 3.2) spans two
+segments. NONE is thus illegal when the node's in-frame units are not all
+in one segment, HORZ when the top half or, with has_rows 1, the bottom half
+is mixed, and VERT when the left half or, with has_cols 1, the right half
+is mixed. SPLIT is always legal, and every option of an 8x8 node is legal
+because a sub-8x8 block lies in one 8x8 unit. The partition code of a node
+is still the one of section 3.1, so the segments change only which options
+are tried, never the partition rate of an option.
+
+The search takes as its first option the first legal one in the order
+NONE, HORZ, VERT, SPLIT, and then evaluates SPLIT, HORZ and VERT as section
+7.1 gives, leaving out every illegal option. A first option SPLIT above 8x8
+has U = 0 for the guard, so such a node is always open. A closed node
+(section 9) evaluates this first option only. Pruning (section 8) applies
+only at nodes whose first option is NONE. In the fixed-partition mode
+(section 10) a node takes NONE only when NONE is legal by the rule above,
+and SPLIT otherwise.
+
+Every block uses the lambda of its segment: ``rdmult[s]`` and
+``satd_lambda[s]`` follow section 4.1 with dcq taken from the qindex of
+segment s (seg_qindex[s], or base_qindex with seg_enable 0). The first
+tier of a block uses satd_lambda[s], and its J (section 4.3) and the Jy and
+Juv of the fixed-partition mode use rdmult[s]. The partition term Jp of a
+node uses the rdmult of the segment of the node's first 8x8 unit. Every
+ITEM_BLOCK carries the block's segment in seg_id.
+
+At the frame's done pulse the unit holds, on md_prob_seg_count_o, the
+number of ITEM_BLOCK items written in the frame for each segment (18 bits
+each). The counts are cleared at pipe start and stay stable until the next
+pipe start. With seg_enable 0 they are all 0 except segment 0.
+
 4. Rate and distortion
 ======================
 
@@ -311,7 +358,8 @@ BLOCK_4X4     0xF    0xF
 All arithmetic is on unsigned integers of the widths given, with no
 saturation unless stated. Let dcq be the luma DC quantizer step of the
 frame's qindex (the dc_qlookup table of the Transform and Reconstruction
-Unit document, 11 bits). The two multipliers are fixed at pipe start:
+Unit document, 11 bits). The two multipliers are fixed at pipe start,
+one pair for each segment when segmentation is enabled (section 3.5):
 
 * ``rdmult = (dcq * dcq * 59) >> 4`` (23 bits), the second-tier multiplier,
 * ``satd_lambda = ((dcq * 11) >> 10) + 2`` (5 bits), the first-tier multiplier.
@@ -421,7 +469,8 @@ reconstruction (the prediction plus the zero residual) and its zero levels.
 
 The first option of a visited node is its cheapest legal partition: NONE
 when it has rows and columns, HORZ when it lacks rows, VERT when it lacks
-columns, and SPLIT when it lacks both. A node evaluates its first option,
+columns, and SPLIT when it lacks both. Segments may rule out some of these
+(section 3.5). A node evaluates its first option,
 then SPLIT, then HORZ, then VERT, leaving out the options that are not
 legal, that pruning drops (section 8) or that the guard leaves out
 (section 9). The cost of an option is its Jp plus the J of each of its
@@ -454,7 +503,8 @@ measurement.
 ==========
 
 Pruning applies when SEARCH_CTRL.prune_en is 1, at nodes with both rows
-and columns (PART_CODE_FULL) that the guard has not closed. It drops
+and columns (PART_CODE_FULL) whose first option is NONE (section 3.5) and
+that the guard has not closed. It drops
 options by the results of the options evaluated before them:
 
 * When the block of NONE has skip 1, SPLIT, HORZ and VERT are dropped.
@@ -536,8 +586,8 @@ SB above 20,000 units, and a guard_limit of 16,000 missed the 3% target
 ========================
 
 With fixed_part 1 to 5 a visited node takes PARTITION_NONE when its size is
-at most the fixed size and it has both rows and columns, and
-PARTITION_SPLIT otherwise. SPLIT is therefore chosen in every forced case,
+at most the fixed size, it has both rows and columns and its in-frame units
+lie in one segment (section 3.5), and PARTITION_SPLIT otherwise. SPLIT is therefore chosen in every forced case,
 HORZ and VERT never occur, and a node below the fixed size, which only a
 forced split creates, is coded whole when it can be. With fixed_part 5
 every 8x8 node is split into a BLOCK_4X4. SEARCH_CTRL is ignored.
@@ -662,7 +712,8 @@ block.above_mode   mode context above of positions 0 to 3, [0] for a block
 block.left_mode    mode context left likewise
 block.tx_size      luma transform size
 block.uv_mode      chroma mode
-block.ref_frame    REF_INTRA, with mv 0 and seg_id 0
+block.ref_frame    REF_INTRA, with mv 0
+block.seg_id       segment of the block (section 3.5)
 txb.row4, col4     4x4 position inside the SB plane (0 to 15 luma, 0 to 7
                    chroma)
 txb.eob            eob reported by wv_tq

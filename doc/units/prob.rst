@@ -35,6 +35,8 @@ The modules are listed below.
      - Frame-end gains, update codes, adapted values, output words
    * - wv_prob_div
      - Pipelined divider for the count-derived probability
+   * - wv_prob_seg
+     - Segment tree probabilities from the segment counts (section 4.8)
    * - wv_prob_end_pkg
      - Bit cost, update code and update factor tables, generated
    * - wv_prob_pkg
@@ -430,6 +432,54 @@ frame end takes about 4,460 cycles. In trial synthesis at the slow corner
 clock by 169 ps in the synthesis estimate, with 41,357 cells. The longest
 path is a divider stage.
 
+4.8 Segment tree probabilities
+------------------------------
+
+With cfg.seg_enable 1 the seven probabilities of the segment tree that the
+uncompressed header sends are derived from the frame's segment counts,
+which the mode decision unit holds on ``md_prob_seg_count_o`` (c0 to c7,
+the number of blocks coded in each segment, Partition and Mode Decision
+Unit, section 3.5). Probability k takes the count-derived probability p*
+of section 4.3 with the pair (n0, n1) of the following table, so a node
+with no counts takes 128, and the result is clamped to 1 to 255.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - k
+     - n0
+     - n1
+   * - 0
+     - c0 + c1 + c2 + c3
+     - c4 + c5 + c6 + c7
+   * - 1
+     - c0 + c1
+     - c2 + c3
+   * - 2
+     - c0
+     - c1
+   * - 3
+     - c2
+     - c3
+   * - 4
+     - c4 + c5
+     - c6 + c7
+   * - 5
+     - c4
+     - c5
+   * - 6
+     - c6
+     - c7
+
+wv_prob_seg takes the counts at ``fctl_prob_end_i``, sends the seven
+numerators ``256 * n0 + floor((n0 + n1) / 2)`` with the divisors n0 + n1
+into an instance of wv_prob_div of its own, one a cycle, and stores each
+quotient, clamped, as it comes out. The probabilities appear on
+``prob_bsw_seg_tree_o`` about 20 cycles after the end request, long before
+``prob_fctl_end_done_o``, and stay stable until the next end request. With
+seg_enable 0 they are 128 and are not used.
+
 5 Writer read ports
 ===================
 
@@ -518,6 +568,12 @@ The ports are listed below.
        ``prob_bsw_upd_data_o``, ``prob_bsw_upd_tx_o[4]``
      - in, out
      - Update store reads, two cycles of latency, and update_probs
+   * - ``md_prob_seg_count_i[8]``
+     - in
+     - Segment counts, sampled at the end request
+   * - ``prob_bsw_seg_tree_o[7]``
+     - out
+     - Segment tree probabilities (section 4.8)
    * - ``md_prob_cost_*``, ``ie_prob_cost_*``, ``tq_prob_cost_*``
      - in, out
      - Cost reads (section 7.4)
