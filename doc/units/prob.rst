@@ -457,14 +457,14 @@ with no counts takes 128, and the result is clamped to 1 to 255.
      - c0 + c1
      - c2 + c3
    * - 2
-     - c0
-     - c1
-   * - 3
-     - c2
-     - c3
-   * - 4
      - c4 + c5
      - c6 + c7
+   * - 3
+     - c0
+     - c1
+   * - 4
+     - c2
+     - c3
    * - 5
      - c4
      - c5
@@ -477,8 +477,10 @@ numerators ``256 * n0 + floor((n0 + n1) / 2)`` with the divisors n0 + n1
 into an instance of wv_prob_div of its own, one a cycle, and stores each
 quotient, clamped, as it comes out. The probabilities appear on
 ``prob_bsw_seg_tree_o`` about 20 cycles after the end request, long before
-``prob_fctl_end_done_o``, and stay stable until the next end request. With
-seg_enable 0 they are 128 and are not used.
+``prob_fctl_end_done_o``, and stay stable until the next end request. They
+are not used with seg_enable 0. Probability k is the one the decoder reads
+as tree probability k, so nodes 1 and 2 split the lower and the upper four
+segments.
 
 5 Writer read ports
 ===================
