@@ -20,9 +20,13 @@ The following table lists the failing tests and the targets that the block misse
 
    * - Item
      - Reason
-   * - Top-level partition search tests (``top_search_*``)
-     - The RTL codes the fixed partition only, so the streams of these tests differ from the model's,
-       which searches. The model side runs and its streams decode.
+   * - Stage M throughput in search mode (``top_search_642_q100``, ``top_search_cycles_642_q100``)
+     - The streams and recons equal the model's, but the search evaluates one option at a time, so an
+       SB costs about its guard units (mode decision unit document, section 18). At the production
+       SEARCH_CTRL on 642x358 frames the walks of stage M take a mean of 10,143 cycles per SB and at most
+       24,199 on testsrc2, and 15,446 and 25,554 on mandelbrot, against the stage's mean of 8,000 and
+       bound of 12,000. The two tests fail the testbench's throughput check (9,000 cycles per SB over the
+       frame, 12,000 between SB fetches) for this reason.
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
        next, so the transform unit's short path sets the pace, and each sub-block adds its rate and
@@ -35,11 +39,12 @@ The following table lists the failing tests and the targets that the block misse
        ``rtl/tq/wv_tq_inv4.sv``, so
        the tests do not build until the list names them as ``rtl/tq/tq.f`` does. With the list completed,
        all ten ``md_tq_*`` tests pass.
-   * - Clock of 600 MHz (1,667 ps) in the transform unit, after two attempts
-     - ``make synth`` meets the period register to register in every unit but wv_md, whose best figure
-       is -532 ps, all of it in the transform unit. The short path (4x4 and 8x8) still forms the products
-       of a multiply step and their sum in one stage (-532 ps, row inverse), and the long path's inverse
-       add steps miss by 492 ps. The paths are listed in the synthesis document.
+   * - Clock of 600 MHz (1,667 ps) in the transform unit
+     - ``make build/syn/wv_tq/run.json`` misses the period register to register by 49 ps, in four groups of
+       paths listed in the synthesis document (section 3.2), against -532 ps in the earlier run of wv_md.
+       The worst group, the 4-point ADST terms of the short inverse, was reworked afterwards with the 4x4
+       inverse networks but has not been synthesized again. The products of the 4-point DCT inside the long
+       column pass (-41 ps) and the dequantized limit and sign of the short path (-33 ps) were not changed.
    * - Clock of 600 MHz in wv_bsw
      - The input ``fctl_bsw_wr_cfg_i`` reaches the boolean coder's range register with -93 ps under the
        port budget of the top (500 ps), and the register paths met the period by 69 ps with the synthesis
@@ -83,16 +88,32 @@ The following features of the requirements are not built yet.
        partition only, and a descriptor with fixed_part 0 is coded as fixed 4x4 blocks. The chain
        scheduler and the sub-8x8 lanes of the unit document are not built either. The design review rows
        R1-3, R1-4, R3-1, R3-2 and S-4 are therefore not covered by a test.
+   * - Inter blocks, motion estimation, the window fills and the MV field
+     - An inter frame codes intra blocks only (Tokenizer and counts, section 2.3), with its
+       uncompressed header, intra_inter and the frame context's mode and partition probabilities.
+       The records of inter blocks are not defined, and no frame writes an MV field. The memory
+       engine has the window and MV field clients and their IDs, tied off at the top.
+   * - Chain scheduler and sub-8x8 lanes of the partition search
+     - The search is built and matches the model, but evaluates the options of a node one after the
+       other, and the chosen tree is coded in a second walk. The interleaving of independent chains on
+       the transform unit and the sub-8x8 lanes (mode decision unit document, section 18.1) are not
+       built, so the design review rows R1-3, R3-1 and R3-2, which rely on them for the stage's budget,
+       are not met.
+   * - Stop during a search walk
+     - ``md_stop_search`` stops a frame in the middle of a search walk and checks the fixed-partition
+       frame after it against the unit reference. No test checks a search frame after a stop, because
+       the unit reference does not model the search and the top-level abort tests use fixed partitions.
    * - Inter frames, motion estimation and the window fills
      - The memory engine has the window and MV field clients and their IDs, tied off at the top.
    * - References of the layer pattern
      - Layers, phases, per-layer buckets and forced error resilience reach the top level through
-       intra-only frames (``top_seq_vbr_layers_64``). Inter frames are not built, so the references
-       that a PATTERN word gives are exercised only in the control unit's testbench.
-   * - Adaptation of inter-frame probabilities
-     - The frame end adapts the skip, mode, reference, partition and motion vector probabilities of
-       inter frames, but only the unit test prob_adapt exercises it, because inter frames are not
-       coded and the tokenizer does not count their symbols yet.
+       intra-only frames (``top_seq_vbr_layers_64``). No top-level test codes inter frames under a
+       pattern yet, so the references that a PATTERN word gives are exercised in the control unit's
+       testbench and on the model (``model_seq_inter_layers``).
+   * - Adaptation and updates of the inter-block probabilities
+     - An inter frame codes intra blocks only, so its inter mode, single_ref and motion vector counts
+       are zero. The adaptation and compressed-header updates of these groups are exercised by the
+       unit tests prob_adapt and prob_chdr only.
    * - ROI segmentation
      - The ROI_EN parameter removes registers only. Segment ids are always 0, and the segmentation tree
        probabilities are not derived.
@@ -112,10 +133,12 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Weakness
      - Detail
    * - Transform unit area
-     - The forward transforms are defined as exact integer matrix products. wv_md, which holds the
-       transform unit, synthesizes to 2,668,660 cells and 410,453 square micrometres (``make synth``),
-       most of it in the forward passes. Butterfly transforms would be far smaller but change the results,
-       so they need a change of the transform document and the model together.
+     - wv_tq alone synthesizes to 2,461,348 cells, 391,881 of them registers, and 352,704 square
+       micrometres (``make build/syn/wv_tq/run.json``). The transform unit was not run alone with the matrix
+       forward transforms, so its own figure before the butterflies is not known. The whole of wv_md then
+       took 2,668,660 cells and 410,453 square micrometres. The transpose buffers are flop arrays (128 of
+       64 words by 16 bits, a third of the registers), and by the rough count of synthesis the two short
+       path inverse passes hold about a quarter of the gates.
    * - Synthesis margin
      - Synthesis aims at 85% of the period, because its own estimate and the netlist's timing report
        differed by up to about 200 ps. The margin costs area (wv_lf grew by 3.5%). The wv_ctrl and wv_rc
@@ -134,8 +157,8 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - ``make search-quality`` runs the model's pruned search against its exhaustive search, with a worst
        excess of 2.16% at SEARCH_CTRL 0x4E200003. The first tier ranks modes by the open-loop intra
        estimation costs, and rectangles and sub-8x8 shapes estimate a missing mode with the third
-       candidate's cost. The guard's units have not been related to real cycles, because the search
-       engine is not built.
+       candidate's cost. The RTL's search walk costs about its guard units, because it evaluates one
+       option at a time.
    * - Loop filter levels
      - Each lane takes its level from the filter entry that the decoder reads, which matches the decoder
        while all blocks share one level. Per-block levels are not tested.
@@ -195,6 +218,14 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - Key and intra-only frames load, adapt and save context 0 only, and adapt with the factor 112,
        so the frame sequences never load or refresh contexts 1 to 3 and never show the effect of the
        committed last-frame-was-key flag. Both need inter frames.
+   * - Reference slot size check
+     - An inter frame whose LAST, GOLDEN or ALTREF slot holds a buffer of another size ends with
+       CONFIG_ERROR. Every size change makes a keyframe that refreshes all eight slots, so no legal
+       sequence reaches the check, and no test does.
+   * - Neighbour flags of intra_inter
+     - The tokenizer takes the neighbours' inter flags of the intra_inter context from the block item,
+       where mode decision writes 0 because it codes intra blocks only. Contexts 1 (one intra and one
+       inter neighbour) and those of inter neighbours are reached only in the tokenizer's unit test.
    * - Hidden frames that refresh no slot
      - The check stream shows a hidden frame through a show_existing_frame header of a slot it
        refreshes. A hidden frame with refresh_frame_flags 0 is compared with the model only.

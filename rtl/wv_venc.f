@@ -13,7 +13,6 @@ rtl/tq/wv_tq_fwd_pkg.sv
 rtl/tq/wv_tq_inv_pkg.sv
 rtl/lf/wv_lf_pkg.sv
 rtl/tok/wv_tok_pkg.sv
-rtl/tok/wv_tok_scan_pkg.sv
 rtl/prob/wv_prob_pkg.sv
 rtl/prob/wv_prob_end_pkg.sv
 rtl/prob/wv_prob_cost_pkg.sv
@@ -52,6 +51,7 @@ rtl/ie/wv_ie_satd.sv
 rtl/ie/wv_ie_cost.sv
 rtl/ie/wv_ie_seq.sv
 rtl/ie/wv_ie.sv
+rtl/md/wv_md_edge_copy.sv
 rtl/md/wv_md_edge.sv
 rtl/md/wv_md_kept.sv
 rtl/md/wv_md_txb.sv
@@ -61,6 +61,7 @@ rtl/md/wv_md_cmd.sv
 rtl/md/wv_md_rd.sv
 rtl/md/wv_md_item.sv
 rtl/md/wv_md_seq.sv
+rtl/md/wv_md_walk.sv
 rtl/md/wv_md_ctrl.sv
 rtl/md/wv_md_sctx.sv
 rtl/md/wv_md_tier.sv

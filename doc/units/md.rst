@@ -35,6 +35,7 @@ Module            Role
 wv_md             top level, line buffer RAMs, predictor and transform instances
 wv_md_seq         SB sequence, input banks, line buffer loads and stores
 wv_md_ctrl        fixed-partition walker and block decisions
+wv_md_walk        node position and frame edges, shared by both walkers
 wv_md_srch        search and coding walks, node stack and decisions
 wv_md_node        option order, pruning and guard of the current node
 wv_md_blk         one block of the search: both tiers, rates and cost
@@ -47,6 +48,7 @@ wv_md_ctx         above and left entropy contexts
 wv_md_rd          mode cost reads and the rate-distortion choice of a candidate
 wv_md_txb         transform blocks through prediction and transform
 wv_md_edge        reconstructed edges of one plane (three instances)
+wv_md_edge_copy   start and best edges of one node level
 wv_md_obank       output banks, their ring and the recon writer
 ================  ==============================================================
 
@@ -83,21 +85,25 @@ flight, and luma starts while the first tier still ranks the later
 positions of a sub-8x8 block and the chroma list. The coding walk issues
 in item order (luma, then U, then V), because results return in issue
 order. The block returns its J and its skip flag, and the walker charges
-its units. A SPLIT
-above 8x8 pushes its first visited child, and a finished child adds its
-cost and units to the parent's option before the next child is entered.
+its units. A SPLIT above 8x8 pushes its first visited child, and a
+finished child adds its cost and units to the parent's option before the
+next child is entered.
 
-The state that an option changes is the reconstruction held in the
-working edges of wv_md_edge (the above row, the left column and the
-corner cells of each plane) and the contexts of wv_md_sctx. Both keep, for
-each of levels 1 to 3, a start copy taken when a node of that level is
-entered and a best copy taken when an option becomes the least cost. An
-option other than the first starts from the start copy, and a node whose
-winner is not the last option tried loads the best copy before the walk
-moves on. Level 0 needs neither copy, because the coding walk starts from
-the SB's committed state, which the edges and contexts keep until the end
-of the SB. The winner of every node is written into a decision table of 85
-entries (one 64x64, four 32x32, 16 16x16 and 64 8x8 nodes).
+The state that an option changes is the reconstruction held in the working
+edges of wv_md_edge (the above row, the left column and the corner cells
+of each plane) and the contexts of wv_md_sctx. Both keep, for each of
+levels 1 to 3, a start copy taken when a node of that level is entered and
+a best copy taken when an option becomes the least cost. An option changes
+the edges only over its node's columns, rows and 4x4 cells, so an edge
+copy (wv_md_edge_copy) holds just that square, and a load writes it back
+over the working edges. The context copies hold the whole above and left
+arrays. An option other than the first starts from the start copy, and a
+node whose winner is not the last option tried loads the best copy before
+the walk moves on. Level 0 needs no best copy, because the coding walk
+starts again from the SB's start: the edges take it from their committed
+copy, which they keep until the end of the SB, and the contexts from their
+level 0 start copy. The winner of every node is written into a decision
+table of 85 entries (one 64x64, four 32x32, 16 16x16 and 64 8x8 nodes).
 
 The coding walk restores the SB's start state and visits the chosen tree
 with one option per node. Its blocks go through the same block engine,
@@ -108,10 +114,13 @@ tier gives the same results, so no scratch of items, levels or recon is
 kept for the losing options. The price is that the chosen blocks pass
 through the transform unit a second time (section 18.1).
 
-Only the walk state is sequential. The guard arithmetic of section 9.2
-works on 17-bit values with shifts and adds (W[3] = 5 is 4 + 1), the
-pruning test compares ``Jnone << 4`` with ``(Jsplit << 4) - (Jsplit << 1)``,
-and the products of section 4 are registered in a cycle of their own.
+The guard arithmetic of section 9.2 uses shifts and adds (W[3] = 5 is
+4 + 1) on 20-bit counts, which give the results of the 17-bit rule and
+leave room for the counts of an SB without the guard. The pruning test
+compares ``Jnone << 4`` with ``(Jsplit << 4) - (Jsplit << 1)``. The
+partition rate of an option is read as the option starts and its cost is
+added three cycles later, while the first block runs, and the product of
+a block's cost is registered in a cycle of its own.
 
 1.2 Fixed-partition engine
 --------------------------
@@ -157,6 +166,7 @@ prob_md_cost_i             in   [15:0]                     cost in 1/256 bit, tw
 tq_prob_cost_en_o          out  logic                      coefficient cost read of the transform unit
 tq_prob_cost_addr_o        out  [6:0]                      its slice and band
 prob_tq_cost_i             in   [BAND_W-1:0]               its components, as the transform unit document gives
+md_prob_seg_count_o        out  [7:0][17:0]                block count of each segment (section 3.5)
 md_tok_bank_valid_o        out  logic                      an output bank is ready for the tokenizer
 md_tok_bank_o              out  logic                      that bank
 tok_md_bank_done_i         in   logic                      release by the tokenizer
@@ -259,8 +269,8 @@ H_PRED, D153_PRED, D207_PRED        TX_DCT_ADST
 D135_PRED, TM_PRED                  TX_ADST_ADST
 ==================================  ===============
 
-The qindex of every request is seg_qindex[0] when segmentation is enabled
-and base_qindex otherwise. Segment ids are 0.
+The qindex of every request of a block is seg_qindex[s] of the block's
+segment s (section 3.5) when seg_enable is 1, and base_qindex otherwise.
 
 3.4 Partition context
 ---------------------
@@ -293,6 +303,52 @@ BLOCK_4X8     0xF    0xE
 BLOCK_4X4     0xF    0xF
 ============  =====  =====
 
+3.5 Segments
+------------
+
+With cfg.seg_enable 1 every 8x8 unit of the frame belongs to a segment.
+Rectangle r of the frame configuration (r = 0 to roi_count - 1, in 8x8
+units with exclusive ends) contains the unit at mi position (row, col)
+when ``x0 <= col < x1`` and ``y0 <= row < y1``. The unit takes segment
+r + 1 of the highest-numbered rectangle that contains it, and segment 0
+when none does. Rectangles from roi_count up are ignored. With seg_enable
+0 every unit is in segment 0 and the rules below change nothing.
+
+The segment of a block is the segment of its first 8x8 unit. A block must
+not span two segments, so every in-frame 8x8 unit that a block covers
+must have the same segment, and units outside the frame are disregarded.
+An option of a node above 8x8 is legal only when it is legal by the frame
+edges (section 3.1) and none of the blocks it codes (section 3.2) spans two
+segments. NONE is thus illegal when the node's in-frame units are not all
+in one segment, HORZ when the top half or, with has_rows 1, the bottom half
+is mixed, and VERT when the left half or, with has_cols 1, the right half
+is mixed. SPLIT is always legal, and every option of an 8x8 node is legal
+because a sub-8x8 block lies in one 8x8 unit. The partition code of a node
+is still the one of section 3.1, so the segments change only which options
+are tried, never the partition rate of an option.
+
+The search takes as its first option the first legal one in the order
+NONE, HORZ, VERT, SPLIT, and then evaluates SPLIT, HORZ and VERT as section
+7.1 gives, leaving out every illegal option. A first option SPLIT above 8x8
+has U = 0 for the guard, so such a node is always open. A closed node
+(section 9) evaluates this first option only. Pruning (section 8) applies
+only at nodes whose first option is NONE. In the fixed-partition mode
+(section 10) a node takes NONE only when NONE is legal by the rule above,
+and SPLIT otherwise.
+
+Every block uses the lambda of its segment: ``rdmult[s]`` and
+``satd_lambda[s]`` follow section 4.1 with dcq taken from the qindex of
+segment s (seg_qindex[s], or base_qindex with seg_enable 0). The first
+tier of a block uses satd_lambda[s], and its J (section 4.3) and the Jy and
+Juv of the fixed-partition mode use rdmult[s]. The partition term Jp of a
+node uses the rdmult of the segment of the node's first 8x8 unit. Every
+ITEM_BLOCK carries the block's segment in seg_id.
+
+At the frame's done pulse the unit holds, on md_prob_seg_count_o, the
+number of ITEM_BLOCK items written in the frame for each segment (18 bits
+each). The counts are cleared at pipe start and stay stable until the next
+pipe start. With seg_enable 0 they are all 0 except segment 0.
+
 4. Rate and distortion
 ======================
 
@@ -302,7 +358,8 @@ BLOCK_4X4     0xF    0xF
 All arithmetic is on unsigned integers of the widths given, with no
 saturation unless stated. Let dcq be the luma DC quantizer step of the
 frame's qindex (the dc_qlookup table of the Transform and Reconstruction
-Unit document, 11 bits). The two multipliers are fixed at pipe start:
+Unit document, 11 bits). The two multipliers are fixed at pipe start,
+one pair for each segment when segmentation is enabled (section 3.5):
 
 * ``rdmult = (dcq * dcq * 59) >> 4`` (23 bits), the second-tier multiplier,
 * ``satd_lambda = ((dcq * 11) >> 10) + 2`` (5 bits), the first-tier multiplier.
@@ -412,7 +469,8 @@ reconstruction (the prediction plus the zero residual) and its zero levels.
 
 The first option of a visited node is its cheapest legal partition: NONE
 when it has rows and columns, HORZ when it lacks rows, VERT when it lacks
-columns, and SPLIT when it lacks both. A node evaluates its first option,
+columns, and SPLIT when it lacks both. Segments may rule out some of these
+(section 3.5). A node evaluates its first option,
 then SPLIT, then HORZ, then VERT, leaving out the options that are not
 legal, that pruning drops (section 8) or that the guard leaves out
 (section 9). The cost of an option is its Jp plus the J of each of its
@@ -445,7 +503,8 @@ measurement.
 ==========
 
 Pruning applies when SEARCH_CTRL.prune_en is 1, at nodes with both rows
-and columns (PART_CODE_FULL) that the guard has not closed. It drops
+and columns (PART_CODE_FULL) whose first option is NONE (section 3.5) and
+that the guard has not closed. It drops
 options by the results of the options evaluated before them:
 
 * When the block of NONE has skip 1, SPLIT, HORZ and VERT are dropped.
@@ -527,8 +586,8 @@ SB above 20,000 units, and a guard_limit of 16,000 missed the 3% target
 ========================
 
 With fixed_part 1 to 5 a visited node takes PARTITION_NONE when its size is
-at most the fixed size and it has both rows and columns, and
-PARTITION_SPLIT otherwise. SPLIT is therefore chosen in every forced case,
+at most the fixed size, it has both rows and columns and its in-frame units
+lie in one segment (section 3.5), and PARTITION_SPLIT otherwise. SPLIT is therefore chosen in every forced case,
 HORZ and VERT never occur, and a node below the fixed size, which only a
 forced split creates, is coded whole when it can be. With fixed_part 5
 every 8x8 node is split into a BLOCK_4X4. SEARCH_CTRL is ignored.
@@ -653,7 +712,8 @@ block.above_mode   mode context above of positions 0 to 3, [0] for a block
 block.left_mode    mode context left likewise
 block.tx_size      luma transform size
 block.uv_mode      chroma mode
-block.ref_frame    REF_INTRA, with mv 0 and seg_id 0
+block.ref_frame    REF_INTRA, with mv 0
+block.seg_id       segment of the block (section 3.5)
 txb.row4, col4     4x4 position inside the SB plane (0 to 15 luma, 0 to 7
                    chroma)
 txb.eob            eob reported by wv_tq
@@ -741,14 +801,18 @@ NONE, HORZ, VERT, 64 to 16   9 x 6,144               32          1,728
 ===========================  ======================  ==========  ==========
 
 The throughput bound is therefore about 3,100 cycles. The engine of this
-revision keeps one transform block in flight, so each transform block
-costs its latency plus a few cycles of issue, and the search walk of an
-SB costs about its guard units (section 9.1) plus about 12 cycles per
-block for the first tier and the rate reads. The coding walk adds the
-latencies of the chosen tree once more. At the production setting
-(section 9.2) an SB charges at most about 20,000 units and a mean of about
-11,000 to 14,000 on the search-quality clips, which is above both budgets
-of stage M (a mean of 8,000 cycles and no SB above 12,000).
+revision evaluates one option at a time. Inside a block the three planes
+run as separate chains and the luma chain starts as soon as its first mode
+is ranked, so a block costs about its luma chain: each luma transform
+block waits for the one before it, for the transform unit's latency plus
+the prediction and the source reads. An option adds a few cycles of walk
+and a block a few of rate and cost. The search walk of an SB therefore
+costs about its guard units (section 9.1), and the coding walk adds the
+chosen tree once more. At the production setting (section 9.2) an SB
+charges up to about 20,000 units and a mean of about 11,000 to 14,000 on
+the search-quality clips, so this engine cannot hold the bound of 12,000
+cycles, and it meets the mean of 8,000 only on content that prunes well
+(section 18.2).
 
 The budgets need the transform unit kept busy across independent chains.
 The options of a node predict only from the node's outside neighbours, so
@@ -772,11 +836,27 @@ overstate those of interleaved chains.
 18.2 Measured
 -------------
 
-The search mode has not been measured yet. The cycles that the
-stage spends on each SB in the fixed-partition mode (from taking its banks
-to releasing them, with the output banks always free) are given in the
-following table, as printed by the tests named. The specification's budget
-for stage M is a mean of 8,000 cycles per SB with no SB above 12,000.
+The cycles of the search walk and the coding walk of each SB (from the
+SB's start to the end of its coding walk) are printed for every frame by a
+monitor bound into wv_md. The following table gives them at the
+production setting of SEARCH_CTRL (prune_en 1, guard_en 1, guard_limit
+20,000), with the whole frame's cycles per SB as the top-level testbench
+reports them. The specification's budget for stage M is a mean of 8,000
+cycles per SB with no SB above 12,000.
+
+==========================  ===================  =========  =========  =============
+Test (make test)            Clip                 Walk mean  Walk max   Frame per SB
+==========================  ===================  =========  =========  =============
+top_search_cycles_642_q100  testsrc2, 642x358    10,143     24,199     11,521
+top_search_642_q100         mandelbrot, 642x358  15,446     25,554     17,392
+==========================  ===================  =========  =========  =============
+
+Both miss the bound of 12,000 cycles, and the mean misses the budget,
+because the engine evaluates one option at a time (section 18.1).
+
+The cycles that the stage spends on each SB in the fixed-partition mode
+(from taking its banks to releasing them, with the output banks always
+free) are given in the following table, as printed by the tests named.
 
 ==========  =====================================  =====================================
 Fixed size  Transform stand-in, mean per SB        wv_tq, mean per SB
@@ -825,6 +905,7 @@ md_p<size>_72x40              two partial SBs, forced splits at both frame edges
 md_tq_p<size>_72x40           as above through wv_tq
 md_tq_p<size>_128x128         as above through wv_tq
 md_stop                       stop with a bank held and an SB in flight, then a frame
+md_stop_search                as md_stop, stopping a search walk before a fixed frame
 md_tiles                      four tile columns at 1024x72, corner modes forced
 md_p4_16x16                   the smallest frame
 md_p16_24x200                 a frame one SB column wide
@@ -836,4 +917,14 @@ md_p<size>_640x360            a partial last SB row, every fixed size
 Assertions in wv_md_seq_chk, wv_md_ctrl_chk, wv_md_rd_chk, wv_md_txb_chk
 and wv_md_obank_chk cover the request handshakes, bank ownership, the
 source credit, the walker's range and the order of cost fetches and
-choices.
+choices. wv_md_srch_chk and wv_md_chain_chk cover the search walk: one
+block at a time, no copy of edges or contexts while a block runs, items
+only in the coding walk, one transform block in flight a plane, and
+results only for blocks in flight.
+
+The search mode is checked at the top level only, because the unit
+reference does not model it. The top_search tests of the top-level test
+list compare the stream and the recon of every frame with the encoder
+model's, byte for byte, over exhaustive, pruned and guarded settings,
+partial SBs at both frame edges, odd mi counts, two tile columns and two
+memory timings.
