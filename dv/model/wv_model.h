@@ -296,6 +296,8 @@ struct FrameState {
     FrameConfig config;
     Geometry geometry;
     int qindex = 0;
+    std::vector<uint8_t> segment;   // segment of every 8x8 unit, empty without segmentation
+    int seg_qindex[8] = {0, 0, 0, 0, 0, 0, 0, 0};
     int lf_level = 0;
     bool keyframe = true;
     int show_frame = 1;

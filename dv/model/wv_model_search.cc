@@ -92,6 +92,51 @@ static int64_t option_units(const Geometry &geometry, int level, int mi_row, int
 }
 
 // ----------------------------------------------------------------------------
+// Segments
+// ----------------------------------------------------------------------------
+
+static int segment_at(const FrameState &frame, int mi_row, int mi_col) {
+    if (frame.segment.empty()) {
+        return 0;
+    }
+    return frame.segment[static_cast<size_t>(mi_row) * frame.geometry.mi_cols + mi_col];
+}
+
+// rdmult of a segment, the frame's own without segmentation
+static int64_t segment_rdmult(const FrameState &frame, int segment) {
+    return rd_multiplier(frame.segment.empty() ? frame.qindex : frame.seg_qindex[segment]);
+}
+
+// Every in-frame 8x8 unit of the area lies in one segment
+static bool one_segment(const FrameState &frame, int mi_row, int mi_col, int mi_height,
+                        int mi_width) {
+    const Geometry &geometry = frame.geometry;
+    const int first = segment_at(frame, mi_row, mi_col);
+    for (int r = mi_row; r < std::min(mi_row + mi_height, geometry.mi_rows); r++) {
+        for (int c = mi_col; c < std::min(mi_col + mi_width, geometry.mi_cols); c++) {
+            if (segment_at(frame, r, c) != first) {
+                return false;
+            }
+        }
+    }
+    return true;
+}
+
+// No block of the option spans two segments
+static bool segment_legal(const FrameState &frame, int level, int mi_row, int mi_col,
+                          int partition) {
+    if (level == 3 || partition == kPartSplit) {
+        return true;
+    }
+    for (const BlockShape &b : option_blocks(frame.geometry, level, mi_row, mi_col, partition)) {
+        if (!one_segment(frame, b.mi_row, b.mi_col, b.height / 8, b.width / 8)) {
+            return false;
+        }
+    }
+    return true;
+}
+
+// ----------------------------------------------------------------------------
 // One option of a node
 // ----------------------------------------------------------------------------
 
@@ -100,12 +145,12 @@ static bool code_option(FrameState &frame, MdContext &ctx, const SearchControl &
                         bool closed, std::vector<Item> &items, NodeResult &result,
                         std::string &error) {
     const Geometry &geometry = frame.geometry;
-    const int64_t rdmult = rd_multiplier(frame.qindex);
     const int hbs = 4 >> level;
 
     const Item part = md_partition_item(frame, ctx, level, mi_row, mi_col, partition);
     items.push_back(part);
-    result.cost = rd_cost(0, md_partition_rate(frame.costs, part), rdmult);
+    result.cost = rd_cost(0, md_partition_rate(frame.costs, part),
+                          segment_rdmult(frame, segment_at(frame, mi_row, mi_col)));
     result.units = 0;
 
     if (partition != kPartSplit || level == 3) {
@@ -116,7 +161,8 @@ static bool code_option(FrameState &frame, MdContext &ctx, const SearchControl &
                                block_cost, error)) {
                 return false;
             }
-            result.cost += rd_cost(block_cost.distortion, block_cost.rate, rdmult);
+            result.cost += rd_cost(block_cost.distortion, block_cost.rate,
+                                   segment_rdmult(frame, segment_at(frame, b.mi_row, b.mi_col)));
             result.units += md_block_units(geometry, b.mi_row, b.mi_col, b.width, b.height);
             items.push_back(item);
         }
@@ -169,16 +215,23 @@ static bool search_node(FrameState &frame, MdContext &ctx, const SearchControl &
     const bool has_cols = mi_col + hbs < geometry.mi_cols;
     const bool full = has_rows && has_cols;
 
-    // The cheapest legal partition first, then SPLIT, HORZ and VERT
-    const int first = full       ? kPartNone
-                      : has_cols ? kPartHorz
-                      : has_rows ? kPartVert
-                                 : kPartSplit;
+    // The first legal option of NONE, HORZ, VERT and SPLIT, then SPLIT, HORZ
+    // and VERT, legal by the frame edges and by the segments
+    auto legal = [&](int option) {
+        const bool edges = full || option == kPartSplit || (option == kPartHorz && has_cols) ||
+                           (option == kPartVert && has_rows);
+        return edges && segment_legal(frame, level, mi_row, mi_col, option);
+    };
+    int first = kPartSplit;
+    for (int option : {kPartNone, kPartHorz, kPartVert}) {
+        if (legal(option)) {
+            first = option;
+            break;
+        }
+    }
     std::vector<int> order = {first};
     for (int option : {kPartSplit, kPartHorz, kPartVert}) {
-        const bool legal = full || option == kPartSplit || (option == kPartHorz && has_cols) ||
-                           (option == kPartVert && has_rows);
-        if (legal && option != first) {
+        if (legal(option) && option != first) {
             order.push_back(option);
         }
     }
@@ -199,7 +252,7 @@ static bool search_node(FrameState &frame, MdContext &ctx, const SearchControl &
                          level, mi_row, mi_col, static_cast<long long>(allowance), first);
         }
     }
-    const bool prune = control.prune && full && !closed;
+    const bool prune = control.prune && full && first == kPartNone && !closed;
 
     NodeState start;
     start.ctx = ctx;
