@@ -80,6 +80,24 @@ me_model_edge_CSRC  := $(ME_REF_CSRC)
 me_model_edge_ARGS  := +model +kind=1 +model_seed=3 +width=202 +height=134 +qindex=220
 me_model_edge_SEED  := 7
 
+TESTS += me_stop me_reset
+
+# a stop in the middle of a frame, nothing handed over after it, then the
+# frame again compared with the reference
+me_stop_FILES := dv/units/me/tb_me.f
+me_stop_TOP   := tb_me
+me_stop_CSRC  := $(ME_REF_CSRC)
+me_stop_ARGS  := +case=stop +model +kind=0 +model_seed=4 +width=192 +height=128 +use_prev=1
+me_stop_SEED  := 8
+
+# a reset in the middle of a frame with every port quiet, then a frame started
+# in the first cycle after it
+me_reset_FILES := dv/units/me/tb_me.f
+me_reset_TOP   := tb_me
+me_reset_CSRC  := $(ME_REF_CSRC)
+me_reset_ARGS  := +case=reset +width=192 +height=128
+me_reset_SEED  := 9
+
 # ============================================================================
 # Lint and elaboration of the unit, which the top does not instantiate yet
 # ============================================================================

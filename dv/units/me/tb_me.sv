@@ -439,9 +439,86 @@ module tb_me;
   end
 
   // ===========================================================================
-  // Sequence
+  // Frame runs, whole or interrupted by a stop or a reset
   // ===========================================================================
   int unsigned frame_cycles;
+  string       test_case = "run";
+  bit          quiet_watch = 1'b0;
+
+  task automatic start_frame();
+    me_start  <= 1'b1;
+    mem_start <= 1'b1;
+    @(posedge clk);
+    me_start  <= 1'b0;
+    mem_start <= 1'b0;
+  endtask
+
+  task automatic run_frame();
+    for (int ref_idx = 0; ref_idx < 3; ref_idx++) left_valid[ref_idx] = 1'b0;
+    sb_busy_sum = 0;
+    sb_busy_max = 0;
+    sb_count    = 0;
+    checked     = 0;
+    compared    = 0;
+    start_frame();
+    frame_cycles = cycles;
+    fork
+      run_md();
+      begin
+        while (!me_done) @(posedge clk);
+        frame_cycles = cycles - frame_cycles;
+      end
+    join
+  endtask
+
+  // No port may start a transfer or hand anything over while the unit is in
+  // reset or after a stop
+  always @(negedge clk) begin
+    if (quiet_watch && (win_cmd_valid != '0 || rd_cmd_valid[RID_MVF] || e_src_en || e_src_done
+                        || cand_valid)) begin
+      note_error("a port is active after a stop or in reset");
+    end
+  end
+
+  task automatic interrupt_frame(bit by_reset);
+    int unsigned wait_cycles = $urandom_range(3000, 9000);
+    start_frame();
+    fork
+      run_md();
+      repeat (wait_cycles) @(posedge clk);
+    join_any
+    disable fork;
+    cand_done <= 1'b0;
+    win_done  <= 1'b0;
+    cand_en   <= 1'b0;
+    if (by_reset) begin
+      rst_n <= 1'b0;
+      @(posedge clk);
+      @(negedge clk);
+      quiet_watch = 1'b1;
+      repeat (20) @(posedge clk);
+      @(negedge clk);
+      quiet_watch = 1'b0;
+      rst_n <= 1'b1;
+      @(posedge clk);
+      $display("reset after %0d cycles of the frame, new frame in the first cycle after it", wait_cycles);
+    end else begin
+      me_stop <= 1'b1;
+      @(posedge clk);
+      me_stop <= 1'b0;
+      @(negedge clk);
+      quiet_watch = 1'b1;
+      while (!mem_idle) @(negedge clk);
+      repeat (50) @(negedge clk);
+      quiet_watch = 1'b0;
+      @(posedge clk);
+      $display("stop after %0d cycles of the frame", wait_cycles);
+    end
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
 
   initial begin
     void'($value$plusargs("width=%d", width));
@@ -453,6 +530,7 @@ module tb_me;
     void'($value$plusargs("model_seed=%d", model_seed));
     void'($value$plusargs("use_prev=%d", use_prev));
     use_model = $test$plusargs("model");
+    void'($value$plusargs("case=%s", test_case));
     sb_cols  = (width + 63) / 64;
     sb_rows  = (height + 63) / 64;
     stride   = 64 * sb_cols;
@@ -497,19 +575,11 @@ module tb_me;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
-    me_start  <= 1'b1;
-    mem_start <= 1'b1;
-    @(posedge clk);
-    me_start  <= 1'b0;
-    mem_start <= 1'b0;
-    frame_cycles = cycles;
-    fork
-      run_md();
-      begin
-        while (!me_done) @(posedge clk);
-        frame_cycles = cycles - frame_cycles;
-      end
-    join
+    if (test_case == "stop" || test_case == "reset") begin
+      interrupt_frame(test_case == "reset");
+      if (use_model) load_model_frame();
+    end
+    run_frame();
     repeat (20) @(posedge clk);
     if (u_memory.protocol_errors != 0) note_error("memory protocol errors");
     if (use_model) $display("%0d entries compared with the reference", compared);
