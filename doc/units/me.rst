@@ -50,12 +50,12 @@ fctl_me_stop_i                  in   logic               drop the frame, return 
 fctl_me_pipe_start_i            in   logic               start the fills and the first SB of a frame
 fctl_me_enc_cfg_i               in   wv_frame_cfg_t      frame configuration
 me_fctl_done_o                  out  logic               pulse after the last SB of the frame
-win<r>_mem_rd_cmd_valid_o       out  logic               window fill command of reference r
-mem_win<r>_rd_cmd_ready_i       in   logic               command accepted
-win<r>_mem_rd_cmd_o             out  wv_dma_cmd_t        address and beats
-mem_win<r>_rd_valid_i           in   logic               fill beat valid
-win<r>_mem_rd_ready_o           out  logic               fill beat accepted, always high
-mem_win<r>_rd_data_i            in   wv_dma_rdata_t      fill beat
+win_mem_rd_cmd_valid_o          out  [2:0]               window fill command, one bit per reference
+mem_win_rd_cmd_ready_i          in   [2:0]               command accepted
+win_mem_rd_cmd_o                out  [2:0] wv_dma_cmd_t  address and beats
+mem_win_rd_valid_i              in   [2:0]               fill beat valid
+win_mem_rd_ready_o              out  [2:0]               fill beat accepted (section 4.2)
+mem_win_rd_data_i               in   [2:0] wv_dma_rdata_t fill beat
 mvf_mem_rd_cmd_valid_o          out  logic               MV field command
 mem_mvf_rd_cmd_ready_i          in   logic               command accepted
 mvf_mem_rd_cmd_o                out  wv_dma_cmd_t        address, one beat
@@ -82,8 +82,9 @@ me_md_win_rd_valid_o            out  logic               span data valid, three 
 me_md_win_rd_data_o             out  [71:0][7:0]         span, clamped as in section 3.5
 ==============================  ===  ==================  ==============================================
 
-``<r>`` is ``last``, ``golden`` or ``altref``, and these ports connect to
-the memory engine's clients 1 to 3 of the same names. The MV field port
+Index 0 of the window ports is LAST, 1 GOLDEN and 2 ALTREF, and they connect
+to the memory engine's clients 1 to 3 (``winlast``, ``wingolden`` and
+``winaltref``). The MV field port
 connects to read client 4. The unit reads frame_type, ref_enable, ref_buf,
 ref_width, ref_height, base_qindex, width, height, sb_cols, sb_rows,
 recon_base, recon_buf_size, mvf_base, mvf_buf_size, mvf_rd_buf and
@@ -223,12 +224,17 @@ which is the read buffer of its client.
 4.2 Flow
 --------
 
-The three fill engines run independently. Each starts at
-fctl_me_pipe_start_i with strip 0 and continues while the ring allows
-(section 3.2). A strip is written row by row as the beats arrive. Missing
-beats of a row at the right edge are filled by the replication of section
-3.4 before the row is written. The slot is tagged when its last chroma row
-has been written.
+The three fill engines run independently. Each starts five cycles after
+fctl_me_pipe_start_i, once the buffer bases are formed, with strip 0 and
+continues while the ring allows (section 3.2). A strip is written row by
+row as the beats arrive. Missing beats of a row at the right edge are
+filled by the replication of section 3.4 before the row is written. The
+slot is tagged when its last chroma row has been written.
+
+A completed chroma row is written in the cycle after its last beat, and
+waits one cycle when that cycle belongs to mode decision (section 9). The
+fill beat ready is therefore low in mode decision's cycle while a chroma
+row waits, and high otherwise.
 
 4.3 MV field
 ------------
@@ -248,8 +254,9 @@ Bytes    Field        Meaning
 5 to 7   reserved     zero
 =======  ===========  ==============================================
 
-The beat of SB n + 1 is requested when SB n starts. No beat is requested
-when use_prev_mvs is 0.
+The beat of an SB is requested when its source copy starts, and the
+predictors are formed after the copy, which hides the memory latency. No
+beat is requested when use_prev_mvs is 0 or no reference is searched.
 
 5. Predictors
 =============
@@ -493,27 +500,44 @@ refinement, which feeds 16 positions (8 columns by 2 rows of offsets) of
 64 absolute differences each, and one span of 47 decimated pixels a cycle
 for the coarse level, which feeds 64 positions (32 columns by 2 rows) of 16
 each. A refinement pass covers two offset rows in 65 span reads, and a
-coarse pass covers two offset rows in 17 reads. The budget of an SB with
-all three references searched and three distinct LAST predictors is given
-below.
+coarse pass covers two offset rows in 17 reads. Each pass takes two cycles
+of setup, each level ends with a drain of about 20 cycles, and the 169
+entries of a reference are written to the table after its search. The
+budget of an SB with all three references searched and three distinct LAST
+predictors is given below.
 
 ===========================================  ========================  ==========
 Step                                         Count                     Cycles
 ===========================================  ========================  ==========
 Source copy and decimation                   256 words                 260
-Coarse, LAST                                 3 x 8 passes x 17         408
-Coarse, GOLDEN and ALTREF                    2 x 4 passes x 17         136
-Refinement, LAST                             5 x 4 passes x 65         1,300
-Refinement, GOLDEN and ALTREF                2 x 5 x 2 passes x 65     1,300
-Refinement at three cycles of four           2,600 x 4 / 3             867 more
-Table writes of the last reference           169                       169
+Coarse, LAST                                 3 x 8 passes x (17 + 2)   456
+Coarse, GOLDEN and ALTREF                    2 x 4 passes x (17 + 2)   152
+Refinement, LAST, three cycles of four       20 passes x (65 x 4/3+2)  1,773
+Refinement, GOLDEN and ALTREF                20 passes x (65 x 4/3+2)  1,773
+Table writes                                 3 x 169                   507
+Level drains                                 6 x about 20              120
+Integer search                                                         about 5,040
 Sub-pel, LAST and half pel on the others     plan figure               about 2,300
-Total                                                                  about 6,740
+Total                                                                  about 7,340
 ===========================================  ========================  ==========
 
 The stage's budget is 8,000 cycles per SB, and intra estimation runs beside
 the unit on its own data. The sub-pel figure is the plan's estimate for an
-engine of 128 samples a cycle and has not been measured.
+engine of 128 samples a cycle. The engine is not built, so the figure has
+not been measured.
+
+The measured figures of the integer search are listed below. A busy cycle
+counts from the start of the SB's source copy to the hand-over of its
+candidate bank, so waits for a source bank, a free candidate bank or the
+window fill are left out. Every test searches all three references.
+
+=======================  ==========  =============  ==============
+Test (``make test``)     Frame       Mean busy      Largest
+=======================  ==========  =============  ==============
+me_model_smooth          256x192     4,965          5,016
+me_model_random          192x128     4,914          5,016
+me_pan                   192x128     4,813          4,864
+=======================  ==========  =============  ==============
 
 11. Stop and reset
 ==================
@@ -527,37 +551,101 @@ in reset no command is valid and no port is ready.
 12. Verification
 ================
 
-The unit testbench dv/units/me drives fctl_me_pipe_start_i with frames of a
-few SBs, serves the fill and MV field clients from a memory model holding
-three reference frames in the recon layout of the interface specification,
-models the source bank, releases the windows and candidate banks after
-random delays, and reads every candidate entry. The checks that need no
-reference are the fill addresses and beat counts of section 4.1, the slot
-tags, and the ring wrap at an SB row change. The contents of every window
-row and decimated row are compared with the memory model.
+The testbenches are in dv/units/me. tb_me_win connects the three window
+references (wv_me_ref) to the memory engine and its AXI memory model,
+emulates the reads of stage E and the releases of mode decision, and checks
+what needs no reference model: every fill command against the addresses
+and beat counts of section 4.1, the slot tags, every window row and
+decimated row against the memory contents with the clamp and replication
+of section 3.4, the ring wrap at each SB row change, and that the first
+strip of the next SB row is fetched while the last SB of the row is still
+in stage E.
 
-The C++ reference (dv/units/me/me_ref.cc) is written from this document by
-the verifier and is reached through DPI. The DPI functions are listed
-below.
+tb_me runs the whole unit with the memory engine, whose source fetch fills
+the source banks. In its own mode the source is one reference moved by a
+known vector, and every entry must hold the SAD of its own vector plus the
+MV cost against the testbench's own predictor, and on the moved reference
+no more than the cost of the true motion. In model mode the frame, the
+references and the MV field come from the C++ reference
+(dv/units/me/me_ref.cc with dv/model/wv_model_me.cc), which the verifier
+wrote from this document, and every entry is compared with it. The DPI
+functions are listed below.
 
 ==================================================================  =========================================
 Function                                                            Use
 ==================================================================  =========================================
-me_ref_frame_dpi(width, height, kind, seed, qindex, ref_enable,     builds the source, three references and
-use_prev_mvs)                                                       the MV field of one frame
+int me_ref_frame_dpi(width, height, kind, seed, qindex,             builds the source, three references and
+ref_enable, use_prev_mvs)                                           the MV field, 0 when accepted
 me_ref_ref_word_dpi(ref, plane, x16, y, output bit [127:0])         16 bytes of a reference at byte 16 * x16
                                                                     of row y, in the recon layout
 me_ref_src_word_dpi(sb_col, sb_row, word, output bit [127:0])       source bank word
 me_ref_mvf_entry_dpi(mi_col, mi_row, output bit [63:0])             MV field entry
-me_ref_sb_dpi(sb_col, sb_row)                                       runs the model on one SB, raster order
-me_ref_entry_dpi(ref, index, output int mv_row, output int          expected entry, returns valid
+int me_ref_sb_dpi(sb_col, sb_row)                                   runs the model on one SB, raster order,
+                                                                    0 when it succeeds
+int me_ref_entry_dpi(ref, index, output int mv_row, output int      expected entry, returns valid
 mv_col, output int cost)
+me_ref_span_dpi(ref, plane, x, y, output bit [575:0])               72 clamped bytes of a span read
 ==================================================================  =========================================
+
+The tests are listed in the following table. Each passes in the simulator
+with the seed that dv/units/me/me.mk gives it.
+
+================  =========  ===============================================================
+Test              Bench      Checks
+================  =========  ===============================================================
+me_win            tb_me_win  200x136, four strips with an 8-pixel last one, three SB rows
+me_win_slow       tb_me_win  330x198 with 40 to 120 cycles of read latency, 30 % stalls on
+                             AR and R, and slow releases
+me_win_narrow     tb_me_win  48x82, one strip per SB row, height 2 modulo 4
+me_pan            tb_me      192x128, the source LAST moved by (5, -11)
+me_pan_edge       tb_me      200x136 at qindex 255, partial SBs on the right and at the
+                             bottom
+me_pan_golden     tb_me      256x128 at qindex 0, LAST and GOLDEN searched, the source
+                             GOLDEN moved
+me_pan_altref     tb_me      48x82, ALTREF alone
+me_model_random   tb_me      192x128 random pixels and MV field, compared with the model
+me_model_smooth   tb_me      256x192 smooth picture panned per reference, compared
+me_model_edge     tb_me      202x134 smooth picture without MV field, compared
+me_stop           tb_me      a stop in mid-frame, every port quiet until the memory engine
+                             is idle, then the frame again, compared with the model
+me_reset          tb_me      a reset in mid-frame, every port quiet in reset, a frame
+                             started in the first cycle after it
+================  =========  ===============================================================
+
+The model refines the square blocks at sub-pel precision, which the RTL
+does not do yet, so model mode compares only the entries that keep their
+integer result: every rectangle of the three references, and the 16x16 and
+8x8 blocks of GOLDEN and ALTREF. That is 412 of the 507 entries of an SB
+with three references searched.
+
+The bound checkers (wv_me_chk, wv_me_fill_chk, wv_me_win_chk,
+wv_me_srch_chk, wv_me_sel_chk) check the fill and MV field command
+handshakes, that a strip is fetched only into a released slot and a beat
+only for an issued row, that chroma writes and luma search reads keep out
+of mode decision's cycle, that the slot being filled is never read, that
+every read stays inside the slot's rows, that a closed block row never
+overruns a selection buffer, and the source bank and candidate bank
+handshakes. The unit is linted with Verilator -Wall and slang, and
+elaborated by synthesis, on its own file list (rtl/me/me_unit.f) by
+``make lint`` and ``make elab``.
 
 13. Status
 ==========
 
-What the RTL of the unit holds today is listed in this section, and
-everything else in it is specified but not built.
+The RTL holds the three windows with their fill engines and rings, the
+decimation, the MV field reader, the predictors, the coarse and refined
+integer search with its array of 1,024 absolute differences, the shape sums
+and best-vector selection, and the candidate table. The following parts of
+this document are not built:
 
-The unit is being built and has no RTL yet.
+* the sub-pel engine of section 7, so every block, square ones included,
+  holds its integer vector and cost;
+* the span read port of mode decision (section 3.5), so the chroma RAM of
+  each window is written but not read, and mode decision's cycle of the
+  port schedule is left idle.
+
+wv_me is not instantiated in the top level, and the memory engine's window
+and MV field clients stay tied off there. Synthesis elaboration reports 19
+array reads whose index could pass the end of a three- or five-entry array
+(reference index, slot, MV class), which the sequencing never drives out of
+range but which are not guarded in the logic.

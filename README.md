@@ -51,10 +51,11 @@ What the RTL does now:
   TLAYER_EN=0 removes the layer logic.
 
 Not built yet: the partition search (specified in the mode decision unit document and modelled, but a
-descriptor with fixed_part 0 is coded as fixed 4x4 blocks), inter frames and motion estimation, and ROI
-segmentation (the build parameter ROI_EN reduces the register file only). The adaptation of the
-inter-frame probabilities is built but exercised only by its unit test. The full list, with reasons, is
-in the known issues document (`doc/known_issues.rst`).
+descriptor with fixed_part 0 is coded as fixed 4x4 blocks), inter frames, and ROI segmentation (the build
+parameter ROI_EN reduces the register file only). Motion estimation (windows, fills and the integer search)
+is built and tested as a unit, but not yet connected at the top, and its sub-pel refinement is not built.
+The adaptation of the inter-frame probabilities is built but exercised only by its unit test. The full list,
+with reasons, is in the known issues document (`doc/known_issues.rst`).
 
 ## Repository
 
