@@ -51,6 +51,9 @@ module wv_me_fill_chk
   // Chroma writes keep out of mode decision's cycle
   assert property (fill_win_chroma_we_o |-> phase_i != PHASE_MD);
 
+  // Luma and chroma rows share the slot RAM, one write a cycle
+  assert property (!(fill_win_luma_we_o && fill_win_chroma_we_o));
+
   // Writes stay inside the ring
   assert property (fill_win_luma_we_o |-> 32'(fill_win_luma_slot_o) < SLOTS);
   assert property (fill_win_chroma_we_o |-> 32'(fill_win_chroma_slot_o) < SLOTS);

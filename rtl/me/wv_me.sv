@@ -45,7 +45,12 @@ module wv_me
     input  logic                                  md_me_cand_done_i,
     input  logic          [ME_CAND_ADDR_W-1:0]    md_me_cand_addr_i,
     input  logic                                  md_me_cand_en_i,
-    output wv_me_cand_t                           me_md_cand_data_o
+    output wv_me_cand_t                           me_md_cand_data_o,
+    input  logic                                  md_me_win_rd_valid_i,
+    output logic                                  me_md_win_rd_ready_o,
+    input  wv_me_span_req_t                       md_me_win_rd_i,
+    output logic                                  me_md_win_rd_valid_o,
+    output logic          [MD_SPAN_BYTES-1:0][7:0] me_md_win_rd_data_o
 );
 
   localparam int unsigned SETUP_CYCLES = 5;
@@ -175,6 +180,14 @@ module wv_me
   logic                                     srch_luma_en;
   logic                                     srch_dec_en;
   logic      [1:0]                          ref_q;
+  logic      [ME_REFS-1:0][SB_COL_W-1:0]    md_col;
+  logic      [ME_REFS-1:0][SB_ROW_W-1:0]    md_row;
+  logic      [ME_REFS-1:0][SLOT_W-1:0]      md_slot;
+  logic      [ME_REFS-1:0]                  md_en;
+  logic                                     md_chroma;
+  logic      [2:0][SLOT_W-1:0]              md_win_slot;
+  logic      [SLOT_ROW_W-1:0]               md_win_row;
+  logic      [ME_REFS-1:0][2:0][ROW_BITS-1:0] md_data;
 
   for (genvar ref_idx = 0; ref_idx < ME_REFS; ref_idx++) begin : g_ref
     localparam bit IS_LAST = (ref_idx == 0);
@@ -207,6 +220,9 @@ module wv_me
         .released_o            (),
         .tag_o                 (),
         /* verilator lint_on PINCONNECTEMPTY */
+        .md_col_o              (md_col[ref_idx]),
+        .md_row_o              (md_row[ref_idx]),
+        .md_slot_o             (md_slot[ref_idx]),
         .win_mem_rd_cmd_valid_o(win_mem_rd_cmd_valid_o[ref_idx]),
         .mem_win_rd_cmd_ready_i(mem_win_rd_cmd_ready_i[ref_idx]),
         .win_mem_rd_cmd_o      (win_mem_rd_cmd_o[ref_idx]),
@@ -220,9 +236,40 @@ module wv_me
         .srch_win_dec_en_i     (dec_en[ref_idx]),
         .srch_win_dec_slot_i   (srch_dec_slot),
         .srch_win_dec_row_i    (srch_dec_row),
-        .win_srch_dec_data_o   (dec_data[ref_idx])
+        .win_srch_dec_data_o   (dec_data[ref_idx]),
+        .md_win_en_i           (md_en[ref_idx]),
+        .md_win_chroma_i       (md_chroma),
+        .md_win_slot_i         (md_win_slot),
+        .md_win_row_i          (md_win_row),
+        .win_md_data_o         (md_data[ref_idx])
     );
   end
+
+  // ===========================================================================
+  // Span reads of mode decision
+  // ===========================================================================
+  wv_me_mdrd u_mdrd (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .clear_i             (clear),
+      .phase_i             (phase_q),
+      .ref_width_i         (ref_width_q),
+      .ref_height_i        (ref_height_q),
+      .strips_i            (sb_cols_q),
+      .md_col_i            (md_col),
+      .md_row_i            (md_row),
+      .md_slot_i           (md_slot),
+      .md_me_win_rd_valid_i(md_me_win_rd_valid_i),
+      .me_md_win_rd_ready_o(me_md_win_rd_ready_o),
+      .md_me_win_rd_i      (md_me_win_rd_i),
+      .me_md_win_rd_valid_o(me_md_win_rd_valid_o),
+      .me_md_win_rd_data_o (me_md_win_rd_data_o),
+      .md_win_en_o         (md_en),
+      .md_win_chroma_o     (md_chroma),
+      .md_win_slot_o       (md_win_slot),
+      .md_win_row_o        (md_win_row),
+      .win_md_data_i       (md_data)
+  );
 
   // ===========================================================================
   // SB position and window readiness

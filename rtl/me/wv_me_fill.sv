@@ -227,8 +227,9 @@ module wv_me_fill
   // ===========================================================================
   // Beat assembly
   // ===========================================================================
-  // A chroma row waits in stage B during the cycle that mode decision owns, so
-  // no beat is taken then.
+  // A chroma row waits in stage B during the cycle that mode decision owns and
+  // while stage C writes a luma row into the same slot RAM, and no beat is
+  // taken then.
   logic                                 b_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the beat count ends the row before stage B
   wv_me_row_meta_t                      b_meta_q;
@@ -236,8 +237,10 @@ module wv_me_fill
   logic            [3:0][AXI_DATA_W-1:0] b_row_q;
   logic            [3:0][AXI_DATA_W-1:0] assembly_q;
   logic                                 b_stall;
+  logic                                 c_valid_q;
 
-  assign b_stall             = b_valid_q && (b_meta_q.plane == FILL_CHROMA) && (phase_i == PHASE_MD);
+  assign b_stall             = b_valid_q && (b_meta_q.plane == FILL_CHROMA)
+                             && ((phase_i == PHASE_MD) || c_valid_q);
   assign fill_mem_rd_ready_o = !b_stall;
   assign beat_take           = mem_fill_rd_valid_i && fill_mem_rd_ready_o;
   assign row_done            = beat_take && head_valid && (3'(beat_q) == head_meta.beats - 1'b1);
@@ -310,7 +313,6 @@ module wv_me_fill
   // ===========================================================================
   // Luma edge replication (stage C)
   // ===========================================================================
-  logic                                  c_valid_q;
   logic            [   DIM_W-1:0]        c_y_q;
   logic            [  SLOT_W-1:0]        c_slot_q;
   logic            [SLOT_ROW_W-1:0]      c_slot_row_q;

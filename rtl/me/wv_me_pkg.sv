@@ -91,4 +91,15 @@ package wv_me_pkg;
     wv_mv_t               mv;
   } wv_me_cand_t;
 
+  // Span read of mode decision: 72 bytes of one row from x, plane 0 luma
+  // and 1 chroma, whose x is an even byte
+  localparam int unsigned MD_SPAN_BYTES = 72;
+
+  typedef struct packed {
+    logic [1:0]                ref_idx;
+    logic                      plane;
+    logic signed [COORD_W-1:0] x;
+    logic signed [COORD_W-1:0] y;
+  } wv_me_span_req_t;
+
 endpackage : wv_me_pkg

@@ -30,6 +30,10 @@ module wv_me_ref
     output logic       [   STRIP_IDX_W-1:0]         filled_o,
     output logic       [   STRIP_IDX_W-1:0]         released_o,
     output wv_me_tag_t [         SLOTS-1:0]         tag_o,
+    // SB that mode decision holds, and the slot of its own strip
+    output logic       [      SB_COL_W-1:0]         md_col_o,
+    output logic       [      SB_ROW_W-1:0]         md_row_o,
+    output logic       [        SLOT_W-1:0]         md_slot_o,
     // memory engine client
     output logic                                    win_mem_rd_cmd_valid_o,
     input  logic                                    mem_win_rd_cmd_ready_i,
@@ -45,7 +49,13 @@ module wv_me_ref
     input  logic                                    srch_win_dec_en_i,
     input  logic       [               3:0][SLOT_W-1:0] srch_win_dec_slot_i,
     input  logic       [     DEC_ROW_W-1:0]         srch_win_dec_row_i,
-    output logic       [               3:0][DEC_BITS-1:0] win_srch_dec_data_o
+    output logic       [               3:0][DEC_BITS-1:0] win_srch_dec_data_o,
+    // mode decision reads
+    input  logic                                    md_win_en_i,
+    input  logic                                    md_win_chroma_i,
+    input  logic       [               2:0][SLOT_W-1:0] md_win_slot_i,
+    input  logic       [    SLOT_ROW_W-1:0]         md_win_row_i,
+    output logic       [               2:0][ROW_BITS-1:0] win_md_data_o
 );
 
   // ===========================================================================
@@ -55,24 +65,35 @@ module wv_me_ref
   // every strip that no later SB of the row uses, and the last SB of a row
   // frees the rest of that row.
   logic [   SB_COL_W-1:0] done_col_q;
+  logic [   SB_ROW_W-1:0] done_row_q;
+  logic [     SLOT_W-1:0] done_slot_q;
   logic [STRIP_IDX_W-1:0] row_base_q;
   logic [STRIP_IDX_W-1:0] released_q;
   logic                   done_row_end;
 
   assign done_row_end = ({1'b0, done_col_q} + 1'b1) == strips_i;
   assign released_o   = released_q;
+  assign md_col_o     = done_col_q;
+  assign md_row_o     = done_row_q;
+  assign md_slot_o    = done_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_col_q <= '0;
-      row_base_q <= '0;
-      released_q <= '0;
+      done_col_q  <= '0;
+      done_row_q  <= '0;
+      done_slot_q <= '0;
+      row_base_q  <= '0;
+      released_q  <= '0;
     end else if (clear_i || start_i) begin
-      done_col_q <= '0;
-      row_base_q <= '0;
-      released_q <= '0;
+      done_col_q  <= '0;
+      done_row_q  <= '0;
+      done_slot_q <= '0;
+      row_base_q  <= '0;
+      released_q  <= '0;
     end else if (md_me_win_done_i) begin
+      done_slot_q <= (done_slot_q == SLOT_W'(SLOTS - 1)) ? '0 : done_slot_q + 1'b1;
       if (done_row_end) begin
+        done_row_q <= done_row_q + 1'b1;
         done_col_q <= '0;
         row_base_q <= row_base_q + STRIP_IDX_W'(strips_i);
         released_q <= row_base_q + STRIP_IDX_W'(strips_i);
@@ -165,7 +186,12 @@ module wv_me_ref
       .srch_win_dec_en_i     (srch_win_dec_en_i),
       .srch_win_dec_slot_i   (srch_win_dec_slot_i),
       .srch_win_dec_row_i    (srch_win_dec_row_i),
-      .win_srch_dec_data_o   (win_srch_dec_data_o)
+      .win_srch_dec_data_o   (win_srch_dec_data_o),
+      .md_win_en_i           (md_win_en_i),
+      .md_win_chroma_i       (md_win_chroma_i),
+      .md_win_slot_i         (md_win_slot_i),
+      .md_win_row_i          (md_win_row_i),
+      .win_md_data_o         (win_md_data_o)
   );
 
 endmodule : wv_me_ref

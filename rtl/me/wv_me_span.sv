@@ -25,24 +25,35 @@ module wv_me_span
     input  logic signed [         LANE_W-1:0]        right_lane_i,
     input  logic        [          POS_W-1:0]        right_pos_i,
     input  logic        [        SHIFT_W-1:0]        right_byte_i,
+    // chroma spans clamp U and V pairs, so each lane repeats the edge byte
+    // of its own component
+    input  logic                                     pairs_i,
     output logic        [            OUT-1:0][7:0]   span_o
 );
 
   logic [POSITIONS-1:0][STRIP-1:0][7:0] by_pos;
-  logic [7:0] left_pixel;
-  logic [7:0] right_pixel;
+  logic [1:0][7:0] left_pixel;
+  logic [1:0][7:0] right_pixel;
+  logic [SHIFT_W-1:0] right_pair;
 
-  assign by_pos      = strips_i;
-  assign left_pixel  = by_pos[left_pos_i][0];
-  assign right_pixel = by_pos[right_pos_i][right_byte_i];
+  assign by_pos     = strips_i;
+  assign right_pair = {right_byte_i[SHIFT_W-1:1], 1'b0};
+
+  always_comb begin
+    for (int part = 0; part < 2; part++) begin
+      left_pixel[part]  = pairs_i ? by_pos[left_pos_i][part] : by_pos[left_pos_i][0];
+      right_pixel[part] = pairs_i ? by_pos[right_pos_i][right_pair+SHIFT_W'(part)]
+                                  : by_pos[right_pos_i][right_byte_i];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
       for (int lane = 0; lane < OUT; lane++) begin
         if (LANE_W'(lane) < left_lanes_i) begin
-          span_o[lane] <= left_pixel;
+          span_o[lane] <= left_pixel[lane%2];
         end else if ($signed(LANE_W'(lane)) > right_lane_i) begin
-          span_o[lane] <= right_pixel;
+          span_o[lane] <= right_pixel[lane%2];
         end else begin
           span_o[lane] <= strips_i[32'(shift_i)+lane];
         end

@@ -323,6 +323,7 @@ module wv_me_srch
       .right_lane_i(d_span_q.right_lane),
       .right_pos_i (d_span_q.right_pos),
       .right_byte_i(d_span_q.right_byte),
+      .pairs_i     (1'b0),
       .span_o      (luma_span)
   );
 
@@ -341,6 +342,7 @@ module wv_me_srch
       .right_lane_i(d_span_q.right_lane),
       .right_pos_i (d_span_q.right_pos),
       .right_byte_i(d_span_q.right_byte[3:0]),
+      .pairs_i     (1'b0),
       .span_o      (dec_span)
   );
 

@@ -6,104 +6,109 @@ module wv_me_win
   import wv_pkg::*;
   import wv_me_pkg::*;
 #(
-    parameter  int unsigned SLOTS       = LAST_SLOTS,
-    parameter  int unsigned ROWS        = LAST_ROWS,
-    localparam int unsigned DEC_ROWS    = ROWS / 4,
-    localparam int unsigned DEC_ROW_W   = SLOT_ROW_W - 2,
-    localparam int unsigned CHROMA_DEPTH = SLOTS * ROWS / 2,
-    localparam int unsigned CHROMA_AW   = $clog2(CHROMA_DEPTH)
+    parameter  int unsigned SLOTS     = LAST_SLOTS,
+    parameter  int unsigned ROWS      = LAST_ROWS,
+    localparam int unsigned DEC_ROWS  = ROWS / 4,
+    localparam int unsigned DEC_ROW_W = SLOT_ROW_W - 2,
+    localparam int unsigned SLOT_DEPTH = ROWS + ROWS / 2,
+    localparam int unsigned SLOT_AW   = $clog2(SLOT_DEPTH)
 ) (
-    input  logic                                 clk_i,
+    input  logic                                    clk_i,
     // fill writes
-    input  logic                                 fill_win_luma_we_i,
-    input  logic     [    SLOT_W-1:0]            fill_win_luma_slot_i,
-    input  logic     [SLOT_ROW_W-1:0]            fill_win_luma_row_i,
-    input  logic     [  ROW_BITS-1:0]            fill_win_luma_data_i,
-    input  logic                                 fill_win_chroma_we_i,
-    input  logic     [    SLOT_W-1:0]            fill_win_chroma_slot_i,
-    input  logic     [SLOT_ROW_W-1:0]            fill_win_chroma_row_i,
-    input  logic     [  ROW_BITS-1:0]            fill_win_chroma_data_i,
-    input  logic                                 fill_win_dec_we_i,
-    input  logic     [    SLOT_W-1:0]            fill_win_dec_slot_i,
-    input  logic     [ DEC_ROW_W-1:0]            fill_win_dec_row_i,
-    input  logic     [  DEC_BITS-1:0]            fill_win_dec_data_i,
+    input  logic                                    fill_win_luma_we_i,
+    input  logic     [    SLOT_W-1:0]               fill_win_luma_slot_i,
+    input  logic     [SLOT_ROW_W-1:0]               fill_win_luma_row_i,
+    input  logic     [  ROW_BITS-1:0]               fill_win_luma_data_i,
+    input  logic                                    fill_win_chroma_we_i,
+    input  logic     [    SLOT_W-1:0]               fill_win_chroma_slot_i,
+    input  logic     [SLOT_ROW_W-1:0]               fill_win_chroma_row_i,
+    input  logic     [  ROW_BITS-1:0]               fill_win_chroma_data_i,
+    input  logic                                    fill_win_dec_we_i,
+    input  logic     [    SLOT_W-1:0]               fill_win_dec_slot_i,
+    input  logic     [ DEC_ROW_W-1:0]               fill_win_dec_row_i,
+    input  logic     [  DEC_BITS-1:0]               fill_win_dec_data_i,
     // search reads, three strips of one luma row
-    input  logic                                 srch_win_luma_en_i,
-    input  logic     [           2:0][SLOT_W-1:0] srch_win_luma_slot_i,
-    input  logic     [SLOT_ROW_W-1:0]            srch_win_luma_row_i,
+    input  logic                                    srch_win_luma_en_i,
+    input  logic     [           2:0][SLOT_W-1:0]   srch_win_luma_slot_i,
+    input  logic     [SLOT_ROW_W-1:0]               srch_win_luma_row_i,
     output logic     [           2:0][ROW_BITS-1:0] win_srch_luma_data_o,
     // search reads, four strips of one decimated row
-    input  logic                                 srch_win_dec_en_i,
-    input  logic     [           3:0][SLOT_W-1:0] srch_win_dec_slot_i,
-    input  logic     [ DEC_ROW_W-1:0]            srch_win_dec_row_i,
-    output logic     [           3:0][DEC_BITS-1:0] win_srch_dec_data_o
+    input  logic                                    srch_win_dec_en_i,
+    input  logic     [           3:0][SLOT_W-1:0]   srch_win_dec_slot_i,
+    input  logic     [ DEC_ROW_W-1:0]               srch_win_dec_row_i,
+    output logic     [           3:0][DEC_BITS-1:0] win_srch_dec_data_o,
+    // mode decision reads, three strips of one luma or chroma row
+    input  logic                                    md_win_en_i,
+    input  logic                                    md_win_chroma_i,
+    input  logic     [           2:0][SLOT_W-1:0]   md_win_slot_i,
+    input  logic     [SLOT_ROW_W-1:0]               md_win_row_i,
+    output logic     [           2:0][ROW_BITS-1:0] win_md_data_o
 );
 
   // ===========================================================================
-  // Luma slots
+  // Slot RAMs, luma rows first and chroma rows after them
   // ===========================================================================
-  // The slot that is being filled is never read, so each slot RAM sees either
-  // the fill or the search in a cycle.
-  logic [SLOTS-1:0][ROW_BITS-1:0] luma_rdata;
-  logic [      2:0][  SLOT_W-1:0] luma_sel_q;
+  // The slot that is being filled is never read, the search reads in cycles
+  // 0 to 2 of the port schedule and mode decision in cycle 3, so each slot
+  // RAM sees one access a cycle.
+  logic [SLOTS-1:0][ROW_BITS-1:0] slot_rdata;
+  logic [      2:0][  SLOT_W-1:0] srch_sel_q;
+  logic [      2:0][  SLOT_W-1:0] md_sel_q;
 
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_luma
-    logic                  write;
-    logic                  read;
-    logic [SLOT_ROW_W-1:0] addr;
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    logic               luma_write;
+    logic               chroma_write;
+    logic               srch_read;
+    logic               md_read;
+    logic [SLOT_AW-1:0] addr;
 
-    assign write = fill_win_luma_we_i && (fill_win_luma_slot_i == SLOT_W'(slot));
-    assign read  = srch_win_luma_en_i && ((srch_win_luma_slot_i[0] == SLOT_W'(slot))
-                                       || (srch_win_luma_slot_i[1] == SLOT_W'(slot))
-                                       || (srch_win_luma_slot_i[2] == SLOT_W'(slot)));
-    assign addr  = write ? fill_win_luma_row_i : srch_win_luma_row_i;
+    assign luma_write   = fill_win_luma_we_i && (fill_win_luma_slot_i == SLOT_W'(slot));
+    assign chroma_write = fill_win_chroma_we_i && (fill_win_chroma_slot_i == SLOT_W'(slot));
+    assign srch_read    = srch_win_luma_en_i && ((srch_win_luma_slot_i[0] == SLOT_W'(slot))
+                                              || (srch_win_luma_slot_i[1] == SLOT_W'(slot))
+                                              || (srch_win_luma_slot_i[2] == SLOT_W'(slot)));
+    assign md_read      = md_win_en_i && ((md_win_slot_i[0] == SLOT_W'(slot))
+                                       || (md_win_slot_i[1] == SLOT_W'(slot))
+                                       || (md_win_slot_i[2] == SLOT_W'(slot)));
+
+    always_comb begin
+      if (luma_write) begin
+        addr = SLOT_AW'(fill_win_luma_row_i);
+      end else if (chroma_write) begin
+        addr = SLOT_AW'(ROWS) + SLOT_AW'(fill_win_chroma_row_i);
+      end else if (srch_read) begin
+        addr = SLOT_AW'(srch_win_luma_row_i);
+      end else begin
+        addr = (md_win_chroma_i ? SLOT_AW'(ROWS) : '0) + SLOT_AW'(md_win_row_i);
+      end
+    end
 
     wv_ram_sp #(
         .WIDTH(ROW_BITS),
-        .DEPTH(ROWS)
+        .DEPTH(SLOT_DEPTH)
     ) u_ram (
         .clk_i  (clk_i),
-        .en_i   (write || read),
-        .we_i   (write),
+        .en_i   (luma_write || chroma_write || srch_read || md_read),
+        .we_i   (luma_write || chroma_write),
         .addr_i (addr),
-        .wdata_i(fill_win_luma_data_i),
-        .rdata_o(luma_rdata[slot])
+        .wdata_i(luma_write ? fill_win_luma_data_i : fill_win_chroma_data_i),
+        .rdata_o(slot_rdata[slot])
     );
   end
 
   always_ff @(posedge clk_i) begin
     if (srch_win_luma_en_i) begin
-      luma_sel_q <= srch_win_luma_slot_i;
+      srch_sel_q <= srch_win_luma_slot_i;
+    end
+    if (md_win_en_i) begin
+      md_sel_q <= md_win_slot_i;
     end
   end
 
-  for (genvar pos = 0; pos < 3; pos++) begin : g_luma_out
-    assign win_srch_luma_data_o[pos] = luma_rdata[luma_sel_q[pos]];
+  for (genvar pos = 0; pos < 3; pos++) begin : g_out
+    assign win_srch_luma_data_o[pos] = slot_rdata[srch_sel_q[pos]];
+    assign win_md_data_o[pos]        = slot_rdata[md_sel_q[pos]];
   end
-
-  // ===========================================================================
-  // Chroma, kept for motion compensation in mode decision
-  // ===========================================================================
-  // The read port belongs to mode decision's span reads, which are not built
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ROW_BITS-1:0] chroma_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [CHROMA_AW-1:0] chroma_addr;
-
-  assign chroma_addr = CHROMA_AW'(fill_win_chroma_slot_i) * CHROMA_AW'(ROWS / 2)
-                     + CHROMA_AW'(fill_win_chroma_row_i);
-
-  wv_ram_sp #(
-      .WIDTH(ROW_BITS),
-      .DEPTH(CHROMA_DEPTH)
-  ) u_chroma (
-      .clk_i  (clk_i),
-      .en_i   (fill_win_chroma_we_i),
-      .we_i   (fill_win_chroma_we_i),
-      .addr_i (chroma_addr),
-      .wdata_i(fill_win_chroma_data_i),
-      .rdata_o(chroma_rdata)
-  );
 
   // ===========================================================================
   // Decimated slots

@@ -37,6 +37,13 @@ module tb_me;
     input int sb_col,
     input int sb_row
   );
+  import "DPI-C" function void me_ref_span_dpi(
+    input int ref_idx,
+    input int plane,
+    input int x,
+    input int y,
+    output bit [575:0] data
+  );
   import "DPI-C" function int me_ref_entry_dpi(
     input int ref_idx,
     input int index,
@@ -96,6 +103,11 @@ module tb_me;
   logic          [ME_CAND_ADDR_W-1:0] cand_addr;
   logic                              cand_en;
   wv_me_cand_t                       cand_data;
+  logic                              span_req_valid;
+  logic                              span_req_ready;
+  wv_me_span_req_t                   span_req;
+  logic                              span_valid;
+  logic          [MD_SPAN_BYTES-1:0][7:0] span_data;
 
   wv_me u_dut (
       .clk_i                 (clk),
@@ -128,7 +140,12 @@ module tb_me;
       .md_me_cand_done_i     (cand_done),
       .md_me_cand_addr_i     (cand_addr),
       .md_me_cand_en_i       (cand_en),
-      .me_md_cand_data_o     (cand_data)
+      .me_md_cand_data_o     (cand_data),
+      .md_me_win_rd_valid_i  (span_req_valid),
+      .me_md_win_rd_ready_o  (span_req_ready),
+      .md_me_win_rd_i        (span_req),
+      .me_md_win_rd_valid_o  (span_valid),
+      .me_md_win_rd_data_o   (span_data)
   );
 
   for (genvar ref_idx = 0; ref_idx < ME_REFS; ref_idx++) begin : g_win
@@ -261,12 +278,56 @@ module tb_me;
     return !(square64 || square32);
   endfunction
 
+  // Span reads of the SB that mode decision holds, inside each reference's
+  // reach or clamped past the frame edge
+  int unsigned spans_checked = 0;
+
+  task automatic compare_spans(int sb, int count);
+    int k = sb % int'(sb_cols);
+    int r = sb / int'(sb_cols);
+    bit [575:0] expect_data;
+    for (int n = 0; n < count; n++) begin
+      int ref_idx = $urandom_range(0, 2);
+      int plane = $urandom_range(0, 1);
+      int reach = (ref_idx == 0) ? 2 : 1;
+      int margin = (ref_idx == 0) ? 56 : 40;
+      int rows = (ref_idx == 0) ? 176 : 144;
+      int lo_x = (k - reach <= 0) ? -80 : 64 * (k - reach);
+      int hi_x = (k + reach >= int'(sb_cols) - 1) ? int'(width) + 8 : 64 * (k + reach + 1) - 72;
+      int top = (plane == 0) ? 64 * r - margin : 32 * r - margin / 2;
+      int depth = (plane == 0) ? rows : rows / 2;
+      int x = $urandom_range(0, hi_x - lo_x) + lo_x;
+      int y = $urandom_range(0, depth - 1) + top;
+      int wait_cycles = 0;
+      if (!ref_enable[ref_idx]) continue;
+      if (plane == 1) x = x & ~1;
+      span_req.ref_idx <= 2'(ref_idx);
+      span_req.plane   <= 1'(plane);
+      span_req.x       <= COORD_W'(x);
+      span_req.y       <= COORD_W'(y);
+      span_req_valid   <= 1'b1;
+      do @(posedge clk); while (!span_req_ready);
+      span_req_valid <= 1'b0;
+      do begin
+        @(negedge clk);
+        wait_cycles++;
+      end while (!span_valid && wait_cycles < 20);
+      me_ref_span_dpi(ref_idx, plane, x, y, expect_data);
+      spans_checked++;
+      if (!span_valid || span_data != expect_data) begin
+        note_error($sformatf("SB %0d span ref %0d plane %0d at %0d,%0d: valid %0d, data %h, model %h",
+                             sb, ref_idx, plane, x, y, span_valid, span_data, expect_data));
+      end
+    end
+  endtask
+
   task automatic compare_sb(int sb);
     int k = sb % int'(sb_cols);
     int r = sb / int'(sb_cols);
     wv_me_cand_t data;
     int valid, mv_row, mv_col, cost;
     if (me_ref_sb_dpi(k, r) != 0) fail("the reference failed on an SB");
+    compare_spans(sb, 40);
     for (int ref_idx = 0; ref_idx < 3; ref_idx++) begin
       for (int idx = 0; idx < int'(ME_SHAPES); idx++) begin
         if (!integer_entry(ref_idx, idx)) continue;
@@ -544,6 +605,8 @@ module tb_me;
     cand_done  = 1'b0;
     cand_en    = 1'b0;
     cand_addr  = '0;
+    span_req_valid = 1'b0;
+    span_req   = '0;
     m_src_done = 1'b0;
 
     cfg                = '0;
@@ -582,7 +645,8 @@ module tb_me;
     run_frame();
     repeat (20) @(posedge clk);
     if (u_memory.protocol_errors != 0) note_error("memory protocol errors");
-    if (use_model) $display("%0d entries compared with the reference", compared);
+    if (use_model) $display("%0d entries and %0d spans compared with the reference", compared,
+                            spans_checked);
     $display("%0dx%0d: %0d entries checked, %0d cycles per SB in the frame", width, height, checked,
              frame_cycles / (sb_cols * sb_rows));
     if (sb_count != sb_cols * sb_rows) note_error("bank hand-overs do not match the SBs");

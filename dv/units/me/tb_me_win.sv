@@ -120,7 +120,15 @@ module tb_me_win;
         .srch_win_dec_en_i     (dec_en && read_ref[ref_idx]),
         .srch_win_dec_slot_i   (dec_slot),
         .srch_win_dec_row_i    (dec_row),
-        .win_srch_dec_data_o   (dec_data[ref_idx])
+        .win_srch_dec_data_o   (dec_data[ref_idx]),
+        .md_col_o              (),
+        .md_row_o              (),
+        .md_slot_o             (),
+        .md_win_en_i           (1'b0),
+        .md_win_chroma_i       (1'b0),
+        .md_win_slot_i         ('0),
+        .md_win_row_i          ('0),
+        .win_md_data_o         ()
     );
 
     for (genvar slot = 0; slot < SLOTS; slot++) begin : g_tag
