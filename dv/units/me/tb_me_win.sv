@@ -229,7 +229,8 @@ module tb_me_win;
         if (cmd_expect[ref_idx].size() == 0) begin
           note_error($sformatf("ref %0d: command past the last expected one", ref_idx));
         end else begin
-          cmd_expect_t entry = cmd_expect[ref_idx].pop_front();
+          cmd_expect_t entry;
+          entry = cmd_expect[ref_idx].pop_front();
           checked_cmds++;
           if (rd_cmd[RID_WIN_LAST+ref_idx].addr != axi_addr_t'(entry.addr)
               || int'(rd_cmd[RID_WIN_LAST+ref_idx].beats) != int'(entry.beats)) begin
@@ -370,7 +371,8 @@ module tb_me_win;
   // Sequence
   // ===========================================================================
   initial begin
-    string test_case = "pan";
+    string test_case;
+    test_case = "pan";
     void'($value$plusargs("case=%s", test_case));
     void'($value$plusargs("width=%d", width));
     void'($value$plusargs("height=%d", height));
