@@ -78,7 +78,7 @@ me_md_cand_data_o               out  wv_me_cand_t        entry
 md_me_win_rd_valid_i            in   logic               window span read of mode decision
 me_md_win_rd_ready_o            out  logic               span read accepted
 md_me_win_rd_i                  in   wv_me_span_req_t    reference, plane, x and y of the span
-me_md_win_rd_valid_o            out  logic               span data valid, three cycles after accept
+me_md_win_rd_valid_o            out  logic               span data valid, five cycles after accept
 me_md_win_rd_data_o             out  [71:0][7:0]         span, clamped as in section 3.5
 ==============================  ===  ==================  ==============================================
 
@@ -146,17 +146,19 @@ strip ``r * C + min(C - 1, k + REACH)``.
 3.3 Memory layout
 -----------------
 
-The window of a reference is held in three kinds of RAM, listed below. A
-word of 512 bits holds 64 bytes, byte i in bits 8i + 7 to 8i.
+The window of a reference is held in two kinds of RAM, listed below. A
+word of 512 bits holds 64 bytes, byte i in bits 8i + 7 to 8i. Luma and
+chroma of a slot share one RAM, so that a span of three strips is read from
+three RAMs in one cycle in either plane.
 
-======================  ======================  =================  ========================================
-RAM                     Instances               Words x bits       Word
-======================  ======================  =================  ========================================
-luma slot               one per slot, 1 port    rows x 512         row j, byte i is column x0 + i
-chroma                  one per reference       slots x rows x 512 slot s row j at s * rows + j, interleaved
-                                                                   U and V pairs, byte i is byte x0 + i
-decimated slot          one per slot, 1R1W      rows / 4 x 128     row v, byte u is decimated column u
-======================  ======================  =================  ========================================
+======================  ======================  ====================  ========================================
+RAM                     Instances               Words x bits          Word
+======================  ======================  ====================  ========================================
+slot                    one per slot, 1 port    3 x rows / 2 x 512    luma row j at j, byte i is column x0 + i,
+                                                                      chroma row j at rows + j, interleaved U
+                                                                      and V pairs, byte i is byte x0 + i
+decimated slot          one per slot, 1R1W      rows / 4 x 128        row v, byte u is decimated column u
+======================  ======================  ====================  ========================================
 
 3.4 Edge replication and decimation
 -----------------------------------
@@ -194,7 +196,13 @@ pixel outside the frame is ever fetched or read.
 A span read of mode decision names the reference, the plane (0 luma, 1
 chroma) and the signed x and y of its first byte, and returns 72 bytes of
 one row. Luma bytes follow the luma clamp. Chroma bytes are U and V pairs,
-so byte 2i + p is component p of pair ``x / 2 + i``, clamped as above.
+x is even, and byte 2i + p is component p of pair ``x / 2 + i``, clamped as
+above. The read uses the strips of the SB that mode decision holds, which
+is the SB after the last one released by md_me_win_done_i, and every
+pixel that the clamp does not replace must lie in that SB's strips and slot
+rows. The request is taken in cycle 1 of the port schedule (section 9), the
+RAMs are read in cycle 3, and the data follow five cycles after the
+request was taken.
 
 4. Fill
 =======
@@ -232,9 +240,9 @@ filled by the replication of section 3.4 before the row is written. The
 slot is tagged when its last chroma row has been written.
 
 A completed chroma row is written in the cycle after its last beat, and
-waits one cycle when that cycle belongs to mode decision (section 9). The
-fill beat ready is therefore low in mode decision's cycle while a chroma
-row waits, and high otherwise.
+waits while the cycle belongs to mode decision or a luma row of the same
+slot is written (section 9). The fill beat ready is low while a chroma row
+waits, and high otherwise.
 
 4.3 MV field
 ------------
@@ -473,13 +481,13 @@ entries, and it is written again only after md_me_cand_done_i.
 9. Window port schedule
 =======================
 
-Every luma slot RAM and every chroma RAM has one port, shared by a fixed
-schedule of four cycles, counted from reset by a free-running counter. The
-search and the sub-pel engine of stage E own cycles 0, 1 and 2, and mode
-decision's span reads own cycle 3. The fill writes a luma slot in any
-cycle, because no reader uses the slot that is being filled, and writes the
-chroma RAM in cycles 0 to 2, where stage E never reads chroma. The
-decimated RAMs are 1R1W and serve the coarse level alone.
+Every slot RAM has one port, shared by a fixed schedule of four cycles,
+counted from reset by a free-running counter. The search and the sub-pel
+engine of stage E own cycles 0, 1 and 2, and mode decision's span reads own
+cycle 3. The fill writes only the slot that is being filled, which no
+reader uses. Its luma rows go in any cycle, and a chroma row waits while
+the cycle is 3 or a luma row is written in the same cycle. The decimated
+RAMs are 1R1W and serve the coarse level alone.
 
 The worst-case waits are listed in the following table.
 
@@ -487,9 +495,9 @@ The worst-case waits are listed in the following table.
 Requester                Worst-case wait for its port
 =======================  =============================================
 stage E search           1 cycle (cycle 3)
-mode decision span read  3 cycles
+mode decision span read  3 cycles until cycle 1 takes the request
 fill, luma               none
-fill, chroma             1 cycle
+fill, chroma             2 cycles
 =======================  =============================================
 
 10. Cycle accounting
@@ -616,13 +624,17 @@ The model refines the square blocks at sub-pel precision, which the RTL
 does not do yet, so model mode compares only the entries that keep their
 integer result: every rectangle of the three references, and the 16x16 and
 8x8 blocks of GOLDEN and ALTREF. That is 412 of the 507 entries of an SB
-with three references searched.
+with three references searched. In model mode the testbench also makes 40
+span reads of random reference, plane and position for every SB, in the
+SB's reach and past the frame edges, and compares them with
+me_ref_span_dpi.
 
 The bound checkers (wv_me_chk, wv_me_fill_chk, wv_me_win_chk,
-wv_me_srch_chk, wv_me_sel_chk) check the fill and MV field command
+wv_me_srch_chk, wv_me_sel_chk, wv_me_mdrd_chk) check the fill and MV field command
 handshakes, that a strip is fetched only into a released slot and a beat
 only for an issued row, that chroma writes and luma search reads keep out
-of mode decision's cycle, that the slot being filled is never read, that
+of mode decision's cycle, that span reads use that cycle alone and return
+after five cycles, that the slot being filled is never read, that
 every read stays inside the slot's rows, that a closed block row never
 overruns a selection buffer, and the source bank and candidate bank
 handshakes. The unit is linted with Verilator -Wall and slang, and
@@ -633,19 +645,16 @@ elaborated by synthesis, on its own file list (rtl/me/me_unit.f) by
 ==========
 
 The RTL holds the three windows with their fill engines and rings, the
-decimation, the MV field reader, the predictors, the coarse and refined
-integer search with its array of 1,024 absolute differences, the shape sums
-and best-vector selection, and the candidate table. The following parts of
-this document are not built:
+decimation, the span reads of mode decision, the MV field reader, the
+predictors, the coarse and refined integer search with its array of 1,024
+absolute differences, the shape sums and best-vector selection, and the
+candidate table. The following part of this document is not built:
 
 * the sub-pel engine of section 7, so every block, square ones included,
-  holds its integer vector and cost;
-* the span read port of mode decision (section 3.5), so the chroma RAM of
-  each window is written but not read, and mode decision's cycle of the
-  port schedule is left idle.
+  holds its integer vector and cost.
 
 wv_me is not instantiated in the top level, and the memory engine's window
-and MV field clients stay tied off there. Synthesis elaboration reports 19
+and MV field clients stay tied off there. Synthesis elaboration reports 20
 array reads whose index could pass the end of a three- or five-entry array
 (reference index, slot, MV class), which the sequencing never drives out of
 range but which are not guarded in the logic.
