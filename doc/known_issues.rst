@@ -20,6 +20,9 @@ The following table lists the failing tests and the targets that the block misse
 
    * - Item
      - Reason
+   * - Motion estimation against the sub-pel reference (``me_model_subpel``)
+     - The unit has no sub-pel engine, so its square blocks keep integer vectors while the reference
+       refines them to quarter pel. The tests that compare with the reference's integer results pass.
    * - Top-level partition search tests (``top_search_*``)
      - The RTL codes the fixed partition only, so the streams of these tests differ from the model's,
        which searches. The model side runs and its streams decode.

@@ -593,10 +593,12 @@ int me_ref_sb_dpi(sb_col, sb_row)                                   runs the mod
 int me_ref_entry_dpi(ref, index, output int mv_row, output int      expected entry, returns valid
 mv_col, output int cost)
 me_ref_span_dpi(ref, plane, x, y, output bit [575:0])               72 clamped bytes of a span read
+int me_ref_subpel_dpi(enable)                                       0 keeps every block's integer result
 ==================================================================  =========================================
 
-The tests are listed in the following table. Each passes in the simulator
-with the seed that dv/units/me/me.mk gives it.
+The tests are listed in the following table. Each but me_model_subpel
+passes in the simulator with the seed that dv/units/me/me.mk gives it, and
+me_win, me_pan and me_model_random also pass in Verilator.
 
 ================  =========  ===============================================================
 Test              Bench      Checks
@@ -618,16 +620,18 @@ me_stop           tb_me      a stop in mid-frame, every port quiet until the mem
                              is idle, then the frame again, compared with the model
 me_reset          tb_me      a reset in mid-frame, every port quiet in reset, a frame
                              started in the first cycle after it
+me_model_subpel   tb_me      192x128 smooth picture against the sub-pel results, known to
+                             fail
 ================  =========  ===============================================================
 
 The model refines the square blocks at sub-pel precision, which the RTL
-does not do yet, so model mode compares only the entries that keep their
-integer result: every rectangle of the three references, and the 16x16 and
-8x8 blocks of GOLDEN and ALTREF. That is 412 of the 507 entries of an SB
-with three references searched. In model mode the testbench also makes 40
-span reads of random reference, plane and position for every SB, in the
-SB's reach and past the frame edges, and compares them with
-me_ref_span_dpi.
+does not do yet. The model-mode tests therefore turn the refinement off
+with me_ref_subpel_dpi(0), which leaves every block its integer result, and
+compare all 507 entries of every SB. me_model_subpel compares with the
+refinement on and fails on the square blocks, and it is listed as a known
+failing test. In model mode the testbench also makes 40 span reads of
+random reference, plane and position for every SB, in the SB's reach and
+past the frame edges, and compares them with me_ref_span_dpi.
 
 The bound checkers (wv_me_chk, wv_me_fill_chk, wv_me_win_chk,
 wv_me_srch_chk, wv_me_sel_chk, wv_me_mdrd_chk) check the fill and MV field command

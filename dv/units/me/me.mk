@@ -59,7 +59,8 @@ me_pan_altref_CSRC  := $(ME_REF_CSRC)
 
 TESTS += me_model_random me_model_smooth me_model_edge
 
-# 192x128 random pixels, random MV field, entries compared with the reference
+# 192x128 random pixels, random MV field, entries compared with the reference's
+# integer results
 me_model_random_FILES := dv/units/me/tb_me.f
 me_model_random_TOP   := tb_me
 me_model_random_CSRC  := $(ME_REF_CSRC)
@@ -97,6 +98,16 @@ me_reset_TOP   := tb_me
 me_reset_CSRC  := $(ME_REF_CSRC)
 me_reset_ARGS  := +case=reset +width=192 +height=128
 me_reset_SEED  := 9
+
+TESTS += me_model_subpel
+
+# 192x128 smooth picture against the reference with its sub-pel refinement,
+# which the RTL does not have yet
+me_model_subpel_FILES := dv/units/me/tb_me.f
+me_model_subpel_TOP   := tb_me
+me_model_subpel_CSRC  := $(ME_REF_CSRC)
+me_model_subpel_ARGS  := +model +subpel=1 +kind=1 +model_seed=2 +width=192 +height=128 +use_prev=1
+me_model_subpel_SEED  := 10
 
 # ============================================================================
 # Lint and elaboration of the unit, which the top does not instantiate yet

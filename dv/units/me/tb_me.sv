@@ -33,6 +33,7 @@ module tb_me;
     input int mi_row,
     output bit [63:0] entry
   );
+  import "DPI-C" function int me_ref_subpel_dpi(input int enable);
   import "DPI-C" function int me_ref_sb_dpi(
     input int sb_col,
     input int sb_row
@@ -226,10 +227,12 @@ module tb_me;
   int unsigned model_seed = 1;
   int unsigned use_prev = 0;
   int unsigned compared = 0;
+  int unsigned subpel = 0;
 
   task automatic load_model_frame();
     bit [127:0] word;
     bit [63:0]  entry;
+    if (me_ref_subpel_dpi(int'(subpel)) != 0) fail("the reference refused the sub-pel setting");
     if (me_ref_frame_dpi(int'(width), int'(height), int'(kind), int'(model_seed), int'(qindex),
                          int'(ref_enable), int'(use_prev)) != 0) begin
       fail("the reference refused the frame");
@@ -266,17 +269,6 @@ module tb_me;
     end
   endtask
 
-  // Square blocks pass the sub-pel refinement in the model, which the RTL
-  // does not have, so only the entries that keep their integer result are
-  // compared: every rectangle, and the 16x16 and 8x8 blocks of GOLDEN and ALTREF
-  function automatic bit integer_entry(int ref_idx, int idx);
-    bit square64 = (idx == 0);
-    bit square32 = (idx >= 5 && idx < 9);
-    bit square16 = (idx >= 25 && idx < 41);
-    bit square8 = (idx >= 105);
-    if (ref_idx == 0) return !(square64 || square32 || square16 || square8);
-    return !(square64 || square32);
-  endfunction
 
   // Span reads of the SB that mode decision holds, inside each reference's
   // reach or clamped past the frame edge
@@ -330,7 +322,6 @@ module tb_me;
     compare_spans(sb, 40);
     for (int ref_idx = 0; ref_idx < 3; ref_idx++) begin
       for (int idx = 0; idx < int'(ME_SHAPES); idx++) begin
-        if (!integer_entry(ref_idx, idx)) continue;
         read_entry(ref_idx, idx, data);
         valid = me_ref_entry_dpi(ref_idx, idx, mv_row, mv_col, cost);
         compared++;
@@ -590,6 +581,7 @@ module tb_me;
     void'($value$plusargs("kind=%d", kind));
     void'($value$plusargs("model_seed=%d", model_seed));
     void'($value$plusargs("use_prev=%d", use_prev));
+    void'($value$plusargs("subpel=%d", subpel));
     use_model = $test$plusargs("model");
     void'($value$plusargs("case=%s", test_case));
     sb_cols  = (width + 63) / 64;
