@@ -80,11 +80,12 @@ The following features of the requirements are not built yet.
        scheduler and the sub-8x8 lanes of the unit document are not built either. The design review rows
        R1-3, R1-4, R3-1, R3-2 and S-4 are therefore not covered by a test.
    * - Inter frames, motion estimation and the window fills
-     - The motion estimation unit (wv_me) holds the windows with their fills, the integer search and
-       the candidate table, and is tested as a unit (dv/units/me). It is not instantiated in the top, so
-       the memory engine's window and MV field clients stay tied off there. Its sub-pel engine and the
-       span read port of mode decision are specified in the unit document but not built, so square
-       blocks keep their integer vectors.
+     - The motion estimation unit (wv_me) holds the windows with their fills and span reads, the
+       integer search and the candidate table, and is tested as a unit (dv/units/me). It is not
+       instantiated in the top, so the memory engine's window and MV field clients stay tied off there.
+       Its sub-pel engine is specified in the unit document but not built, so square blocks keep their
+       integer vectors. The unit takes the source bank as a second stage E consumer, which the memory
+       engine's bank controller does not offer yet.
    * - References of the layer pattern
      - Layers, phases, per-layer buckets and forced error resilience reach the top level through
        intra-only frames (``top_seq_vbr_layers_64``). Inter frames are not built, so the references
