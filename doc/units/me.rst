@@ -204,6 +204,17 @@ rows. The request is taken in cycle 1 of the port schedule (section 9), the
 RAMs are read in cycle 3, and the data follow five cycles after the
 request was taken.
 
+The request is a wv_me_span_req_t of 31 bits, laid out as shown below.
+
+========  ========  ============================================
+Bits      Field     Meaning
+========  ========  ============================================
+[13:0]    y         signed row, in the plane's rows
+[27:14]   x         signed first byte, even for chroma
+[28]      plane     0 luma, 1 chroma
+[30:29]   ref_idx   0 LAST, 1 GOLDEN, 2 ALTREF
+========  ========  ============================================
+
 4. Fill
 =======
 
