@@ -631,6 +631,8 @@ me_stop           tb_me      a stop in mid-frame, every port quiet until the mem
                              is idle, then the frame again, compared with the model
 me_reset          tb_me      a reset in mid-frame, every port quiet in reset, a frame
                              started in the first cycle after it
+me_refs_none      tb_me      136x72 inter frame with no reference enabled, every entry zero
+me_model_refs     tb_me      322x136 with LAST and ALTREF only, compared with the model
 me_model_subpel   tb_me      192x128 smooth picture against the sub-pel results, known to
                              fail
 ================  =========  ===============================================================

@@ -99,6 +99,22 @@ me_reset_CSRC  := $(ME_REF_CSRC)
 me_reset_ARGS  := +case=reset +width=192 +height=128
 me_reset_SEED  := 9
 
+TESTS += me_refs_none me_model_refs
+
+# 136x72 inter frame with no reference enabled: banks of zero entries only
+me_refs_none_FILES := dv/units/me/tb_me.f
+me_refs_none_TOP   := tb_me
+me_refs_none_CSRC  := $(ME_REF_CSRC)
+me_refs_none_ARGS  := +width=136 +height=72 +refs=0
+me_refs_none_SEED  := 11
+
+# 322x136 with LAST and ALTREF only, compared with the reference
+me_model_refs_FILES := dv/units/me/tb_me.f
+me_model_refs_TOP   := tb_me
+me_model_refs_CSRC  := $(ME_REF_CSRC)
+me_model_refs_ARGS  := +model +refs=5 +kind=1 +model_seed=13 +width=322 +height=136 +use_prev=1 +qindex=90
+me_model_refs_SEED  := 12
+
 TESTS += me_model_subpel
 
 # 192x128 smooth picture against the reference with its sub-pel refinement,
