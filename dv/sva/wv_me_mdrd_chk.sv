@@ -27,9 +27,9 @@ module wv_me_mdrd_chk
   assert property (md_win_en_o != '0 |-> phase_i == PHASE_MD);
   assert property ($onehot0(md_win_en_o));
 
-  // Every span returns five cycles after its request is taken
+  // Every span returns six cycles after its request is taken
   assert property (md_me_win_rd_valid_i && me_md_win_rd_ready_o && !clear_i
-                   ##1 !clear_i [* 4] |=> me_md_win_rd_valid_o);
+                   ##1 !clear_i [* 5] |=> me_md_win_rd_valid_o);
 
   // Mode decision reads only rows its SB's window holds
   assert property (md_win_en_o != '0 |-> 32'(md_win_row_o)

@@ -53,7 +53,7 @@ module wv_me
     output logic          [MD_SPAN_BYTES-1:0][7:0] me_md_win_rd_data_o
 );
 
-  localparam int unsigned SETUP_CYCLES = 5;
+  localparam int unsigned SETUP_CYCLES = 6;
   localparam int unsigned RATE_CLASSES = 11;
   localparam int unsigned RATE[RATE_CLASSES] = '{4, 12, 16, 20, 24, 32, 40, 48, 56, 64, 72};
 
@@ -87,6 +87,9 @@ module wv_me
   axi_addr_t                         recon_base_q;
   logic [31:0]                       recon_buf_size_q;
   axi_addr_t                         mvf_base_q;
+  axi_addr_t                         mvf_pool_q;
+  logic [MVF_IDX_W-1:0]              mvf_buf_q;
+  logic [31:0]                       mvf_buf_size_q;
   logic                              use_prev_q;
   logic [QINDEX_W-1:0]               qindex_q;
   logic [2:0]                        setup_q;
@@ -101,7 +104,9 @@ module wv_me
       sb_rows_q        <= '0;
       recon_base_q     <= '0;
       recon_buf_size_q <= '0;
-      mvf_base_q       <= '0;
+      mvf_pool_q       <= '0;
+      mvf_buf_q        <= '0;
+      mvf_buf_size_q   <= '0;
       use_prev_q       <= 1'b0;
       qindex_q         <= '0;
     end else if (fctl_me_pipe_start_i) begin
@@ -116,36 +121,54 @@ module wv_me
       sb_rows_q        <= fctl_me_enc_cfg_i.sb_rows;
       recon_base_q     <= fctl_me_enc_cfg_i.recon_base;
       recon_buf_size_q <= fctl_me_enc_cfg_i.recon_buf_size;
-      mvf_base_q       <= fctl_me_enc_cfg_i.mvf_base
-                        + (fctl_me_enc_cfg_i.mvf_rd_buf[0] ? axi_addr_t'(fctl_me_enc_cfg_i.mvf_buf_size) : '0)
-                        + (fctl_me_enc_cfg_i.mvf_rd_buf[1] ? axi_addr_t'({fctl_me_enc_cfg_i.mvf_buf_size, 1'b0}) : '0);
+      mvf_pool_q       <= fctl_me_enc_cfg_i.mvf_base;
+      mvf_buf_q        <= fctl_me_enc_cfg_i.mvf_rd_buf;
+      mvf_buf_size_q   <= fctl_me_enc_cfg_i.mvf_buf_size;
       use_prev_q       <= fctl_me_enc_cfg_i.use_prev_mvs;
       qindex_q         <= fctl_me_enc_cfg_i.base_qindex;
     end
   end
 
   // ===========================================================================
-  // Setup: buffer bases by shift and add, chroma offset, MV rate table
+  // Setup: buffer bases by shift and add, chroma bases, MV rate table
   // ===========================================================================
+  // Cycles 0 to 4 add the bits of each buffer index, cycle 5 adds the chroma
+  // offset, and the fills start from registers in the cycle after.
   axi_addr_t [ME_REFS-1:0]            base_q;
+  axi_addr_t [ME_REFS-1:0]            chroma_base_q;
   axi_addr_t                          chroma_offset_q;
   logic      [RATE_CLASSES-1:0][10:0] rate_q;
   logic      [4:0]                    lambda;
+  logic                               setup_last;
   logic                               fill_start;
 
   assign lambda     = 5'(2 + ((12'(qindex_q) * 12'd5) >> 6));
-  assign fill_start = (state_q == ST_SETUP) && (setup_q == 3'(SETUP_CYCLES - 1));
+  assign setup_last = (state_q == ST_SETUP) && (setup_q == 3'(SETUP_CYCLES - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_start <= 1'b0;
+    end else begin
+      fill_start <= setup_last && !clear;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (state_q == ST_SETUP) begin
       for (int ref_idx = 0; ref_idx < ME_REFS; ref_idx++) begin
         if (setup_q == '0) begin
           base_q[ref_idx] <= recon_base_q;
-        end else if (setup_q <= 3'd4 && ref_buf_q[ref_idx][setup_q-1]) begin
-          base_q[ref_idx] <= base_q[ref_idx] + (axi_addr_t'(recon_buf_size_q) << (setup_q - 1));
+        end else if (setup_q <= 3'd4 && ref_buf_q[ref_idx][2'(setup_q-1'b1)]) begin
+          base_q[ref_idx] <= base_q[ref_idx] + (axi_addr_t'(recon_buf_size_q) << (setup_q - 1'b1));
         end
+        chroma_base_q[ref_idx] <= base_q[ref_idx] + chroma_offset_q;
       end
       chroma_offset_q <= axi_addr_t'(12'(sb_cols_q) * 12'(sb_rows_q)) << 12;
+      if (setup_q == '0) begin
+        mvf_base_q <= mvf_pool_q + (mvf_buf_q[0] ? axi_addr_t'(mvf_buf_size_q) : '0);
+      end else if (setup_q == 3'd1 && mvf_buf_q[1]) begin
+        mvf_base_q <= mvf_base_q + (axi_addr_t'(mvf_buf_size_q) << 1);
+      end
       for (int cls = 0; cls < RATE_CLASSES; cls++) begin
         rate_q[cls] <= 11'(lambda) * 11'(RATE[cls]);
       end
@@ -208,7 +231,7 @@ module wv_me
         .start_i               (fill_start),
         .enable_i              (enable_q[ref_idx]),
         .base_i                (base_q[ref_idx]),
-        .chroma_offset_i       (chroma_offset_q),
+        .chroma_base_i         (chroma_base_q[ref_idx]),
         .ref_width_i           (ref_width_q[ref_idx]),
         .ref_height_i          (ref_height_q[ref_idx]),
         .strips_i              (sb_cols_q),
@@ -550,7 +573,9 @@ module wv_me
           end
         end
         ST_SETUP: begin
-          setup_q <= setup_q + 1'b1;
+          if (!setup_last) begin
+            setup_q <= setup_q + 1'b1;
+          end
           if (fill_start) begin
             state_q      <= ST_WAIT;
             k_q          <= '0;

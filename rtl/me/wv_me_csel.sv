@@ -202,15 +202,28 @@ module wv_me_csel
           logic found;
           logic [ME_COST_W-1:0] cost;
           wv_me_vec_t vec;
-          found = 1'b0;
-          cost  = '0;
-          vec   = '0;
-          for (int lane = 4 * half; lane < 4 * half + 4; lane++) begin
-            if (c2_lane_valid_q[lane] && (!found || (c2_cost_q[lane][shape] < cost))) begin
-              found = 1'b1;
-              cost  = c2_cost_q[lane][shape];
-              vec   = c2_vec_q[lane];
-            end
+          logic [1:0]                 pair_found;
+          logic [1:0][ME_COST_W-1:0]  pair_cost;
+          wv_me_vec_t [1:0]           pair_vec;
+          // Two levels of pairs, the earlier lane winning every tie
+          for (int pair = 0; pair < 2; pair++) begin
+            int first;
+            logic second;
+            first  = 4 * half + 2 * pair;
+            second = c2_lane_valid_q[first+1]
+                   && (!c2_lane_valid_q[first] || (c2_cost_q[first+1][shape] < c2_cost_q[first][shape]));
+            pair_found[pair] = c2_lane_valid_q[first] || c2_lane_valid_q[first+1];
+            pair_cost[pair]  = second ? c2_cost_q[first+1][shape] : c2_cost_q[first][shape];
+            pair_vec[pair]   = second ? c2_vec_q[first+1] : c2_vec_q[first];
+          end
+          if (pair_found[1] && (!pair_found[0] || (pair_cost[1] < pair_cost[0]))) begin
+            found = 1'b1;
+            cost  = pair_cost[1];
+            vec   = pair_vec[1];
+          end else begin
+            found = pair_found[0];
+            cost  = pair_cost[0];
+            vec   = pair_vec[0];
           end
           c3_found_q[half][shape] <= found;
           c3_cost_q[half][shape]  <= cost;

@@ -19,7 +19,7 @@ module wv_me_fill
     input  logic                              start_i,
     input  logic                              enable_i,
     input  axi_addr_t                         base_i,
-    input  axi_addr_t                         chroma_offset_i,
+    input  axi_addr_t                         chroma_base_i,
     input  logic      [          DIM_W-1:0]   ref_width_i,
     input  logic      [          DIM_W-1:0]   ref_height_i,
     input  logic      [       SB_COL_W:0]     strips_i,
@@ -76,6 +76,8 @@ module wv_me_fill
   axi_addr_t                        stride;
   axi_addr_t                        luma_row_step;
   axi_addr_t                        chroma_row_step;
+  axi_addr_t                        luma_first_step_q;
+  axi_addr_t                        chroma_first_step_q;
   axi_addr_t                        strip_x0;
   logic            [   DIM_W+1:0]   luma_top;
   logic            [   DIM_W+1:0]   chroma_top;
@@ -95,8 +97,16 @@ module wv_me_fill
   wv_me_row_meta_t                  issue_meta;
 
   assign stride          = axi_addr_t'({strips_i, 6'b0});
-  assign luma_row_step   = (sb_row_q == '0) ? axi_addr_t'(FIRST_LUMA_STEP) * stride : stride << 6;
-  assign chroma_row_step = (sb_row_q == '0) ? axi_addr_t'(FIRST_CHROMA_STEP) * stride : stride << 5;
+  assign luma_row_step   = (sb_row_q == '0) ? luma_first_step_q : stride << 6;
+  assign chroma_row_step = (sb_row_q == '0) ? chroma_first_step_q : stride << 5;
+
+  // Steps from the first SB row of strips to the second, formed once a frame
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      luma_first_step_q   <= axi_addr_t'(FIRST_LUMA_STEP) * stride;
+      chroma_first_step_q <= axi_addr_t'(FIRST_CHROMA_STEP) * stride;
+    end
+  end
   assign strip_x0        = axi_addr_t'({strip_q, 6'b0});
 
   // Rows of the strip, the top one of the window possibly above the frame
@@ -164,7 +174,7 @@ module wv_me_fill
       y_q           <= '0;
       addr_q        <= base_i;
       luma_base_q   <= base_i;
-      chroma_base_q <= base_i + chroma_offset_i;
+      chroma_base_q <= chroma_base_i;
       slot_q        <= '0;
       issued_q      <= '0;
     end else if (issue) begin

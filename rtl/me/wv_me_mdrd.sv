@@ -44,12 +44,12 @@ module wv_me_mdrd
   } span_ctl_t;
 
   // ===========================================================================
-  // Accept in cycle 1 of the schedule, so that the RAMs are read in cycle 3
+  // Accept in cycle 0 of the schedule, so that the RAMs are read in cycle 3
   // ===========================================================================
   logic            a_valid_q;
   wv_me_span_req_t a_req_q;
 
-  assign me_md_win_rd_ready_o = (phase_i == PHASE_MD - 2'd2);
+  assign me_md_win_rd_ready_o = (phase_i == PHASE_MD - 2'd3);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -66,22 +66,31 @@ module wv_me_mdrd
   end
 
   // ===========================================================================
-  // Strips, slots, row and clamp lanes
+  // Strips, row and clamp lanes, then slots
   // ===========================================================================
-  logic                   b_valid_q;
-  logic [1:0]             b_ref_q;
-  logic                   b_chroma_q;
-  logic [2:0][SLOT_W-1:0] b_slot_q;
-  logic [SLOT_ROW_W-1:0]  b_row_q;
-  span_ctl_t              b_span_q;
+  logic                           s_valid_q;
+  logic [1:0]                     s_ref_q;
+  logic                           s_chroma_q;
+  logic signed [2:0][COORD_W-1:0] s_strip_q;
+  logic [SLOT_ROW_W-1:0]          s_row_q;
+  span_ctl_t                      s_span_q;
+  logic                           b_valid_q;
+  logic [1:0]                     b_ref_q;
+  logic                           b_chroma_q;
+  logic [2:0][SLOT_W-1:0]         b_slot_q;
+  logic [SLOT_ROW_W-1:0]          b_row_q;
+  span_ctl_t                      b_span_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      s_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
     end else if (clear_i) begin
+      s_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
     end else begin
-      b_valid_q <= a_valid_q;
+      s_valid_q <= a_valid_q;
+      b_valid_q <= s_valid_q;
     end
   end
 
@@ -92,7 +101,6 @@ module wv_me_mdrd
       logic signed [COORD_W-1:0] height;
       logic signed [COORD_W-1:0] strips;
       logic signed [COORD_W-1:0] col;
-      logic signed [COORD_W-1:0] slots;
       logic signed [COORD_W-1:0] reach;
       logic signed [COORD_W-1:0] first_strip;
       logic signed [COORD_W-1:0] reach_lo;
@@ -107,7 +115,6 @@ module wv_me_mdrd
       height      = $signed(COORD_W'(ref_height_i[a_req_q.ref_idx]));
       strips      = $signed(COORD_W'(strips_i));
       col         = $signed(COORD_W'(md_col_i[a_req_q.ref_idx]));
-      slots       = is_last ? COORD_W'(LAST_SLOTS) : COORD_W'(ALT_SLOTS);
       reach       = is_last ? COORD_W'(LAST_REACH) : COORD_W'(ALT_REACH);
       first_strip = a_req_q.x >>> 6;
       reach_lo    = col - reach;
@@ -116,14 +123,10 @@ module wv_me_mdrd
       if (reach_hi > strips - 1) reach_hi = strips - 1;
       for (int pos = 0; pos < 3; pos++) begin
         logic signed [COORD_W-1:0] strip;
-        logic signed [COORD_W-1:0] slot;
         strip = first_strip + COORD_W'(pos);
         if (strip < reach_lo) strip = reach_lo;
         if (strip > reach_hi) strip = reach_hi;
-        slot = $signed(COORD_W'(md_slot_i[a_req_q.ref_idx])) + strip - col;
-        if (slot < 0) slot = slot + slots;
-        if (slot >= slots) slot = slot - slots;
-        b_slot_q[pos] <= SLOT_W'(slot);
+        s_strip_q[pos] <= strip - col;
       end
 
       y = a_req_q.y;
@@ -137,9 +140,9 @@ module wv_me_mdrd
             - (is_last ? COORD_W'(LAST_MARGIN) : COORD_W'(ALT_MARGIN));
       end
       if (y < 0) y = 0;
-      b_row_q    <= SLOT_ROW_W'(y - top);
-      b_ref_q    <= a_req_q.ref_idx;
-      b_chroma_q <= a_req_q.plane;
+      s_row_q    <= SLOT_ROW_W'(y - top);
+      s_ref_q    <= a_req_q.ref_idx;
+      s_chroma_q <= a_req_q.plane;
 
       // Both planes end at byte width - 1 of their row, because the width is even
       right     = width - 1 - a_req_q.x;
@@ -149,14 +152,33 @@ module wv_me_mdrd
       if (left_pos > 2) left_pos = 2;
       if (right_pos < 0) right_pos = 0;
       if (right_pos > 2) right_pos = 2;
-      b_span_q.shift      <= a_req_q.x[5:0];
-      b_span_q.left_lanes <= (a_req_q.x >= 0) ? '0
+      s_span_q.shift      <= a_req_q.x[5:0];
+      s_span_q.left_lanes <= (a_req_q.x >= 0) ? '0
                            : (a_req_q.x < -255) ? LANE_W'(255) : LANE_W'(-a_req_q.x);
-      b_span_q.right_lane <= (right > 255) ? LANE_W'(255) : (right < -256) ? LANE_W'(-256)
+      s_span_q.right_lane <= (right > 255) ? LANE_W'(255) : (right < -256) ? LANE_W'(-256)
                                                                            : LANE_W'(right);
-      b_span_q.left_pos   <= 2'(left_pos);
-      b_span_q.right_pos  <= 2'(right_pos);
-      b_span_q.right_byte <= 6'(width - 1);
+      s_span_q.left_pos   <= 2'(left_pos);
+      s_span_q.right_pos  <= 2'(right_pos);
+      s_span_q.right_byte <= 6'(width - 1);
+    end
+  end
+
+  // Slots of the three strips, from the slot of the SB's own strip
+  always_ff @(posedge clk_i) begin
+    if (s_valid_q) begin
+      logic signed [COORD_W-1:0] slots;
+      slots = (s_ref_q == 2'd0) ? COORD_W'(LAST_SLOTS) : COORD_W'(ALT_SLOTS);
+      for (int pos = 0; pos < 3; pos++) begin
+        logic signed [COORD_W-1:0] slot;
+        slot = $signed(COORD_W'(md_slot_i[s_ref_q])) + s_strip_q[pos];
+        if (slot < 0) slot = slot + slots;
+        if (slot >= slots) slot = slot - slots;
+        b_slot_q[pos] <= SLOT_W'(slot);
+      end
+      b_row_q    <= s_row_q;
+      b_ref_q    <= s_ref_q;
+      b_chroma_q <= s_chroma_q;
+      b_span_q   <= s_span_q;
     end
   end
 

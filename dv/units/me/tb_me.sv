@@ -170,7 +170,7 @@ module tb_me;
   localparam longint unsigned SRC_UV = 64'h00_1100_0000;
   localparam longint unsigned RECON_BASE = 64'h00_2000_0000;
   localparam longint unsigned MVF_BASE = 64'h00_3000_0000;
-  localparam int unsigned REF_BUF[3] = '{2, 5, 7};
+  localparam int unsigned REF_BUF[3] = '{2, 9, 7};
 
   int unsigned width = 192;
   int unsigned height = 128;

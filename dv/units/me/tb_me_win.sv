@@ -97,7 +97,7 @@ module tb_me_win;
         .start_i               (start),
         .enable_i              (enable[ref_idx]),
         .base_i                (base[ref_idx]),
-        .chroma_offset_i       (chroma_offset),
+        .chroma_base_i         (base[ref_idx] + chroma_offset),
         .ref_width_i           (DIM_W'(width)),
         .ref_height_i          (DIM_W'(height)),
         .strips_i              ((SB_COL_W + 1)'(strips)),
