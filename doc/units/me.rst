@@ -78,7 +78,7 @@ me_md_cand_data_o               out  wv_me_cand_t        entry
 md_me_win_rd_valid_i            in   logic               window span read of mode decision
 me_md_win_rd_ready_o            out  logic               span read accepted
 md_me_win_rd_i                  in   wv_me_span_req_t    reference, plane, x and y of the span
-me_md_win_rd_valid_o            out  logic               span data valid, five cycles after accept
+me_md_win_rd_valid_o            out  logic               span data valid, six cycles after accept
 me_md_win_rd_data_o             out  [71:0][7:0]         span, clamped as in section 3.5
 ==============================  ===  ==================  ==============================================
 
@@ -200,9 +200,9 @@ x is even, and byte 2i + p is component p of pair ``x / 2 + i``, clamped as
 above. The read uses the strips of the SB that mode decision holds, which
 is the SB after the last one released by md_me_win_done_i, and every
 pixel that the clamp does not replace must lie in that SB's strips and slot
-rows. The request is taken in cycle 1 of the port schedule (section 9), the
-RAMs are read in cycle 3, and the data follow five cycles after the
-request was taken.
+rows. The request is taken in cycle 0 of the port schedule (section 9), the
+RAMs are read in cycle 3, and the data follow six cycles after the request
+was taken.
 
 The request is a wv_me_span_req_t of 31 bits, laid out as shown below.
 
@@ -243,7 +243,7 @@ which is the read buffer of its client.
 4.2 Flow
 --------
 
-The three fill engines run independently. Each starts five cycles after
+The three fill engines run independently. Each starts seven cycles after
 fctl_me_pipe_start_i, once the buffer bases are formed, with strip 0 and
 continues while the ring allows (section 3.2). A strip is written row by
 row as the beats arrive. Missing beats of a row at the right edge are
@@ -506,7 +506,7 @@ The worst-case waits are listed in the following table.
 Requester                Worst-case wait for its port
 =======================  =============================================
 stage E search           1 cycle (cycle 3)
-mode decision span read  3 cycles until cycle 1 takes the request
+mode decision span read  3 cycles until cycle 0 takes the request
 fill, luma               none
 fill, chroma             2 cycles
 =======================  =============================================
@@ -651,7 +651,7 @@ wv_me_srch_chk, wv_me_sel_chk, wv_me_mdrd_chk) check the fill and MV field comma
 handshakes, that a strip is fetched only into a released slot and a beat
 only for an issued row, that chroma writes and luma search reads keep out
 of mode decision's cycle, that span reads use that cycle alone and return
-after five cycles, that the slot being filled is never read, that
+after six cycles, that the slot being filled is never read, that
 every read stays inside the slot's rows, that a closed block row never
 overruns a selection buffer, and the source bank and candidate bank
 handshakes. The unit is linted with Verilator -Wall and slang, and
