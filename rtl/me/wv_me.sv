@@ -136,6 +136,7 @@ module wv_me
   // offset, and the fills start from registers in the cycle after.
   axi_addr_t [ME_REFS-1:0]            base_q;
   axi_addr_t [ME_REFS-1:0]            chroma_base_q;
+  axi_addr_t                          size_step_q;
   axi_addr_t                          chroma_offset_q;
   logic      [RATE_CLASSES-1:0][10:0] rate_q;
   logic      [4:0]                    lambda;
@@ -155,11 +156,12 @@ module wv_me
 
   always_ff @(posedge clk_i) begin
     if (state_q == ST_SETUP) begin
+      size_step_q <= (setup_q == '0) ? axi_addr_t'(recon_buf_size_q) : size_step_q << 1;
       for (int ref_idx = 0; ref_idx < ME_REFS; ref_idx++) begin
         if (setup_q == '0) begin
           base_q[ref_idx] <= recon_base_q;
         end else if (setup_q <= 3'd4 && ref_buf_q[ref_idx][2'(setup_q-1'b1)]) begin
-          base_q[ref_idx] <= base_q[ref_idx] + (axi_addr_t'(recon_buf_size_q) << (setup_q - 1'b1));
+          base_q[ref_idx] <= base_q[ref_idx] + size_step_q;
         end
         chroma_base_q[ref_idx] <= base_q[ref_idx] + chroma_offset_q;
       end
@@ -343,7 +345,7 @@ module wv_me
       .rst_ni            (rst_ni),
       .clear_i           (clear),
       .copy_start_i      (copy_start),
-      .copy_bank_i       (copy_start ? mem_me_src_bank_i : copy_bank_q),
+      .copy_bank_i       (copy_bank_q),
       .copy_done_o       (copy_done),
       .me_mem_src_addr_o (me_mem_src_addr_o),
       .me_mem_src_en_o   (me_mem_src_en_o),

@@ -142,6 +142,39 @@ module wv_me_csel
   end
 
   // ===========================================================================
+  // MV costs, a stage between C1 and C2
+  // ===========================================================================
+  logic                                        m_valid_q;
+  logic                                        m_bottom_q;
+  logic [STEP_LANES-1:0]                       m_lane_valid_q;
+  wv_me_vec_t [STEP_LANES-1:0]                 m_vec_q;
+  logic [STEP_LANES-1:0][SHAPES-1:0][FULL_W-1:0] m_sad_q;
+  logic [STEP_LANES-1:0][10:0]                 m_mv_cost_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_valid_q <= 1'b0;
+    end else if (clear_i || start_i) begin
+      m_valid_q <= 1'b0;
+    end else begin
+      m_valid_q <= c1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c1_valid_q) begin
+      m_bottom_q     <= c1_bottom_q;
+      m_lane_valid_q <= c1_lane_valid_q;
+      m_vec_q        <= c1_vec_q;
+      m_sad_q        <= c1_sad_q;
+      for (int lane = 0; lane < STEP_LANES; lane++) begin
+        m_mv_cost_q[lane] <= 11'((12'(rate_i[c1_class_row_q[lane]])
+                                + 12'(rate_i[c1_class_col_q[lane]])) >> 2);
+      end
+    end
+  end
+
+  // ===========================================================================
   // C2: costs
   // ===========================================================================
   logic                                           c2_valid_q;
@@ -156,20 +189,19 @@ module wv_me_csel
     end else if (clear_i || start_i) begin
       c2_valid_q <= 1'b0;
     end else begin
-      c2_valid_q <= c1_valid_q;
+      c2_valid_q <= m_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (c1_valid_q) begin
-      c2_bottom_q     <= c1_bottom_q;
-      c2_lane_valid_q <= c1_lane_valid_q;
-      c2_vec_q        <= c1_vec_q;
+    if (m_valid_q) begin
+      c2_bottom_q     <= m_bottom_q;
+      c2_lane_valid_q <= m_lane_valid_q;
+      c2_vec_q        <= m_vec_q;
       for (int lane = 0; lane < STEP_LANES; lane++) begin
-        logic [10:0] mv_cost;
-        mv_cost = 11'((12'(rate_i[c1_class_row_q[lane]]) + 12'(rate_i[c1_class_col_q[lane]])) >> 2);
         for (int shape = 0; shape < SHAPES; shape++) begin
-          c2_cost_q[lane][shape] <= (ME_COST_W'(c1_sad_q[lane][shape]) << 4) + ME_COST_W'(mv_cost);
+          c2_cost_q[lane][shape] <= (ME_COST_W'(m_sad_q[lane][shape]) << 4)
+                                  + ME_COST_W'(m_mv_cost_q[lane]);
         end
       end
     end
@@ -278,7 +310,7 @@ module wv_me_csel
     end
   end
 
-  assign busy_o       = (pending_q != '0) || c1_valid_q || c2_valid_q || c3_valid_q;
+  assign busy_o       = (pending_q != '0) || c1_valid_q || m_valid_q || c2_valid_q || c3_valid_q;
   assign best_vec_o   = best_vec_q;
 
 endmodule : wv_me_csel

@@ -76,16 +76,11 @@ module wv_me_fill
   axi_addr_t                        stride;
   axi_addr_t                        luma_row_step;
   axi_addr_t                        chroma_row_step;
-  axi_addr_t                        luma_first_step_q;
-  axi_addr_t                        chroma_first_step_q;
+  axi_addr_t                        luma_step_q;
+  axi_addr_t                        chroma_step_q;
   axi_addr_t                        strip_x0;
-  logic            [   DIM_W+1:0]   luma_top;
-  logic            [   DIM_W+1:0]   chroma_top;
-  logic            [   DIM_W-1:0]   luma_first;
-  logic            [   DIM_W-1:0]   luma_last;
-  logic            [   DIM_W-1:0]   chroma_first;
-  logic            [   DIM_W-1:0]   chroma_last;
-  logic            [   DIM_W-1:0]   next_luma_first;
+  wv_me_row_geom_t                        geom_q;
+  wv_me_row_geom_t                        next_geom_q;
   logic            [   DIM_W-1:0]   remaining;
   logic            [         5:0]   edge_byte;
   logic            [         2:0]   beats;
@@ -97,41 +92,46 @@ module wv_me_fill
   wv_me_row_meta_t                  issue_meta;
 
   assign stride          = axi_addr_t'({strips_i, 6'b0});
-  assign luma_row_step   = (sb_row_q == '0) ? luma_first_step_q : stride << 6;
-  assign chroma_row_step = (sb_row_q == '0) ? chroma_first_step_q : stride << 5;
-
-  // Steps from the first SB row of strips to the second, formed once a frame
-  always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      luma_first_step_q   <= axi_addr_t'(FIRST_LUMA_STEP) * stride;
-      chroma_first_step_q <= axi_addr_t'(FIRST_CHROMA_STEP) * stride;
-    end
-  end
+  assign luma_row_step   = luma_step_q;
+  assign chroma_row_step = chroma_step_q;
   assign strip_x0        = axi_addr_t'({strip_q, 6'b0});
 
-  // Rows of the strip, the top one of the window possibly above the frame
-  assign luma_top        = (DIM_W + 2)'({sb_row_q, 6'b0}) - (DIM_W + 2)'(MARGIN);
-  assign chroma_top      = (DIM_W + 2)'({sb_row_q, 5'b0}) - (DIM_W + 2)'(MARGIN / 2);
-  assign luma_first      = (sb_row_q == '0) ? '0 : DIM_W'(luma_top);
-  assign chroma_first    = (sb_row_q == '0) ? '0 : DIM_W'(chroma_top);
-  always_comb begin
-    luma_last = DIM_W'(luma_top + (DIM_W + 2)'(ROWS - 1));
-    if ({2'b0, ref_height_i} <= luma_top + (DIM_W + 2)'(ROWS - 1)) begin
-      luma_last = ref_height_i - 1'b1;
+  // Rows of the strips of an SB row, the window's top row possibly above the
+  // frame. The next SB row's figures are kept ready in a register, so that
+  // the walker never forms them on its own path.
+  function automatic wv_me_row_geom_t row_geom(input logic [SB_ROW_W-1:0] sb_row,
+                                         input logic [DIM_W-1:0] height);
+    wv_me_row_geom_t geom;
+    logic [DIM_W+1:0] luma_top;
+    logic [DIM_W+1:0] chroma_top;
+    luma_top         = (DIM_W + 2)'({sb_row, 6'b0}) - (DIM_W + 2)'(MARGIN);
+    chroma_top       = (DIM_W + 2)'({sb_row, 5'b0}) - (DIM_W + 2)'(MARGIN / 2);
+    geom.luma_top    = DIM_W'(luma_top);
+    geom.chroma_top  = DIM_W'(chroma_top);
+    geom.luma_first  = (sb_row == '0) ? '0 : DIM_W'(luma_top);
+    geom.chroma_first = (sb_row == '0) ? '0 : DIM_W'(chroma_top);
+    geom.luma_last   = DIM_W'(luma_top + (DIM_W + 2)'(ROWS - 1));
+    if ({2'b0, height} <= luma_top + (DIM_W + 2)'(ROWS - 1)) begin
+      geom.luma_last = height - 1'b1;
     end
-    chroma_last = DIM_W'(chroma_top + (DIM_W + 2)'(ROWS / 2 - 1));
-    if ({3'b0, ref_height_i[DIM_W-1:1]} <= chroma_top + (DIM_W + 2)'(ROWS / 2 - 1)) begin
-      chroma_last = (ref_height_i >> 1) - 1'b1;
+    geom.chroma_last = DIM_W'(chroma_top + (DIM_W + 2)'(ROWS / 2 - 1));
+    if ({3'b0, height[DIM_W-1:1]} <= chroma_top + (DIM_W + 2)'(ROWS / 2 - 1)) begin
+      geom.chroma_last = (height >> 1) - 1'b1;
     end
+    return geom;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    next_geom_q <= row_geom(sb_row_q + 1'b1, ref_height_i);
   end
-  assign next_luma_first = DIM_W'({sb_row_q + 1'b1, 6'b0} - (DIM_W + 1)'(MARGIN));
 
   // Beats of a row, the last strip of a row of strips ending at the frame edge
   assign remaining       = ref_width_i - DIM_W'({strip_q, 6'b0}) - 1'b1;
   assign edge_byte       = (remaining > DIM_W'(STRIP_PIX - 1)) ? 6'd63 : remaining[5:0];
   assign beats           = 3'(edge_byte[5:4]) + 3'd1;
 
-  assign row_last        = (plane_q == FILL_LUMA) ? (y_q == luma_last) : (y_q == chroma_last);
+  assign row_last        = (plane_q == FILL_LUMA) ? (y_q == geom_q.luma_last)
+                                                : (y_q == geom_q.chroma_last);
   assign strip_end       = (plane_q == FILL_CHROMA) && row_last;
   assign slot_free       = ({1'b0, issued_q} < {1'b0, released_i} + (STRIP_IDX_W + 1)'(SLOTS));
   assign fill_mem_cmd_valid_o = active_q && slot_free && meta_ready;
@@ -142,8 +142,8 @@ module wv_me_fill
     issue_meta            = '0;
     issue_meta.plane      = plane_q;
     issue_meta.slot       = slot_q;
-    issue_meta.row        = (plane_q == FILL_LUMA) ? SLOT_ROW_W'(y_q - DIM_W'(luma_top))
-                                                   : SLOT_ROW_W'(y_q - DIM_W'(chroma_top));
+    issue_meta.row        = (plane_q == FILL_LUMA) ? SLOT_ROW_W'(y_q - geom_q.luma_top)
+                                                   : SLOT_ROW_W'(y_q - geom_q.chroma_top);
     issue_meta.y          = y_q;
     issue_meta.beats      = beats;
     issue_meta.edge_byte  = edge_byte;
@@ -164,9 +164,15 @@ module wv_me_fill
       chroma_base_q <= '0;
       slot_q        <= '0;
       issued_q      <= '0;
+      geom_q        <= '0;
+      luma_step_q   <= '0;
+      chroma_step_q <= '0;
     end else if (clear_i) begin
       active_q <= 1'b0;
     end else if (start_i) begin
+      geom_q        <= row_geom('0, ref_height_i);
+      luma_step_q   <= axi_addr_t'(FIRST_LUMA_STEP) * stride;
+      chroma_step_q <= axi_addr_t'(FIRST_CHROMA_STEP) * stride;
       active_q      <= enable_i;
       sb_row_q      <= '0;
       strip_q       <= '0;
@@ -183,7 +189,7 @@ module wv_me_fill
         addr_q <= addr_q + stride;
       end else if (plane_q == FILL_LUMA) begin
         plane_q <= FILL_CHROMA;
-        y_q     <= chroma_first;
+        y_q     <= geom_q.chroma_first;
         addr_q  <= chroma_base_q + strip_x0;
       end else begin
         issued_q <= issued_q + 1'b1;
@@ -191,12 +197,15 @@ module wv_me_fill
         plane_q  <= FILL_LUMA;
         if (({1'b0, strip_q} + 1'b1) < strips_i) begin
           strip_q <= strip_q + 1'b1;
-          y_q     <= luma_first;
+          y_q     <= geom_q.luma_first;
           addr_q  <= luma_base_q + strip_x0 + axi_addr_t'(STRIP_PIX);
         end else if (({1'b0, sb_row_q} + 1'b1) < sb_rows_i) begin
           sb_row_q      <= sb_row_q + 1'b1;
           strip_q       <= '0;
-          y_q           <= next_luma_first;
+          y_q           <= next_geom_q.luma_first;
+          geom_q        <= next_geom_q;
+          luma_step_q   <= stride << 6;
+          chroma_step_q <= stride << 5;
           luma_base_q   <= luma_base_q + luma_row_step;
           chroma_base_q <= chroma_base_q + chroma_row_step;
           addr_q        <= luma_base_q + luma_row_step;

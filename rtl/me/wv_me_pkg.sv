@@ -42,6 +42,16 @@ package wv_me_pkg;
     logic [SB_COL_W-1:0] strip;
   } wv_me_tag_t;
 
+  // Rows of the strips of one SB row
+  typedef struct packed {
+    logic [DIM_W-1:0] luma_top;
+    logic [DIM_W-1:0] chroma_top;
+    logic [DIM_W-1:0] luma_first;
+    logic [DIM_W-1:0] luma_last;
+    logic [DIM_W-1:0] chroma_first;
+    logic [DIM_W-1:0] chroma_last;
+  } wv_me_row_geom_t;
+
   // Per-row bookkeeping from command issue to beat arrival
   typedef struct packed {
     wv_me_plane_e         plane;
