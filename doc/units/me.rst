@@ -558,6 +558,21 @@ me_model_random          192x128     4,914          5,016
 me_pan                   192x128     4,813          4,864
 =======================  ==========  =============  ==============
 
+Synthesis of wv_me on its own, with the command
+``make build/syn/wv_me/run.json SYNTH_FILES=rtl/me/me_unit.f`` (the unit is
+not in the list of ``make synth``), gave the figures below at the slow
+corner. The timing is the synthesis tool's estimate of the layout, and no
+layout has been made.
+
+=============================  =================================================
+Figure                         Value
+=============================  =================================================
+Clock of 1,667 ps              met with 207 ps to spare
+Cells                          321,828, of them 48,013 registers
+Macros                         96 single-port 256x128, 66 register files
+Area                           192,468 square micrometres, 147,960 of it macros
+=============================  =================================================
+
 11. Stop and reset
 ==================
 
