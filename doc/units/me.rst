@@ -212,7 +212,7 @@ Bits      Field     Meaning
 [13:0]    y         signed row, in the plane's rows
 [27:14]   x         signed first byte, even for chroma
 [28]      plane     0 luma, 1 chroma
-[30:29]   ref_idx   0 LAST, 1 GOLDEN, 2 ALTREF
+[30:29]   ref_idx   0 LAST, 1 GOLDEN, 2 ALTREF, 3 not allowed
 ========  ========  ============================================
 
 4. Fill

@@ -11,6 +11,7 @@ module wv_me_mdrd_chk
     input logic                  clear_i,
     input logic [           1:0] phase_i,
     input logic                  md_me_win_rd_valid_i,
+    input wv_me_span_req_t       md_me_win_rd_i,
     input logic                  me_md_win_rd_ready_o,
     input logic                  me_md_win_rd_valid_o,
     input logic [   ME_REFS-1:0] md_win_en_o,
@@ -22,6 +23,9 @@ module wv_me_mdrd_chk
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
+
+  // A request names one of the three references
+  assert property (md_me_win_rd_valid_i |-> md_me_win_rd_i.ref_idx != 2'd3);
 
   // The RAMs are read in mode decision's cycle of the schedule only
   assert property (md_win_en_o != '0 |-> phase_i == PHASE_MD);
