@@ -648,6 +648,8 @@ me_reset          tb_me      a reset in mid-frame, every port quiet in reset, a 
                              started in the first cycle after it
 me_refs_none      tb_me      136x72 inter frame with no reference enabled, every entry zero
 me_model_refs     tb_me      322x136 with LAST and ALTREF only, compared with the model
+me_model_slow     tb_me      200x136 with 40 to 120 cycles of read latency and 30 % stalls
+                             on every AXI channel, compared with the model
 me_model_subpel   tb_me      192x128 smooth picture against the sub-pel results, known to
                              fail
 ================  =========  ===============================================================

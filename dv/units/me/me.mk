@@ -115,6 +115,17 @@ me_model_refs_CSRC  := $(ME_REF_CSRC)
 me_model_refs_ARGS  := +model +refs=5 +kind=1 +model_seed=13 +width=322 +height=136 +use_prev=1 +qindex=90
 me_model_refs_SEED  := 12
 
+TESTS += me_model_slow
+
+# 200x136 with 40 to 120 cycles of read latency and 30 % stalls on every AXI
+# channel, compared with the reference
+me_model_slow_FILES := dv/units/me/tb_me.f
+me_model_slow_TOP   := tb_me
+me_model_slow_CSRC  := $(ME_REF_CSRC)
+me_model_slow_ARGS  := +model +kind=0 +model_seed=17 +width=200 +height=136 +use_prev=1 \
+                       +mem_rd_lat_min=40 +mem_rd_lat_max=120 +mem_bp=30
+me_model_slow_SEED  := 13
+
 TESTS += me_model_subpel
 
 # 192x128 smooth picture against the reference with its sub-pel refinement,
