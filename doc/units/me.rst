@@ -76,7 +76,7 @@ md_me_cand_addr_i               in   [10:0]              {bank, reference, entry
 md_me_cand_en_i                 in   logic               read enable
 me_md_cand_data_o               out  wv_me_cand_t        entry
 md_me_win_rd_valid_i            in   logic               window span read of mode decision
-me_md_win_rd_ready_o            out  logic               span read accepted
+me_md_win_rd_ready_o            out  logic               span read accepted, high in cycle 0 (section 9)
 md_me_win_rd_i                  in   wv_me_span_req_t    reference, plane, x and y of the span
 me_md_win_rd_valid_o            out  logic               span data valid, six cycles after accept
 me_md_win_rd_data_o             out  [71:0][7:0]         span, clamped as in section 3.5
@@ -84,8 +84,7 @@ me_md_win_rd_data_o             out  [71:0][7:0]         span, clamped as in sec
 
 Index 0 of the window ports is LAST, 1 GOLDEN and 2 ALTREF, and they connect
 to the memory engine's clients 1 to 3 (``winlast``, ``wingolden`` and
-``winaltref``). The MV field port
-connects to read client 4. The unit reads frame_type, ref_enable, ref_buf,
+``winaltref``). The MV field port connects to read client 4. The unit reads frame_type, ref_enable, ref_buf,
 ref_width, ref_height, base_qindex, width, height, sb_cols, sb_rows,
 recon_base, recon_buf_size, mvf_base, mvf_buf_size, mvf_rd_buf and
 use_prev_mvs of the configuration, and holds them from
@@ -688,7 +687,14 @@ candidate table. The following part of this document is not built:
   holds its integer vector and cost.
 
 wv_me is not instantiated in the top level, and the memory engine's window
-and MV field clients stay tied off there. Synthesis elaboration reports 20
+and MV field clients stay tied off there. Connecting it takes the following
+steps: the window ports to the memory engine's clients 1 to 3 and the MV
+field port to client 4; a source bank controller of three consumers
+(intra estimation, wv_me, mode decision) in place of today's two;
+md_me_win_done_i, the candidate table and the span port to mode decision;
+and the frame controller's start, stop and done, with the fill of a frame
+started only after the recon writes of its references have their B
+responses (Memory Engine Unit, section 4). Synthesis elaboration reports 20
 array reads whose index could pass the end of a three- or five-entry array
 (reference index, slot, MV class), which the sequencing never drives out of
 range but which are not guarded in the logic.
