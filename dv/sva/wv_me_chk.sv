@@ -6,27 +6,27 @@ module wv_me_chk
   import wv_pkg::*;
   import wv_me_pkg::*;
 (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic                       fctl_me_stop_i,
-    input logic                       me_fctl_done_o,
-    input logic                       mvf_mem_rd_cmd_valid_o,
-    input logic                       mem_mvf_rd_cmd_ready_i,
-    input wv_dma_cmd_t                mvf_mem_rd_cmd_o,
-    input logic                       mem_mvf_rd_valid_i,
-    input logic                       mvf_pending_q,
-    input logic                       mem_me_src_valid_i,
-    input logic                       me_mem_src_done_o,
-    input logic                       me_mem_src_en_o,
-    input logic                       me_md_cand_valid_o,
-    input logic                       md_me_cand_done_i,
-    input logic                       table_write,
-    input logic                       bank_free,
-    input logic                       copy_start,
-    input logic [ME_REFS-1:0]         ready,
-    input logic                       best_valid,
-    input logic                       srch_start,
-    input logic                       srch_done
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      fctl_me_stop_i,
+    input logic                      me_fctl_done_o,
+    input logic                      mvf_mem_rd_cmd_valid_o,
+    input logic                      mem_mvf_rd_cmd_ready_i,
+    input wv_dma_cmd_t               mvf_mem_rd_cmd_o,
+    input logic                      mem_mvf_rd_valid_i,
+    input logic                      mvf_pending_q,
+    input logic                      mem_me_src_valid_i,
+    input logic                      me_mem_src_done_o,
+    input logic                      me_mem_src_en_o,
+    input logic                      me_md_cand_valid_o,
+    input logic                      md_me_cand_done_i,
+    input logic                      table_write,
+    input logic                      bank_free,
+    input logic                      copy_start,
+    input logic        [ME_REFS-1:0] ready,
+    input logic                      best_valid,
+    input logic                      srch_start,
+    input logic                      srch_done
 );
 
   default clocking @(posedge clk_i);
@@ -35,7 +35,9 @@ module wv_me_chk
 
   // MV field command held until taken, one beat, and beats only when awaited
   assert property (mvf_mem_rd_cmd_valid_o && !mem_mvf_rd_cmd_ready_i && !fctl_me_stop_i
-                   |=> mvf_mem_rd_cmd_valid_o && $stable(mvf_mem_rd_cmd_o));
+                   |=> mvf_mem_rd_cmd_valid_o && $stable(
+      mvf_mem_rd_cmd_o
+  ));
   assert property (mvf_mem_rd_cmd_valid_o |-> mvf_mem_rd_cmd_o.beats == DMA_BEATS_W'(1));
   assert property (mem_mvf_rd_valid_i |-> mvf_pending_q);
 

@@ -8,26 +8,26 @@ module wv_me_fill_chk
 #(
     parameter int unsigned SLOTS = LAST_SLOTS
 ) (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input logic                   clear_i,
-    input logic                   start_i,
-    input logic                   fill_mem_cmd_valid_o,
-    input logic                   mem_fill_cmd_ready_i,
-    input wv_dma_cmd_t            fill_mem_cmd_o,
-    input logic                   mem_fill_rd_valid_i,
-    input logic                   fill_mem_rd_ready_o,
-    input logic [            1:0] phase_i,
-    input logic [STRIP_IDX_W-1:0] released_i,
-    input logic [STRIP_IDX_W-1:0] issued_q,
-    input logic [STRIP_IDX_W-1:0] filled_q,
-    input logic                   head_valid,
-    input logic                   fill_win_chroma_we_o,
-    input logic [     SLOT_W-1:0] fill_win_luma_slot_o,
-    input logic                   fill_win_luma_we_o,
-    input logic [     SLOT_W-1:0] fill_win_chroma_slot_o,
-    input logic                   fill_win_dec_we_o,
-    input logic [     SLOT_W-1:0] fill_win_dec_slot_o
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          clear_i,
+    input logic                          start_i,
+    input logic                          fill_mem_cmd_valid_o,
+    input logic                          mem_fill_cmd_ready_i,
+    input wv_dma_cmd_t                   fill_mem_cmd_o,
+    input logic                          mem_fill_rd_valid_i,
+    input logic                          fill_mem_rd_ready_o,
+    input logic        [            1:0] phase_i,
+    input logic        [STRIP_IDX_W-1:0] released_i,
+    input logic        [STRIP_IDX_W-1:0] issued_q,
+    input logic        [STRIP_IDX_W-1:0] filled_q,
+    input logic                          head_valid,
+    input logic                          fill_win_chroma_we_o,
+    input logic        [     SLOT_W-1:0] fill_win_luma_slot_o,
+    input logic                          fill_win_luma_we_o,
+    input logic        [     SLOT_W-1:0] fill_win_chroma_slot_o,
+    input logic                          fill_win_dec_we_o,
+    input logic        [     SLOT_W-1:0] fill_win_dec_slot_o
 );
 
   default clocking @(posedge clk_i);
@@ -36,7 +36,9 @@ module wv_me_fill_chk
 
   // Command handshake: held until taken, 1 to 4 beats
   assert property (fill_mem_cmd_valid_o && !mem_fill_cmd_ready_i && !clear_i
-                   |=> fill_mem_cmd_valid_o && $stable(fill_mem_cmd_o));
+                   |=> fill_mem_cmd_valid_o && $stable(
+      fill_mem_cmd_o
+  ));
   assert property (fill_mem_cmd_valid_o |-> fill_mem_cmd_o.beats inside {[1 : 4]});
   assert property (fill_mem_cmd_valid_o |-> fill_mem_cmd_o.addr[3:0] == '0);
 

@@ -6,18 +6,18 @@ module wv_me_mdrd_chk
   import wv_pkg::*;
   import wv_me_pkg::*;
 (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic                  clear_i,
-    input logic [           1:0] phase_i,
-    input logic                  md_me_win_rd_valid_i,
-    input wv_me_span_req_t       md_me_win_rd_i,
-    input logic                  me_md_win_rd_ready_o,
-    input logic                  me_md_win_rd_valid_o,
-    input logic [   ME_REFS-1:0] md_win_en_o,
-    input logic                  md_win_chroma_o,
-    input logic [SLOT_ROW_W-1:0] md_win_row_o,
-    input logic [           1:0] b_ref_q
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             clear_i,
+    input logic            [           1:0] phase_i,
+    input logic                             md_me_win_rd_valid_i,
+    input wv_me_span_req_t                  md_me_win_rd_i,
+    input logic                             me_md_win_rd_ready_o,
+    input logic                             me_md_win_rd_valid_o,
+    input logic            [   ME_REFS-1:0] md_win_en_o,
+    input logic                             md_win_chroma_o,
+    input logic            [SLOT_ROW_W-1:0] md_win_row_o,
+    input logic            [           1:0] b_ref_q
 );
 
   default clocking @(posedge clk_i);

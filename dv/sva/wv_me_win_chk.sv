@@ -8,13 +8,13 @@ module wv_me_win_chk
 #(
     parameter int unsigned SLOTS = LAST_SLOTS
 ) (
-    input logic                  clk_i,
-    input logic                  fill_win_luma_we_i,
-    input logic [    SLOT_W-1:0] fill_win_luma_slot_i,
-    input logic                  srch_win_luma_en_i,
-    input logic [2:0][SLOT_W-1:0] srch_win_luma_slot_i,
-    input logic                  srch_win_dec_en_i,
-    input logic [3:0][SLOT_W-1:0] srch_win_dec_slot_i
+    input logic                          clk_i,
+    input logic                          fill_win_luma_we_i,
+    input logic [SLOT_W-1:0]             fill_win_luma_slot_i,
+    input logic                          srch_win_luma_en_i,
+    input logic [       2:0][SLOT_W-1:0] srch_win_luma_slot_i,
+    input logic                          srch_win_dec_en_i,
+    input logic [       3:0][SLOT_W-1:0] srch_win_dec_slot_i
 );
 
   default clocking @(posedge clk_i);

@@ -6,51 +6,51 @@ module wv_me
   import wv_pkg::*;
   import wv_me_pkg::*;
 (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
     // frame control
-    input  logic                                  fctl_me_stop_i,
-    input  logic                                  fctl_me_pipe_start_i,
+    input  logic                                              fctl_me_stop_i,
+    input  logic                                              fctl_me_pipe_start_i,
     /* verilator lint_off UNUSEDSIGNAL */  // geometry, reference and MV field fields only
-    input  wv_frame_cfg_t                         fctl_me_enc_cfg_i,
+    input  wv_frame_cfg_t                                     fctl_me_enc_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                  me_fctl_done_o,
+    output logic                                              me_fctl_done_o,
     // window fills, LAST, GOLDEN and ALTREF
-    output logic          [ME_REFS-1:0]           win_mem_rd_cmd_valid_o,
-    input  logic          [ME_REFS-1:0]           mem_win_rd_cmd_ready_i,
-    output wv_dma_cmd_t   [ME_REFS-1:0]           win_mem_rd_cmd_o,
-    input  logic          [ME_REFS-1:0]           mem_win_rd_valid_i,
-    output logic          [ME_REFS-1:0]           win_mem_rd_ready_o,
-    input  wv_dma_rdata_t [ME_REFS-1:0]           mem_win_rd_data_i,
+    output logic            [               ME_REFS-1:0]      win_mem_rd_cmd_valid_o,
+    input  logic            [               ME_REFS-1:0]      mem_win_rd_cmd_ready_i,
+    output wv_dma_cmd_t     [               ME_REFS-1:0]      win_mem_rd_cmd_o,
+    input  logic            [               ME_REFS-1:0]      mem_win_rd_valid_i,
+    output logic            [               ME_REFS-1:0]      win_mem_rd_ready_o,
+    input  wv_dma_rdata_t   [               ME_REFS-1:0]      mem_win_rd_data_i,
     // previous-frame MV field
-    output logic                                  mvf_mem_rd_cmd_valid_o,
-    input  logic                                  mem_mvf_rd_cmd_ready_i,
-    output wv_dma_cmd_t                           mvf_mem_rd_cmd_o,
-    input  logic                                  mem_mvf_rd_valid_i,
-    output logic                                  mvf_mem_rd_ready_o,
+    output logic                                              mvf_mem_rd_cmd_valid_o,
+    input  logic                                              mem_mvf_rd_cmd_ready_i,
+    output wv_dma_cmd_t                                       mvf_mem_rd_cmd_o,
+    input  logic                                              mem_mvf_rd_valid_i,
+    output logic                                              mvf_mem_rd_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */  // one beat, whose low eight bytes are the entry
-    input  wv_dma_rdata_t                         mem_mvf_rd_data_i,
+    input  wv_dma_rdata_t                                     mem_mvf_rd_data_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // source bank
-    input  logic                                  mem_me_src_valid_i,
-    input  logic          [SRC_BANK_W-1:0]        mem_me_src_bank_i,
-    output logic                                  me_mem_src_done_o,
-    output logic          [SRC_BANK_W+SRC_WADDR_W-1:0] me_mem_src_addr_o,
-    output logic                                  me_mem_src_en_o,
-    input  axi_data_t                             mem_me_src_data_i,
+    input  logic                                              mem_me_src_valid_i,
+    input  logic            [            SRC_BANK_W-1:0]      mem_me_src_bank_i,
+    output logic                                              me_mem_src_done_o,
+    output logic            [SRC_BANK_W+SRC_WADDR_W-1:0]      me_mem_src_addr_o,
+    output logic                                              me_mem_src_en_o,
+    input  axi_data_t                                         mem_me_src_data_i,
     // mode decision
-    input  logic                                  md_me_win_done_i,
-    output logic                                  me_md_cand_valid_o,
-    output logic                                  me_md_cand_bank_o,
-    input  logic                                  md_me_cand_done_i,
-    input  logic          [ME_CAND_ADDR_W-1:0]    md_me_cand_addr_i,
-    input  logic                                  md_me_cand_en_i,
-    output wv_me_cand_t                           me_md_cand_data_o,
-    input  logic                                  md_me_win_rd_valid_i,
-    output logic                                  me_md_win_rd_ready_o,
-    input  wv_me_span_req_t                       md_me_win_rd_i,
-    output logic                                  me_md_win_rd_valid_o,
-    output logic          [MD_SPAN_BYTES-1:0][7:0] me_md_win_rd_data_o
+    input  logic                                              md_me_win_done_i,
+    output logic                                              me_md_cand_valid_o,
+    output logic                                              me_md_cand_bank_o,
+    input  logic                                              md_me_cand_done_i,
+    input  logic            [        ME_CAND_ADDR_W-1:0]      md_me_cand_addr_i,
+    input  logic                                              md_me_cand_en_i,
+    output wv_me_cand_t                                       me_md_cand_data_o,
+    input  logic                                              md_me_win_rd_valid_i,
+    output logic                                              me_md_win_rd_ready_o,
+    input  wv_me_span_req_t                                   md_me_win_rd_i,
+    output logic                                              me_md_win_rd_valid_o,
+    output logic            [         MD_SPAN_BYTES-1:0][7:0] me_md_win_rd_data_o
 );
 
   localparam int unsigned SETUP_CYCLES = 6;
@@ -78,21 +78,21 @@ module wv_me
   // ===========================================================================
   // Frame configuration
   // ===========================================================================
-  logic [ME_REFS-1:0]                enable_q;
-  logic [ME_REFS-1:0][DIM_W-1:0]     ref_width_q;
-  logic [ME_REFS-1:0][DIM_W-1:0]     ref_height_q;
-  logic [ME_REFS-1:0][RECON_IDX_W-1:0] ref_buf_q;
-  logic [SB_COL_W:0]                 sb_cols_q;
-  logic [SB_ROW_W:0]                 sb_rows_q;
-  axi_addr_t                         recon_base_q;
-  logic [31:0]                       recon_buf_size_q;
-  axi_addr_t                         mvf_base_q;
-  axi_addr_t                         mvf_pool_q;
-  logic [MVF_IDX_W-1:0]              mvf_buf_q;
-  logic [31:0]                       mvf_buf_size_q;
-  logic                              use_prev_q;
-  logic [QINDEX_W-1:0]               qindex_q;
-  logic [2:0]                        setup_q;
+  logic      [  ME_REFS-1:0]                  enable_q;
+  logic      [  ME_REFS-1:0][      DIM_W-1:0] ref_width_q;
+  logic      [  ME_REFS-1:0][      DIM_W-1:0] ref_height_q;
+  logic      [  ME_REFS-1:0][RECON_IDX_W-1:0] ref_buf_q;
+  logic      [   SB_COL_W:0]                  sb_cols_q;
+  logic      [   SB_ROW_W:0]                  sb_rows_q;
+  axi_addr_t                                  recon_base_q;
+  logic      [         31:0]                  recon_buf_size_q;
+  axi_addr_t                                  mvf_base_q;
+  axi_addr_t                                  mvf_pool_q;
+  logic      [MVF_IDX_W-1:0]                  mvf_buf_q;
+  logic      [         31:0]                  mvf_buf_size_q;
+  logic                                       use_prev_q;
+  logic      [ QINDEX_W-1:0]                  qindex_q;
+  logic      [          2:0]                  setup_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,12 +134,12 @@ module wv_me
   // ===========================================================================
   // Cycles 0 to 4 add the bits of each buffer index, cycle 5 adds the chroma
   // offset, and the fills start from registers in the cycle after.
-  axi_addr_t [ME_REFS-1:0]            base_q;
-  axi_addr_t [ME_REFS-1:0]            chroma_base_q;
+  axi_addr_t [     ME_REFS-1:0]       base_q;
+  axi_addr_t [     ME_REFS-1:0]       chroma_base_q;
   axi_addr_t                          size_step_q;
   axi_addr_t                          chroma_offset_q;
   logic      [RATE_CLASSES-1:0][10:0] rate_q;
-  logic      [4:0]                    lambda;
+  logic      [             4:0]       lambda;
   logic                               setup_last;
   logic                               fill_start;
 
@@ -193,26 +193,26 @@ module wv_me
   // ===========================================================================
   // References
   // ===========================================================================
-  logic      [ME_REFS-1:0][STRIP_IDX_W-1:0] filled;
-  logic      [ME_REFS-1:0]                  luma_en;
-  logic      [ME_REFS-1:0]                  dec_en;
-  logic      [ME_REFS-1:0][2:0][ROW_BITS-1:0] luma_data;
-  logic      [ME_REFS-1:0][3:0][DEC_BITS-1:0] dec_data;
-  logic      [2:0][SLOT_W-1:0]              srch_luma_slot;
-  logic      [SLOT_ROW_W-1:0]               srch_luma_row;
-  logic      [3:0][SLOT_W-1:0]              srch_dec_slot;
-  logic      [SLOT_ROW_W-3:0]               srch_dec_row;
-  logic                                     srch_luma_en;
-  logic                                     srch_dec_en;
-  logic      [1:0]                          ref_q;
-  logic      [ME_REFS-1:0][SB_COL_W-1:0]    md_col;
-  logic      [ME_REFS-1:0][SB_ROW_W-1:0]    md_row;
-  logic      [ME_REFS-1:0][SLOT_W-1:0]      md_slot;
-  logic      [ME_REFS-1:0]                  md_en;
-  logic                                     md_chroma;
-  logic      [2:0][SLOT_W-1:0]              md_win_slot;
-  logic      [SLOT_ROW_W-1:0]               md_win_row;
-  logic      [ME_REFS-1:0][2:0][ROW_BITS-1:0] md_data;
+  logic [   ME_REFS-1:0][STRIP_IDX_W-1:0]               filled;
+  logic [   ME_REFS-1:0]                                luma_en;
+  logic [   ME_REFS-1:0]                                dec_en;
+  logic [   ME_REFS-1:0][            2:0][ROW_BITS-1:0] luma_data;
+  logic [   ME_REFS-1:0][            3:0][DEC_BITS-1:0] dec_data;
+  logic [           2:0][     SLOT_W-1:0]               srch_luma_slot;
+  logic [SLOT_ROW_W-1:0]                                srch_luma_row;
+  logic [           3:0][     SLOT_W-1:0]               srch_dec_slot;
+  logic [SLOT_ROW_W-3:0]                                srch_dec_row;
+  logic                                                 srch_luma_en;
+  logic                                                 srch_dec_en;
+  logic [           1:0]                                ref_q;
+  logic [   ME_REFS-1:0][   SB_COL_W-1:0]               md_col;
+  logic [   ME_REFS-1:0][   SB_ROW_W-1:0]               md_row;
+  logic [   ME_REFS-1:0][     SLOT_W-1:0]               md_slot;
+  logic [   ME_REFS-1:0]                                md_en;
+  logic                                                 md_chroma;
+  logic [           2:0][     SLOT_W-1:0]               md_win_slot;
+  logic [SLOT_ROW_W-1:0]                                md_win_row;
+  logic [   ME_REFS-1:0][            2:0][ROW_BITS-1:0] md_data;
 
   for (genvar ref_idx = 0; ref_idx < ME_REFS; ref_idx++) begin : g_ref
     localparam bit IS_LAST = (ref_idx == 0);
@@ -299,13 +299,13 @@ module wv_me
   // ===========================================================================
   // SB position and window readiness
   // ===========================================================================
-  logic [SB_COL_W-1:0]                 k_q;
-  logic [SB_ROW_W-1:0]                 r_q;
-  logic [STRIP_IDX_W-1:0]              row_strip_q;
-  logic [ME_REFS-1:0][SLOT_W-1:0]      slot_k_q;
-  logic [ME_REFS-1:0]                  ready;
-  logic                                last_col;
-  logic                                last_sb;
+  logic [   SB_COL_W-1:0]             k_q;
+  logic [   SB_ROW_W-1:0]             r_q;
+  logic [STRIP_IDX_W-1:0]             row_strip_q;
+  logic [    ME_REFS-1:0][SLOT_W-1:0] slot_k_q;
+  logic [    ME_REFS-1:0]             ready;
+  logic                               last_col;
+  logic                               last_sb;
 
   assign last_col = ({1'b0, k_q} + 1'b1) == sb_cols_q;
   assign last_sb  = last_col && (({1'b0, r_q} + 1'b1) == sb_rows_q);
@@ -322,15 +322,15 @@ module wv_me
   // ===========================================================================
   // Source copy
   // ===========================================================================
-  logic                   copy_start;
-  logic                   copy_done;
-  logic [SRC_BANK_W-1:0]  copy_bank_q;
-  logic                   src_en;
-  logic                   src_coarse;
-  logic [PASS_ROW_W-1:0]  src_row;
-  logic [STRIP_PIX-1:0][7:0] src_a;
-  logic [STRIP_PIX-1:0][7:0] src_b;
-  logic                   bank_free;
+  logic                       copy_start;
+  logic                       copy_done;
+  logic [SRC_BANK_W-1:0]      copy_bank_q;
+  logic                       src_en;
+  logic                       src_coarse;
+  logic [PASS_ROW_W-1:0]      src_row;
+  logic [ STRIP_PIX-1:0][7:0] src_a;
+  logic [ STRIP_PIX-1:0][7:0] src_b;
+  logic                       bank_free;
 
   assign copy_start = (state_q == ST_WAIT) && mem_me_src_valid_i && bank_free && (ready == '1);
 
@@ -341,20 +341,20 @@ module wv_me
   end
 
   wv_me_src u_src (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .clear_i           (clear),
-      .copy_start_i      (copy_start),
-      .copy_bank_i       (copy_bank_q),
-      .copy_done_o       (copy_done),
-      .me_mem_src_addr_o (me_mem_src_addr_o),
-      .me_mem_src_en_o   (me_mem_src_en_o),
-      .mem_me_src_data_i (mem_me_src_data_i),
-      .srch_src_en_i     (src_en),
-      .srch_src_coarse_i (src_coarse),
-      .srch_src_row_i    (src_row),
-      .src_srch_a_o      (src_a),
-      .src_srch_b_o      (src_b)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear),
+      .copy_start_i     (copy_start),
+      .copy_bank_i      (copy_bank_q),
+      .copy_done_o      (copy_done),
+      .me_mem_src_addr_o(me_mem_src_addr_o),
+      .me_mem_src_en_o  (me_mem_src_en_o),
+      .mem_me_src_data_i(mem_me_src_data_i),
+      .srch_src_en_i    (src_en),
+      .srch_src_coarse_i(src_coarse),
+      .srch_src_row_i   (src_row),
+      .src_srch_a_o     (src_a),
+      .src_srch_b_o     (src_b)
   );
 
   assign me_mem_src_done_o = (state_q == ST_COPY) && copy_done;
@@ -362,18 +362,18 @@ module wv_me
   // ===========================================================================
   // Co-located vector
   // ===========================================================================
-  axi_addr_t         mvf_row_q;
-  logic              mvf_pending_q;
-  logic              mvf_cmd_q;
-  logic              col_valid_q;
-  wv_me_vec_t        col_vec_q;
+  axi_addr_t  mvf_row_q;
+  logic       mvf_pending_q;
+  logic       mvf_cmd_q;
+  logic       col_valid_q;
+  wv_me_vec_t col_vec_q;
 
   assign mvf_mem_rd_cmd_valid_o = mvf_cmd_q;
-  assign mvf_mem_rd_cmd_o       = '{addr: mvf_row_q + axi_addr_t'({k_q, 6'b0}), beats: DMA_BEATS_W'(1)};
-  assign mvf_mem_rd_ready_o     = 1'b1;
+  assign mvf_mem_rd_cmd_o = '{addr: mvf_row_q + axi_addr_t'({k_q, 6'b0}), beats: DMA_BEATS_W'(1)};
+  assign mvf_mem_rd_ready_o = 1'b1;
 
   function automatic logic signed [7:0] full_pel(input logic [15:0] eighth,
-                                                  input logic signed [15:0] limit);
+                                                 input logic signed [15:0] limit);
     logic signed [15:0] value;
     value = ($signed(eighth) + 16'sd4) >>> 3;
     if (value > limit) value = limit;
@@ -415,8 +415,8 @@ module wv_me
   // ===========================================================================
   wv_me_vec_t [ME_REFS-1:0] left_vec_q;
   logic       [ME_REFS-1:0] left_valid_q;
-  wv_me_vec_t [2:0]         pred_q;
-  logic       [1:0]         preds_q;
+  wv_me_vec_t [        2:0] pred_q;
+  logic       [        1:0] preds_q;
 
   function automatic wv_me_vec_t clamp_vec(input wv_me_vec_t vec, input logic is_last);
     wv_me_vec_t out;
@@ -463,17 +463,17 @@ module wv_me
   // ===========================================================================
   // Search and table writes
   // ===========================================================================
-  logic              srch_start;
-  logic              srch_done;
-  logic [ME_IDX_W-1:0] write_idx_q;
-  logic              best_valid;
-  logic [ME_COST_W-1:0] best_cost;
-  wv_me_vec_t        best_vec;
-  wv_me_cand_t       entry;
-  logic              table_write;
-  logic              ref_written;
+  logic                        srch_start;
+  logic                        srch_done;
+  logic        [ ME_IDX_W-1:0] write_idx_q;
+  logic                        best_valid;
+  logic        [ME_COST_W-1:0] best_cost;
+  wv_me_vec_t                  best_vec;
+  wv_me_cand_t                 entry;
+  logic                        table_write;
+  logic                        ref_written;
 
-  logic srch_busy_q;
+  logic                        srch_busy_q;
 
   assign srch_start  = (state_q == ST_SEARCH) && !srch_busy_q;
   assign table_write = (state_q == ST_WRITE);

@@ -6,36 +6,36 @@ module wv_me_cand
   import wv_pkg::*;
   import wv_me_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      clear_i,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             clear_i,
     // writer
-    output logic                      bank_free_o,
-    input  logic                      write_i,
-    input  logic [             1:0]   write_ref_i,
-    input  logic [    ME_IDX_W-1:0]   write_idx_i,
-    input  wv_me_cand_t               write_data_i,
-    input  logic                      ref_done_i,
-    input  logic [             1:0]   ref_done_ref_i,
-    input  logic                      bank_done_i,
+    output logic                             bank_free_o,
+    input  logic                             write_i,
+    input  logic        [               1:0] write_ref_i,
+    input  logic        [      ME_IDX_W-1:0] write_idx_i,
+    input  wv_me_cand_t                      write_data_i,
+    input  logic                             ref_done_i,
+    input  logic        [               1:0] ref_done_ref_i,
+    input  logic                             bank_done_i,
     // mode decision
-    output logic                      me_md_cand_valid_o,
-    output logic                      me_md_cand_bank_o,
-    input  logic                      md_me_cand_done_i,
-    input  logic [ME_CAND_ADDR_W-1:0] md_me_cand_addr_i,
-    input  logic                      md_me_cand_en_i,
-    output wv_me_cand_t               me_md_cand_data_o
+    output logic                             me_md_cand_valid_o,
+    output logic                             me_md_cand_bank_o,
+    input  logic                             md_me_cand_done_i,
+    input  logic        [ME_CAND_ADDR_W-1:0] md_me_cand_addr_i,
+    input  logic                             md_me_cand_en_i,
+    output wv_me_cand_t                      me_md_cand_data_o
 );
 
   localparam int unsigned ENTRY_W = $bits(wv_me_cand_t);
   localparam int unsigned DEPTH = 1 << ME_CAND_ADDR_W;
 
-  logic             prod_bank;
-  logic             cons_bank;
-  logic [1:0][2:0]  searched_q;
-  logic             read_bank_q;
-  logic [1:0]       read_ref_q;
-  wv_me_cand_t      rdata;
+  logic                   prod_bank;
+  logic                   cons_bank;
+  logic        [1:0][2:0] searched_q;
+  logic                   read_bank_q;
+  logic        [1:0]      read_ref_q;
+  wv_me_cand_t            rdata;
 
   wv_bank_ctrl #(
       .BANKS    (2),

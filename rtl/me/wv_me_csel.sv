@@ -6,24 +6,24 @@ module wv_me_csel
   import wv_pkg::*;
   import wv_me_pkg::*;
 (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     clear_i,
-    input  logic                                     start_i,
-    input  wv_me_vec_t                               p0_i,
-    input  logic        [           10:0][10:0]      rate_i,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        clear_i,
+    input  logic                                        start_i,
+    input  wv_me_vec_t                                  p0_i,
+    input  logic        [        10:0][           10:0] rate_i,
     // closed block rows
-    input  logic                                     sad_sel_valid_i,
-    input  logic                                     sad_sel_coarse_i,
-    input  logic                                     sad_sel_group_i,
+    input  logic                                        sad_sel_valid_i,
+    input  logic                                        sad_sel_coarse_i,
+    input  logic                                        sad_sel_group_i,
     /* verilator lint_off UNUSEDSIGNAL */  // coarse passes close block rows 0 and 1
-    input  logic        [            2:0]            sad_sel_block_row_i,
+    input  logic        [         2:0]                  sad_sel_block_row_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wv_me_pass_t                              sad_sel_pass_i,
+    input  wv_me_pass_t                                 sad_sel_pass_i,
     input  logic        [GROUPS/2-1:0][BLOCK_SAD_W-1:0] sad_sel_sad_i,
     // best vectors in full pels: the 64x64, then quadrants 0 to 3
-    output logic                                     busy_o,
-    output wv_me_vec_t  [            4:0]            best_vec_o
+    output logic                                        busy_o,
+    output wv_me_vec_t  [         4:0]                  best_vec_o
 );
 
   localparam int unsigned STEP_LANES = 8;
@@ -92,14 +92,14 @@ module wv_me_csel
   // ===========================================================================
   // C1: quadrant and 64x64 SADs, MV classes
   // ===========================================================================
-  logic [2*COARSE_LANES-1:0][1:0][QUAD_W-1:0] top_q;
-  logic                                        c1_valid_q;
-  logic                                        c1_bottom_q;
-  logic [STEP_LANES-1:0]                       c1_lane_valid_q;
-  wv_me_vec_t [STEP_LANES-1:0]                 c1_vec_q;
-  logic [STEP_LANES-1:0][SHAPES-1:0][FULL_W-1:0] c1_sad_q;
-  logic [STEP_LANES-1:0][3:0]                  c1_class_row_q;
-  logic [STEP_LANES-1:0][3:0]                  c1_class_col_q;
+  logic       [2*COARSE_LANES-1:0][       1:0][QUAD_W-1:0] top_q;
+  logic                                                    c1_valid_q;
+  logic                                                    c1_bottom_q;
+  logic       [    STEP_LANES-1:0]                         c1_lane_valid_q;
+  wv_me_vec_t [    STEP_LANES-1:0]                         c1_vec_q;
+  logic       [    STEP_LANES-1:0][SHAPES-1:0][FULL_W-1:0] c1_sad_q;
+  logic       [    STEP_LANES-1:0][       3:0]             c1_class_row_q;
+  logic       [    STEP_LANES-1:0][       3:0]             c1_class_col_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -126,12 +126,12 @@ module wv_me_csel
         right     = buf_sad_q[step_group][2*lane_idx+1];
         vec.row   = (buf_pass_q[step_group].base.row + 8'(step_group)) <<< 2;
         vec.col   = (buf_pass_q[step_group].base.col + 8'(lane_idx)) <<< 2;
-        c1_vec_q[lane]        <= vec;
+        c1_vec_q[lane] <= vec;
         c1_lane_valid_q[lane] <= (6'(lane_idx) < buf_pass_q[step_group].lanes);
-        c1_class_row_q[lane]  <= mv_class(10'(vec.row) - 10'(p0_i.row));
-        c1_class_col_q[lane]  <= mv_class(10'(vec.col) - 10'(p0_i.col));
-        c1_sad_q[lane][0]     <= FULL_W'(left);
-        c1_sad_q[lane][1]     <= FULL_W'(right);
+        c1_class_row_q[lane] <= mv_class(10'(vec.row) - 10'(p0_i.row));
+        c1_class_col_q[lane] <= mv_class(10'(vec.col) - 10'(p0_i.col));
+        c1_sad_q[lane][0] <= FULL_W'(left);
+        c1_sad_q[lane][1] <= FULL_W'(right);
         c1_sad_q[lane][2]     <= FULL_W'(top_q[state_idx][0]) + FULL_W'(top_q[state_idx][1])
                                + FULL_W'(left) + FULL_W'(right);
         if (!buf_bottom_q[step_group]) begin
@@ -144,12 +144,12 @@ module wv_me_csel
   // ===========================================================================
   // MV costs, a stage between C1 and C2
   // ===========================================================================
-  logic                                        m_valid_q;
-  logic                                        m_bottom_q;
-  logic [STEP_LANES-1:0]                       m_lane_valid_q;
-  wv_me_vec_t [STEP_LANES-1:0]                 m_vec_q;
-  logic [STEP_LANES-1:0][SHAPES-1:0][FULL_W-1:0] m_sad_q;
-  logic [STEP_LANES-1:0][10:0]                 m_mv_cost_q;
+  logic                                                m_valid_q;
+  logic                                                m_bottom_q;
+  logic       [STEP_LANES-1:0]                         m_lane_valid_q;
+  wv_me_vec_t [STEP_LANES-1:0]                         m_vec_q;
+  logic       [STEP_LANES-1:0][SHAPES-1:0][FULL_W-1:0] m_sad_q;
+  logic       [STEP_LANES-1:0][      10:0]             m_mv_cost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,11 +177,11 @@ module wv_me_csel
   // ===========================================================================
   // C2: costs
   // ===========================================================================
-  logic                                           c2_valid_q;
-  logic                                           c2_bottom_q;
-  logic [STEP_LANES-1:0]                          c2_lane_valid_q;
-  wv_me_vec_t [STEP_LANES-1:0]                    c2_vec_q;
-  logic [STEP_LANES-1:0][SHAPES-1:0][ME_COST_W-1:0] c2_cost_q;
+  logic                                                   c2_valid_q;
+  logic                                                   c2_bottom_q;
+  logic       [STEP_LANES-1:0]                            c2_lane_valid_q;
+  wv_me_vec_t [STEP_LANES-1:0]                            c2_vec_q;
+  logic       [STEP_LANES-1:0][SHAPES-1:0][ME_COST_W-1:0] c2_cost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -210,11 +210,11 @@ module wv_me_csel
   // ===========================================================================
   // C3: first minimum of each half of the lanes
   // ===========================================================================
-  logic                                  c3_valid_q;
-  logic                                  c3_bottom_q;
-  logic [1:0][SHAPES-1:0]                c3_found_q;
-  logic [1:0][SHAPES-1:0][ME_COST_W-1:0] c3_cost_q;
-  wv_me_vec_t [1:0][SHAPES-1:0]          c3_vec_q;
+  logic                                        c3_valid_q;
+  logic                                        c3_bottom_q;
+  logic       [1:0][SHAPES-1:0]                c3_found_q;
+  logic       [1:0][SHAPES-1:0][ME_COST_W-1:0] c3_cost_q;
+  wv_me_vec_t [1:0][SHAPES-1:0]                c3_vec_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -231,22 +231,22 @@ module wv_me_csel
       c3_bottom_q <= c2_bottom_q;
       for (int half = 0; half < 2; half++) begin
         for (int shape = 0; shape < SHAPES; shape++) begin
-          logic found;
-          logic [ME_COST_W-1:0] cost;
-          wv_me_vec_t vec;
-          logic [1:0]                 pair_found;
-          logic [1:0][ME_COST_W-1:0]  pair_cost;
-          wv_me_vec_t [1:0]           pair_vec;
+          logic                                      found;
+          logic       [ME_COST_W-1:0]                cost;
+          wv_me_vec_t                                vec;
+          logic       [          1:0]                pair_found;
+          logic       [          1:0][ME_COST_W-1:0] pair_cost;
+          wv_me_vec_t [          1:0]                pair_vec;
           // Two levels of pairs, the earlier lane winning every tie
           for (int pair = 0; pair < 2; pair++) begin
-            int first;
+            int   first;
             logic second;
-            first  = 4 * half + 2 * pair;
+            first = 4 * half + 2 * pair;
             second = c2_lane_valid_q[first+1]
                    && (!c2_lane_valid_q[first] || (c2_cost_q[first+1][shape] < c2_cost_q[first][shape]));
             pair_found[pair] = c2_lane_valid_q[first] || c2_lane_valid_q[first+1];
-            pair_cost[pair]  = second ? c2_cost_q[first+1][shape] : c2_cost_q[first][shape];
-            pair_vec[pair]   = second ? c2_vec_q[first+1] : c2_vec_q[first];
+            pair_cost[pair] = second ? c2_cost_q[first+1][shape] : c2_cost_q[first][shape];
+            pair_vec[pair] = second ? c2_vec_q[first+1] : c2_vec_q[first];
           end
           if (pair_found[1] && (!pair_found[0] || (pair_cost[1] < pair_cost[0]))) begin
             found = 1'b1;
@@ -268,12 +268,12 @@ module wv_me_csel
   // ===========================================================================
   // C4: both halves, then the strictly lower cost replaces the best
   // ===========================================================================
-  logic [SHAPES-1:0]                cand_found;
-  logic [SHAPES-1:0][ME_COST_W-1:0] cand_cost;
-  wv_me_vec_t [SHAPES-1:0]          cand_vec;
-  logic [4:0]                       best_valid_q;
-  logic [4:0][ME_COST_W-1:0]        best_cost_q;
-  wv_me_vec_t [4:0]                 best_vec_q;
+  logic       [SHAPES-1:0]                cand_found;
+  logic       [SHAPES-1:0][ME_COST_W-1:0] cand_cost;
+  wv_me_vec_t [SHAPES-1:0]                cand_vec;
+  logic       [       4:0]                best_valid_q;
+  logic       [       4:0][ME_COST_W-1:0] best_cost_q;
+  wv_me_vec_t [       4:0]                best_vec_q;
 
   always_comb begin
     for (int shape = 0; shape < SHAPES; shape++) begin
@@ -281,8 +281,8 @@ module wv_me_csel
       second = c3_found_q[1][shape]
              && (!c3_found_q[0][shape] || (c3_cost_q[1][shape] < c3_cost_q[0][shape]));
       cand_found[shape] = c3_valid_q && (c3_found_q[0][shape] || c3_found_q[1][shape]);
-      cand_cost[shape]  = second ? c3_cost_q[1][shape] : c3_cost_q[0][shape];
-      cand_vec[shape]   = second ? c3_vec_q[1][shape] : c3_vec_q[0][shape];
+      cand_cost[shape] = second ? c3_cost_q[1][shape] : c3_cost_q[0][shape];
+      cand_vec[shape] = second ? c3_vec_q[1][shape] : c3_vec_q[0][shape];
     end
   end
 
@@ -310,7 +310,7 @@ module wv_me_csel
     end
   end
 
-  assign busy_o       = (pending_q != '0) || c1_valid_q || m_valid_q || c2_valid_q || c3_valid_q;
-  assign best_vec_o   = best_vec_q;
+  assign busy_o     = (pending_q != '0) || c1_valid_q || m_valid_q || c2_valid_q || c3_valid_q;
+  assign best_vec_o = best_vec_q;
 
 endmodule : wv_me_csel

@@ -12,45 +12,45 @@ module wv_me_fill
     parameter  int unsigned META_ROWS = 32,
     localparam int unsigned DEC_ROW_W = SLOT_ROW_W - 2
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              clear_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            clear_i,
     // frame geometry, stable from start to the end of the frame
-    input  logic                              start_i,
-    input  logic                              enable_i,
-    input  axi_addr_t                         base_i,
-    input  axi_addr_t                         chroma_base_i,
-    input  logic      [          DIM_W-1:0]   ref_width_i,
-    input  logic      [          DIM_W-1:0]   ref_height_i,
-    input  logic      [       SB_COL_W:0]     strips_i,
-    input  logic      [       SB_ROW_W:0]     sb_rows_i,
+    input  logic                            start_i,
+    input  logic                            enable_i,
+    input  axi_addr_t                       base_i,
+    input  axi_addr_t                       chroma_base_i,
+    input  logic          [      DIM_W-1:0] ref_width_i,
+    input  logic          [      DIM_W-1:0] ref_height_i,
+    input  logic          [     SB_COL_W:0] strips_i,
+    input  logic          [     SB_ROW_W:0] sb_rows_i,
     // ring
-    input  logic      [    STRIP_IDX_W-1:0]   released_i,
-    output logic      [    STRIP_IDX_W-1:0]   filled_o,
-    output wv_me_tag_t [         SLOTS-1:0]   tag_o,
+    input  logic          [STRIP_IDX_W-1:0] released_i,
+    output logic          [STRIP_IDX_W-1:0] filled_o,
+    output wv_me_tag_t    [      SLOTS-1:0] tag_o,
     // memory engine client
-    output logic                              fill_mem_cmd_valid_o,
-    input  logic                              mem_fill_cmd_ready_i,
-    output wv_dma_cmd_t                       fill_mem_cmd_o,
-    input  logic                              mem_fill_rd_valid_i,
-    output logic                              fill_mem_rd_ready_o,
+    output logic                            fill_mem_cmd_valid_o,
+    input  logic                            mem_fill_cmd_ready_i,
+    output wv_dma_cmd_t                     fill_mem_cmd_o,
+    input  logic                            mem_fill_rd_valid_i,
+    output logic                            fill_mem_rd_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */  // the row's beat count gives its end
-    input  wv_dma_rdata_t                     mem_fill_rd_data_i,
+    input  wv_dma_rdata_t                   mem_fill_rd_data_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // window writes
-    input  logic      [                1:0]   phase_i,
-    output logic                              fill_win_luma_we_o,
-    output logic      [         SLOT_W-1:0]   fill_win_luma_slot_o,
-    output logic      [     SLOT_ROW_W-1:0]   fill_win_luma_row_o,
-    output logic      [       ROW_BITS-1:0]   fill_win_luma_data_o,
-    output logic                              fill_win_chroma_we_o,
-    output logic      [         SLOT_W-1:0]   fill_win_chroma_slot_o,
-    output logic      [     SLOT_ROW_W-1:0]   fill_win_chroma_row_o,
-    output logic      [       ROW_BITS-1:0]   fill_win_chroma_data_o,
-    output logic                              fill_win_dec_we_o,
-    output logic      [         SLOT_W-1:0]   fill_win_dec_slot_o,
-    output logic      [      DEC_ROW_W-1:0]   fill_win_dec_row_o,
-    output logic      [       DEC_BITS-1:0]   fill_win_dec_data_o
+    input  logic          [            1:0] phase_i,
+    output logic                            fill_win_luma_we_o,
+    output logic          [     SLOT_W-1:0] fill_win_luma_slot_o,
+    output logic          [ SLOT_ROW_W-1:0] fill_win_luma_row_o,
+    output logic          [   ROW_BITS-1:0] fill_win_luma_data_o,
+    output logic                            fill_win_chroma_we_o,
+    output logic          [     SLOT_W-1:0] fill_win_chroma_slot_o,
+    output logic          [ SLOT_ROW_W-1:0] fill_win_chroma_row_o,
+    output logic          [   ROW_BITS-1:0] fill_win_chroma_data_o,
+    output logic                            fill_win_dec_we_o,
+    output logic          [     SLOT_W-1:0] fill_win_dec_slot_o,
+    output logic          [  DEC_ROW_W-1:0] fill_win_dec_row_o,
+    output logic          [   DEC_BITS-1:0] fill_win_dec_data_o
 );
 
   localparam int unsigned FIRST_LUMA_STEP = STRIP_PIX - MARGIN;
@@ -62,34 +62,34 @@ module wv_me_fill
   // ===========================================================================
   // Issue walker
   // ===========================================================================
-  logic                             active_q;
-  logic            [SB_ROW_W-1:0]   sb_row_q;
-  logic            [SB_COL_W-1:0]   strip_q;
-  wv_me_plane_e                     plane_q;
-  logic            [   DIM_W-1:0]   y_q;
-  axi_addr_t                        addr_q;
-  axi_addr_t                        luma_base_q;
-  axi_addr_t                        chroma_base_q;
-  logic            [  SLOT_W-1:0]   slot_q;
+  logic                              active_q;
+  logic            [   SB_ROW_W-1:0] sb_row_q;
+  logic            [   SB_COL_W-1:0] strip_q;
+  wv_me_plane_e                      plane_q;
+  logic            [      DIM_W-1:0] y_q;
+  axi_addr_t                         addr_q;
+  axi_addr_t                         luma_base_q;
+  axi_addr_t                         chroma_base_q;
+  logic            [     SLOT_W-1:0] slot_q;
   logic            [STRIP_IDX_W-1:0] issued_q;
 
-  axi_addr_t                        stride;
-  axi_addr_t                        luma_row_step;
-  axi_addr_t                        chroma_row_step;
-  axi_addr_t                        luma_step_q;
-  axi_addr_t                        chroma_step_q;
-  axi_addr_t                        strip_x0;
-  wv_me_row_geom_t                        geom_q;
-  wv_me_row_geom_t                        next_geom_q;
-  logic            [   DIM_W-1:0]   remaining;
-  logic            [         5:0]   edge_byte;
-  logic            [         2:0]   beats;
-  logic                             row_last;
-  logic                             strip_end;
-  logic                             slot_free;
-  logic                             meta_ready;
-  logic                             issue;
-  wv_me_row_meta_t                  issue_meta;
+  axi_addr_t                         stride;
+  axi_addr_t                         luma_row_step;
+  axi_addr_t                         chroma_row_step;
+  axi_addr_t                         luma_step_q;
+  axi_addr_t                         chroma_step_q;
+  axi_addr_t                         strip_x0;
+  wv_me_row_geom_t                   geom_q;
+  wv_me_row_geom_t                   next_geom_q;
+  logic            [      DIM_W-1:0] remaining;
+  logic            [            5:0] edge_byte;
+  logic            [            2:0] beats;
+  logic                              row_last;
+  logic                              strip_end;
+  logic                              slot_free;
+  logic                              meta_ready;
+  logic                              issue;
+  wv_me_row_meta_t                   issue_meta;
 
   assign stride          = axi_addr_t'({strips_i, 6'b0});
   assign luma_row_step   = luma_step_q;
@@ -100,17 +100,17 @@ module wv_me_fill
   // frame. The next SB row's figures are kept ready in a register, so that
   // the walker never forms them on its own path.
   function automatic wv_me_row_geom_t row_geom(input logic [SB_ROW_W-1:0] sb_row,
-                                         input logic [DIM_W-1:0] height);
+                                               input logic [DIM_W-1:0] height);
     wv_me_row_geom_t geom;
     logic [DIM_W+1:0] luma_top;
     logic [DIM_W+1:0] chroma_top;
-    luma_top         = (DIM_W + 2)'({sb_row, 6'b0}) - (DIM_W + 2)'(MARGIN);
-    chroma_top       = (DIM_W + 2)'({sb_row, 5'b0}) - (DIM_W + 2)'(MARGIN / 2);
-    geom.luma_top    = DIM_W'(luma_top);
-    geom.chroma_top  = DIM_W'(chroma_top);
-    geom.luma_first  = (sb_row == '0) ? '0 : DIM_W'(luma_top);
+    luma_top          = (DIM_W + 2)'({sb_row, 6'b0}) - (DIM_W + 2)'(MARGIN);
+    chroma_top        = (DIM_W + 2)'({sb_row, 5'b0}) - (DIM_W + 2)'(MARGIN / 2);
+    geom.luma_top     = DIM_W'(luma_top);
+    geom.chroma_top   = DIM_W'(chroma_top);
+    geom.luma_first   = (sb_row == '0) ? '0 : DIM_W'(luma_top);
     geom.chroma_first = (sb_row == '0) ? '0 : DIM_W'(chroma_top);
-    geom.luma_last   = DIM_W'(luma_top + (DIM_W + 2)'(ROWS - 1));
+    geom.luma_last    = DIM_W'(luma_top + (DIM_W + 2)'(ROWS - 1));
     if ({2'b0, height} <= luma_top + (DIM_W + 2)'(ROWS - 1)) begin
       geom.luma_last = height - 1'b1;
     end
@@ -126,30 +126,30 @@ module wv_me_fill
   end
 
   // Beats of a row, the last strip of a row of strips ending at the frame edge
-  assign remaining       = ref_width_i - DIM_W'({strip_q, 6'b0}) - 1'b1;
-  assign edge_byte       = (remaining > DIM_W'(STRIP_PIX - 1)) ? 6'd63 : remaining[5:0];
-  assign beats           = 3'(edge_byte[5:4]) + 3'd1;
+  assign remaining = ref_width_i - DIM_W'({strip_q, 6'b0}) - 1'b1;
+  assign edge_byte = (remaining > DIM_W'(STRIP_PIX - 1)) ? 6'd63 : remaining[5:0];
+  assign beats = 3'(edge_byte[5:4]) + 3'd1;
 
   assign row_last        = (plane_q == FILL_LUMA) ? (y_q == geom_q.luma_last)
                                                 : (y_q == geom_q.chroma_last);
-  assign strip_end       = (plane_q == FILL_CHROMA) && row_last;
-  assign slot_free       = ({1'b0, issued_q} < {1'b0, released_i} + (STRIP_IDX_W + 1)'(SLOTS));
+  assign strip_end = (plane_q == FILL_CHROMA) && row_last;
+  assign slot_free = ({1'b0, issued_q} < {1'b0, released_i} + (STRIP_IDX_W + 1)'(SLOTS));
   assign fill_mem_cmd_valid_o = active_q && slot_free && meta_ready;
-  assign fill_mem_cmd_o  = '{addr: addr_q, beats: DMA_BEATS_W'(beats)};
-  assign issue           = fill_mem_cmd_valid_o && mem_fill_cmd_ready_i;
+  assign fill_mem_cmd_o = '{addr: addr_q, beats: DMA_BEATS_W'(beats)};
+  assign issue = fill_mem_cmd_valid_o && mem_fill_cmd_ready_i;
 
   always_comb begin
-    issue_meta            = '0;
-    issue_meta.plane      = plane_q;
-    issue_meta.slot       = slot_q;
+    issue_meta = '0;
+    issue_meta.plane = plane_q;
+    issue_meta.slot = slot_q;
     issue_meta.row        = (plane_q == FILL_LUMA) ? SLOT_ROW_W'(y_q - geom_q.luma_top)
                                                    : SLOT_ROW_W'(y_q - geom_q.chroma_top);
-    issue_meta.y          = y_q;
-    issue_meta.beats      = beats;
-    issue_meta.edge_byte  = edge_byte;
+    issue_meta.y = y_q;
+    issue_meta.beats = beats;
+    issue_meta.edge_byte = edge_byte;
     issue_meta.strip_last = strip_end;
-    issue_meta.strip      = strip_q;
-    issue_meta.sb_row     = sb_row_q;
+    issue_meta.strip = strip_q;
+    issue_meta.sb_row = sb_row_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -219,11 +219,11 @@ module wv_me_fill
   // ===========================================================================
   // Rows in flight
   // ===========================================================================
-  wv_me_row_meta_t head_meta;
-  logic            head_valid;
-  logic            beat_take;
-  logic            row_done;
-  logic [     1:0] beat_q;
+  wv_me_row_meta_t       head_meta;
+  logic                  head_valid;
+  logic                  beat_take;
+  logic                  row_done;
+  logic            [1:0] beat_q;
 
   wv_fifo #(
       .WIDTH(META_W),
@@ -249,20 +249,20 @@ module wv_me_fill
   // A chroma row waits in stage B during the cycle that mode decision owns and
   // while stage C writes a luma row into the same slot RAM, and no beat is
   // taken then.
-  logic                                 b_valid_q;
+  logic                                  b_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the beat count ends the row before stage B
-  wv_me_row_meta_t                      b_meta_q;
+  wv_me_row_meta_t                       b_meta_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic            [3:0][AXI_DATA_W-1:0] b_row_q;
   logic            [3:0][AXI_DATA_W-1:0] assembly_q;
-  logic                                 b_stall;
-  logic                                 c_valid_q;
+  logic                                  b_stall;
+  logic                                  c_valid_q;
 
   assign b_stall             = b_valid_q && (b_meta_q.plane == FILL_CHROMA)
                              && ((phase_i == PHASE_MD) || c_valid_q);
   assign fill_mem_rd_ready_o = !b_stall;
-  assign beat_take           = mem_fill_rd_valid_i && fill_mem_rd_ready_o;
-  assign row_done            = beat_take && head_valid && (3'(beat_q) == head_meta.beats - 1'b1);
+  assign beat_take = mem_fill_rd_valid_i && fill_mem_rd_ready_o;
+  assign row_done = beat_take && head_valid && (3'(beat_q) == head_meta.beats - 1'b1);
 
   always_ff @(posedge clk_i) begin
     if (beat_take) begin
@@ -303,8 +303,8 @@ module wv_me_fill
   // Chroma write, tags and the filled count
   // ===========================================================================
   logic                         chroma_write;
-  logic [STRIP_IDX_W-1:0]       filled_q;
-  wv_me_tag_t [SLOTS-1:0]       tag_q;
+  logic       [STRIP_IDX_W-1:0] filled_q;
+  wv_me_tag_t [      SLOTS-1:0] tag_q;
 
   assign chroma_write           = b_valid_q && (b_meta_q.plane == FILL_CHROMA) && !b_stall;
   assign fill_win_chroma_we_o   = chroma_write;
@@ -322,22 +322,22 @@ module wv_me_fill
       filled_q <= '0;
       tag_q    <= '0;
     end else if (chroma_write && b_meta_q.strip_last) begin
-      filled_q                     <= filled_q + 1'b1;
-      tag_q[b_meta_q.slot].valid   <= 1'b1;
-      tag_q[b_meta_q.slot].sb_row  <= b_meta_q.sb_row;
-      tag_q[b_meta_q.slot].strip   <= b_meta_q.strip;
+      filled_q                    <= filled_q + 1'b1;
+      tag_q[b_meta_q.slot].valid  <= 1'b1;
+      tag_q[b_meta_q.slot].sb_row <= b_meta_q.sb_row;
+      tag_q[b_meta_q.slot].strip  <= b_meta_q.strip;
     end
   end
 
   // ===========================================================================
   // Luma edge replication (stage C)
   // ===========================================================================
-  logic            [   DIM_W-1:0]        c_y_q;
-  logic            [  SLOT_W-1:0]        c_slot_q;
-  logic            [SLOT_ROW_W-1:0]      c_slot_row_q;
-  logic            [STRIP_PIX-1:0][7:0]  c_row_q;
-  logic            [STRIP_PIX-1:0][7:0]  b_pixels;
-  logic            [            7:0]     edge_pixel;
+  logic [     DIM_W-1:0]      c_y_q;
+  logic [    SLOT_W-1:0]      c_slot_q;
+  logic [SLOT_ROW_W-1:0]      c_slot_row_q;
+  logic [ STRIP_PIX-1:0][7:0] c_row_q;
+  logic [ STRIP_PIX-1:0][7:0] b_pixels;
+  logic [           7:0]      edge_pixel;
 
   assign b_pixels   = b_row_q;
   assign edge_pixel = b_pixels[b_meta_q.edge_byte];
@@ -371,19 +371,19 @@ module wv_me_fill
   // ===========================================================================
   // Decimation (stages D and E)
   // ===========================================================================
-  logic                                d_valid_q;
-  logic            [   DIM_W-1:0]      d_y_q;
-  logic            [  SLOT_W-1:0]      d_slot_q;
-  logic            [SLOT_ROW_W-1:0]    d_row_q;
-  logic            [DEC_PIX-1:0][HSUM_W-1:0] d_sum_q;
-  logic            [DEC_PIX-1:0][ ACC_W-1:0] acc_q;
-  logic            [DEC_PIX-1:0][ ACC_W-1:0] acc_next;
-  logic                                d_first;
-  logic                                d_triple;
-  logic                                d_end;
-  logic                                e_valid_q;
-  logic            [  SLOT_W-1:0]      e_slot_q;
-  logic            [DEC_ROW_W-1:0]     e_row_q;
+  logic                              d_valid_q;
+  logic [     DIM_W-1:0]             d_y_q;
+  logic [    SLOT_W-1:0]             d_slot_q;
+  logic [SLOT_ROW_W-1:0]             d_row_q;
+  logic [   DEC_PIX-1:0][HSUM_W-1:0] d_sum_q;
+  logic [   DEC_PIX-1:0][ ACC_W-1:0] acc_q;
+  logic [   DEC_PIX-1:0][ ACC_W-1:0] acc_next;
+  logic                              d_first;
+  logic                              d_triple;
+  logic                              d_end;
+  logic                              e_valid_q;
+  logic [    SLOT_W-1:0]             e_slot_q;
+  logic [ DEC_ROW_W-1:0]             e_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -6,25 +6,25 @@ module wv_me_fsel
   import wv_pkg::*;
   import wv_me_pkg::*;
 (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     clear_i,
-    input  logic                                     start_i,
-    input  wv_me_vec_t                               p0_i,
-    input  logic        [           10:0][10:0]      rate_i,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         clear_i,
+    input  logic                                         start_i,
+    input  wv_me_vec_t                                   p0_i,
+    input  logic        [         10:0][           10:0] rate_i,
     // closed block rows
-    input  logic                                     sad_sel_valid_i,
-    input  logic                                     sad_sel_coarse_i,
-    input  logic                                     sad_sel_group_i,
-    input  logic        [            2:0]            sad_sel_block_row_i,
-    input  wv_me_pass_t                              sad_sel_pass_i,
-    input  logic        [GROUPS/2-1:0][BLOCK_SAD_W-1:0] sad_sel_sad_i,
+    input  logic                                         sad_sel_valid_i,
+    input  logic                                         sad_sel_coarse_i,
+    input  logic                                         sad_sel_group_i,
+    input  logic        [          2:0]                  sad_sel_block_row_i,
+    input  wv_me_pass_t                                  sad_sel_pass_i,
+    input  logic        [ GROUPS/2-1:0][BLOCK_SAD_W-1:0] sad_sel_sad_i,
     // results
-    output logic                                     busy_o,
-    input  logic        [       ME_IDX_W-1:0]        rd_idx_i,
-    output logic                                     rd_valid_o,
-    output logic        [      ME_COST_W-1:0]        rd_cost_o,
-    output wv_me_vec_t                               rd_vec_o
+    output logic                                         busy_o,
+    input  logic        [ ME_IDX_W-1:0]                  rd_idx_i,
+    output logic                                         rd_valid_o,
+    output logic        [ME_COST_W-1:0]                  rd_cost_o,
+    output wv_me_vec_t                                   rd_vec_o
 );
 
   localparam int unsigned SLOTS = 36;
@@ -70,7 +70,7 @@ module wv_me_fsel
   // Event buffers and the lane pair schedule
   // ===========================================================================
   logic        [1:0][GROUPS/2-1:0][BLOCK_SAD_W-1:0] buf_sad_q;
-  logic        [1:0][2:0]                           buf_row_q;
+  logic        [1:0][         2:0]                  buf_row_q;
   wv_me_pass_t [1:0]                                buf_pass_q;
   logic        [1:0]                                pending_q;
   logic        [2:0]                                step_q;
@@ -116,16 +116,16 @@ module wv_me_fsel
   // ===========================================================================
   // P1: row sums of two lanes and their vectors
   // ===========================================================================
-  logic                                       p1_valid_q;
-  logic        [2:0]                          p1_row_q;
-  logic        [1:0]                          p1_lane_valid_q;
-  logic        [1:0][3:0]                     p1_state_idx_q;
-  logic        [1:0][7:0][BLOCK_SAD_W-1:0]    p1_s_q;
-  logic        [1:0][3:0][BLOCK_SAD_W:0]      p1_p_q;
-  logic        [1:0][1:0][BLOCK_SAD_W+1:0]    p1_q_q;
-  wv_me_vec_t  [1:0]                          p1_vec_q;
-  logic        [1:0][3:0]                     p1_class_row_q;
-  logic        [1:0][3:0]                     p1_class_col_q;
+  logic                                   p1_valid_q;
+  logic       [2:0]                       p1_row_q;
+  logic       [1:0]                       p1_lane_valid_q;
+  logic       [1:0][3:0]                  p1_state_idx_q;
+  logic       [1:0][7:0][BLOCK_SAD_W-1:0] p1_s_q;
+  logic       [1:0][3:0][  BLOCK_SAD_W:0] p1_p_q;
+  logic       [1:0][1:0][BLOCK_SAD_W+1:0] p1_q_q;
+  wv_me_vec_t [1:0]                       p1_vec_q;
+  logic       [1:0][3:0]                  p1_class_row_q;
+  logic       [1:0][3:0]                  p1_class_col_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,13 +171,13 @@ module wv_me_fsel
   // ===========================================================================
   // P2: shapes closed by this block row, lane state, MV cost
   // ===========================================================================
-  lane_state_t [LANES-1:0]                  state_q;
-  logic                                     p2_valid_q;
-  logic        [2:0]                        p2_row_q;
-  logic        [1:0]                        p2_lane_valid_q;
-  wv_me_vec_t  [1:0]                        p2_vec_q;
-  logic        [1:0][SLOTS-1:0][SAD_W-1:0]  p2_sad_q;
-  logic        [1:0][10:0]                  p2_mv_cost_q;
+  lane_state_t [LANES-1:0]                       state_q;
+  logic                                          p2_valid_q;
+  logic        [      2:0]                       p2_row_q;
+  logic        [      1:0]                       p2_lane_valid_q;
+  wv_me_vec_t  [      1:0]                       p2_vec_q;
+  logic        [      1:0][SLOTS-1:0][SAD_W-1:0] p2_sad_q;
+  logic        [      1:0][     10:0]            p2_mv_cost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -238,7 +238,7 @@ module wv_me_fsel
         new_state.acc8_f = (p1_row_q == 3'd0) ? full : sad[S_64X64];
 
         state_q[p1_state_idx_q[lane]] <= new_state;
-        p2_sad_q[lane]                <= sad;
+        p2_sad_q[lane] <= sad;
         p2_mv_cost_q[lane]            <= 11'((12'(rate_i[p1_class_row_q[lane]])
                                             + 12'(rate_i[p1_class_col_q[lane]])) >> 2);
       end
@@ -248,10 +248,10 @@ module wv_me_fsel
   // ===========================================================================
   // P3: costs
   // ===========================================================================
-  logic                                    p3_valid_q;
-  logic       [2:0]                        p3_row_q;
-  logic       [1:0]                        p3_lane_valid_q;
-  wv_me_vec_t [1:0]                        p3_vec_q;
+  logic                                       p3_valid_q;
+  logic       [2:0]                           p3_row_q;
+  logic       [1:0]                           p3_lane_valid_q;
+  wv_me_vec_t [1:0]                           p3_vec_q;
   logic       [1:0][SLOTS-1:0][ME_COST_W-1:0] p3_cost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -283,7 +283,7 @@ module wv_me_fsel
   // ===========================================================================
   logic       [SLOTS-1:0][ME_COST_W-1:0] cand_cost;
   wv_me_vec_t [SLOTS-1:0]                cand_vec;
-  logic                                 cand_valid;
+  logic                                  cand_valid;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -291,9 +291,9 @@ module wv_me_fsel
       second = p3_lane_valid_q[1]
              && (!p3_lane_valid_q[0] || (p3_cost_q[1][slot] < p3_cost_q[0][slot]));
       cand_cost[slot] = second ? p3_cost_q[1][slot] : p3_cost_q[0][slot];
-      cand_vec[slot]  = second ? p3_vec_q[1] : p3_vec_q[0];
+      cand_vec[slot] = second ? p3_vec_q[1] : p3_vec_q[0];
     end
-    cand_valid  = p3_valid_q && (p3_lane_valid_q != '0);
+    cand_valid = p3_valid_q && (p3_lane_valid_q != '0);
   end
 
   logic       [ME_SHAPES-1:0]                best_valid_q;
@@ -349,7 +349,7 @@ module wv_me_fsel
     end
   end
 
-  assign busy_o     = (pending_q != '0) || p1_valid_q || p2_valid_q || p3_valid_q;
+  assign busy_o = (pending_q != '0) || p1_valid_q || p2_valid_q || p3_valid_q;
   always_comb begin
     rd_valid_o = 1'b0;
     rd_cost_o  = '0;

@@ -6,30 +6,30 @@ module wv_me_mdrd
   import wv_pkg::*;
   import wv_me_pkg::*;
 (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  logic                                       clear_i,
-    input  logic            [             1:0]         phase_i,
+    input  logic                                                            clk_i,
+    input  logic                                                            rst_ni,
+    input  logic                                                            clear_i,
+    input  logic            [              1:0]                             phase_i,
     // frame
-    input  logic            [       ME_REFS-1:0][DIM_W-1:0] ref_width_i,
-    input  logic            [       ME_REFS-1:0][DIM_W-1:0] ref_height_i,
-    input  logic            [        SB_COL_W:0]       strips_i,
+    input  logic            [      ME_REFS-1:0][   DIM_W-1:0]               ref_width_i,
+    input  logic            [      ME_REFS-1:0][   DIM_W-1:0]               ref_height_i,
+    input  logic            [       SB_COL_W:0]                             strips_i,
     // SB that mode decision holds, per reference
-    input  logic            [       ME_REFS-1:0][SB_COL_W-1:0] md_col_i,
-    input  logic            [       ME_REFS-1:0][SB_ROW_W-1:0] md_row_i,
-    input  logic            [       ME_REFS-1:0][SLOT_W-1:0] md_slot_i,
+    input  logic            [      ME_REFS-1:0][SB_COL_W-1:0]               md_col_i,
+    input  logic            [      ME_REFS-1:0][SB_ROW_W-1:0]               md_row_i,
+    input  logic            [      ME_REFS-1:0][  SLOT_W-1:0]               md_slot_i,
     // port
-    input  logic                                       md_me_win_rd_valid_i,
-    output logic                                       me_md_win_rd_ready_o,
-    input  wv_me_span_req_t                            md_me_win_rd_i,
-    output logic                                       me_md_win_rd_valid_o,
-    output logic            [ MD_SPAN_BYTES-1:0][7:0]  me_md_win_rd_data_o,
+    input  logic                                                            md_me_win_rd_valid_i,
+    output logic                                                            me_md_win_rd_ready_o,
+    input  wv_me_span_req_t                                                 md_me_win_rd_i,
+    output logic                                                            me_md_win_rd_valid_o,
+    output logic            [MD_SPAN_BYTES-1:0][         7:0]               me_md_win_rd_data_o,
     // windows
-    output logic            [       ME_REFS-1:0]       md_win_en_o,
-    output logic                                       md_win_chroma_o,
-    output logic            [             2:0][SLOT_W-1:0] md_win_slot_o,
-    output logic            [    SLOT_ROW_W-1:0]       md_win_row_o,
-    input  logic            [       ME_REFS-1:0][2:0][ROW_BITS-1:0] win_md_data_i
+    output logic            [      ME_REFS-1:0]                             md_win_en_o,
+    output logic                                                            md_win_chroma_o,
+    output logic            [              2:0][  SLOT_W-1:0]               md_win_slot_o,
+    output logic            [   SLOT_ROW_W-1:0]                             md_win_row_o,
+    input  logic            [      ME_REFS-1:0][         2:0][ROW_BITS-1:0] win_md_data_i
 );
 
   localparam int unsigned LANE_W = 9;
@@ -68,18 +68,18 @@ module wv_me_mdrd
   // ===========================================================================
   // Strips, row and clamp lanes, then slots
   // ===========================================================================
-  logic                           s_valid_q;
-  logic [1:0]                     s_ref_q;
-  logic                           s_chroma_q;
-  logic signed [2:0][COORD_W-1:0] s_strip_q;
-  logic [SLOT_ROW_W-1:0]          s_row_q;
-  span_ctl_t                      s_span_q;
-  logic                           b_valid_q;
-  logic [1:0]                     b_ref_q;
-  logic                           b_chroma_q;
-  logic [2:0][SLOT_W-1:0]         b_slot_q;
-  logic [SLOT_ROW_W-1:0]          b_row_q;
-  span_ctl_t                      b_span_q;
+  logic                                      s_valid_q;
+  logic        [           1:0]              s_ref_q;
+  logic                                      s_chroma_q;
+  logic signed [           2:0][COORD_W-1:0] s_strip_q;
+  logic        [SLOT_ROW_W-1:0]              s_row_q;
+  span_ctl_t                                 s_span_q;
+  logic                                      b_valid_q;
+  logic        [           1:0]              b_ref_q;
+  logic                                      b_chroma_q;
+  logic        [           2:0][ SLOT_W-1:0] b_slot_q;
+  logic        [SLOT_ROW_W-1:0]              b_row_q;
+  span_ctl_t                                 b_span_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -132,12 +132,12 @@ module wv_me_mdrd
       y = a_req_q.y;
       if (a_req_q.plane) begin
         if (y > (height >>> 1) - 1) y = (height >>> 1) - 1;
-        top = $signed(COORD_W'({md_row_i[a_req_q.ref_idx], 5'b0}))
-            - (is_last ? COORD_W'(LAST_MARGIN / 2) : COORD_W'(ALT_MARGIN / 2));
+        top = $signed(COORD_W'({md_row_i[a_req_q.ref_idx], 5'b0})) -
+            (is_last ? COORD_W'(LAST_MARGIN / 2) : COORD_W'(ALT_MARGIN / 2));
       end else begin
         if (y > height - 1) y = height - 1;
-        top = $signed(COORD_W'({md_row_i[a_req_q.ref_idx], 6'b0}))
-            - (is_last ? COORD_W'(LAST_MARGIN) : COORD_W'(ALT_MARGIN));
+        top = $signed(COORD_W'({md_row_i[a_req_q.ref_idx], 6'b0})) -
+            (is_last ? COORD_W'(LAST_MARGIN) : COORD_W'(ALT_MARGIN));
       end
       if (y < 0) y = 0;
       s_row_q    <= SLOT_ROW_W'(y - top);
@@ -152,13 +152,13 @@ module wv_me_mdrd
       if (left_pos > 2) left_pos = 2;
       if (right_pos < 0) right_pos = 0;
       if (right_pos > 2) right_pos = 2;
-      s_span_q.shift      <= a_req_q.x[5:0];
+      s_span_q.shift <= a_req_q.x[5:0];
       s_span_q.left_lanes <= (a_req_q.x >= 0) ? '0
                            : (a_req_q.x < -255) ? LANE_W'(255) : LANE_W'(-a_req_q.x);
       s_span_q.right_lane <= (right > 255) ? LANE_W'(255) : (right < -256) ? LANE_W'(-256)
                                                                            : LANE_W'(right);
-      s_span_q.left_pos   <= 2'(left_pos);
-      s_span_q.right_pos  <= 2'(right_pos);
+      s_span_q.left_pos <= 2'(left_pos);
+      s_span_q.right_pos <= 2'(right_pos);
       s_span_q.right_byte <= 6'(width - 1);
     end
   end
@@ -192,15 +192,15 @@ module wv_me_mdrd
   // ===========================================================================
   // Strips and span
   // ===========================================================================
-  logic                          c_valid_q;
-  logic [1:0]                    c_ref_q;
-  logic                          c_chroma_q;
-  span_ctl_t                     c_span_q;
-  logic                          d_valid_q;
-  logic                          d_chroma_q;
-  span_ctl_t                     d_span_q;
-  logic [3*STRIP_PIX-1:0][7:0]   d_strips_q;
-  logic                          e_valid_q;
+  logic                             c_valid_q;
+  logic      [            1:0]      c_ref_q;
+  logic                             c_chroma_q;
+  span_ctl_t                        c_span_q;
+  logic                             d_valid_q;
+  logic                             d_chroma_q;
+  span_ctl_t                        d_span_q;
+  logic      [3*STRIP_PIX-1:0][7:0] d_strips_q;
+  logic                             e_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -54,15 +54,15 @@ package wv_me_pkg;
 
   // Per-row bookkeeping from command issue to beat arrival
   typedef struct packed {
-    wv_me_plane_e         plane;
-    logic [SLOT_W-1:0]    slot;
+    wv_me_plane_e          plane;
+    logic [SLOT_W-1:0]     slot;
     logic [SLOT_ROW_W-1:0] row;
-    logic [DIM_W-1:0]     y;
-    logic [2:0]           beats;
-    logic [5:0]           edge_byte;  // last byte inside the frame
-    logic                 strip_last;
-    logic [SB_COL_W-1:0]  strip;
-    logic [SB_ROW_W-1:0]  sb_row;
+    logic [DIM_W-1:0]      y;
+    logic [2:0]            beats;
+    logic [5:0]            edge_byte;   // last byte inside the frame
+    logic                  strip_last;
+    logic [SB_COL_W-1:0]   strip;
+    logic [SB_ROW_W-1:0]   sb_row;
   } wv_me_row_meta_t;
 
   // ===========================================================================

@@ -6,24 +6,24 @@ module wv_me_sad
   import wv_pkg::*;
   import wv_me_pkg::*;
 (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     clear_i,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          clear_i,
     // one reference row span and the two source rows it meets
-    input  logic                                     srch_sad_valid_i,
-    input  logic                                     srch_sad_coarse_i,
-    input  logic        [PASS_ROW_W-1:0]             srch_sad_row_i,
-    input  wv_me_pass_t                              srch_sad_pass_i,
-    input  logic        [  SPAN_PIX-1:0][7:0]        srch_sad_span_i,
-    input  logic        [STRIP_PIX-1:0][7:0]         srch_sad_src_a_i,
-    input  logic        [STRIP_PIX-1:0][7:0]         srch_sad_src_b_i,
+    input  logic                                          srch_sad_valid_i,
+    input  logic                                          srch_sad_coarse_i,
+    input  logic        [PASS_ROW_W-1:0]                  srch_sad_row_i,
+    input  wv_me_pass_t                                   srch_sad_pass_i,
+    input  logic        [  SPAN_PIX-1:0][            7:0] srch_sad_span_i,
+    input  logic        [ STRIP_PIX-1:0][            7:0] srch_sad_src_a_i,
+    input  logic        [ STRIP_PIX-1:0][            7:0] srch_sad_src_b_i,
     // a finished row of 8x8 blocks of one offset row
-    output logic                                     sad_sel_valid_o,
-    output logic                                     sad_sel_coarse_o,
-    output logic                                     sad_sel_group_o,
-    output logic        [           2:0]             sad_sel_block_row_o,
-    output wv_me_pass_t                              sad_sel_pass_o,
-    output logic        [GROUPS/2-1:0][BLOCK_SAD_W-1:0] sad_sel_sad_o
+    output logic                                          sad_sel_valid_o,
+    output logic                                          sad_sel_coarse_o,
+    output logic                                          sad_sel_group_o,
+    output logic        [           2:0]                  sad_sel_block_row_o,
+    output wv_me_pass_t                                   sad_sel_pass_o,
+    output logic        [  GROUPS/2-1:0][BLOCK_SAD_W-1:0] sad_sel_sad_o
 );
 
   localparam int unsigned DIFFS = 1024;
@@ -37,12 +37,12 @@ module wv_me_sad
   // In fine passes difference k belongs to lane k / 64 at column k mod 64, and
   // in coarse passes to lane k / 16 at column k mod 16. Lanes of the lower
   // half take source row A, the others row B.
-  logic                         s1_valid_q;
-  logic                         s1_coarse_q;
-  logic        [PASS_ROW_W-1:0] s1_row_q;
-  wv_me_pass_t                  s1_pass_q;
-  logic        [PAIRS-1:0][PAIR_W-1:0] s1_pair_q;
-  logic        [DIFFS-1:0][7:0] diff;
+  logic                                     s1_valid_q;
+  logic                                     s1_coarse_q;
+  logic        [PASS_ROW_W-1:0]             s1_row_q;
+  wv_me_pass_t                              s1_pass_q;
+  logic        [     PAIRS-1:0][PAIR_W-1:0] s1_pair_q;
+  logic        [     DIFFS-1:0][       7:0] diff;
 
   for (genvar k = 0; k < DIFFS; k++) begin : g_diff
     localparam int unsigned FINE_LANE = k / 64;
@@ -93,20 +93,20 @@ module wv_me_sad
   // Group g is block g mod 8 of fine lane g / 8, or half g mod 2 of coarse lane
   // g / 2. Either way it gathers eight rows of eight differences, so the block
   // rows of both kinds close every eight rows. Row B trails row A by one.
-  logic [PASS_ROW_W-1:0] last_row;
-  logic [PASS_ROW_W-1:0] row_b;
-  logic                  take_a;
-  logic                  take_b;
-  logic                  first_a;
-  logic                  first_b;
-  logic                  close_a;
-  logic                  close_b;
-  logic [GROUPS-1:0][BLOCK_SAD_W-1:0] acc_q;
-  logic                  ev_valid_q;
-  logic                  ev_coarse_q;
-  logic                  ev_group_q;
-  logic [2:0]            ev_block_row_q;
-  wv_me_pass_t           ev_pass_q;
+  logic        [PASS_ROW_W-1:0]                  last_row;
+  logic        [PASS_ROW_W-1:0]                  row_b;
+  logic                                          take_a;
+  logic                                          take_b;
+  logic                                          first_a;
+  logic                                          first_b;
+  logic                                          close_a;
+  logic                                          close_b;
+  logic        [    GROUPS-1:0][BLOCK_SAD_W-1:0] acc_q;
+  logic                                          ev_valid_q;
+  logic                                          ev_coarse_q;
+  logic                                          ev_group_q;
+  logic        [           2:0]                  ev_block_row_q;
+  wv_me_pass_t                                   ev_pass_q;
 
   assign last_row = s1_coarse_q ? PASS_ROW_W'(15) : PASS_ROW_W'(63);
   assign row_b    = s1_row_q - 1'b1;

@@ -13,22 +13,22 @@ module wv_me_span
     localparam int unsigned SHIFT_W   = $clog2(STRIP),
     localparam int unsigned POS_W     = $clog2(POSITIONS)
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     valid_i,
-    input  logic        [POSITIONS*STRIP-1:0][7:0]   strips_i,
-    input  logic        [        SHIFT_W-1:0]        shift_i,
+    input  logic                                   clk_i,
+    input  logic                                   valid_i,
+    input  logic        [POSITIONS*STRIP-1:0][7:0] strips_i,
+    input  logic        [        SHIFT_W-1:0]      shift_i,
     // lanes below left_lanes_i repeat the frame's first pixel, which is the
     // first byte of position left_pos_i, and lanes above right_lane_i repeat
     // the last pixel, byte right_byte_i of position right_pos_i
-    input  logic        [         LANE_W-1:0]        left_lanes_i,
-    input  logic        [          POS_W-1:0]        left_pos_i,
-    input  logic signed [         LANE_W-1:0]        right_lane_i,
-    input  logic        [          POS_W-1:0]        right_pos_i,
-    input  logic        [        SHIFT_W-1:0]        right_byte_i,
+    input  logic        [         LANE_W-1:0]      left_lanes_i,
+    input  logic        [          POS_W-1:0]      left_pos_i,
+    input  logic signed [         LANE_W-1:0]      right_lane_i,
+    input  logic        [          POS_W-1:0]      right_pos_i,
+    input  logic        [        SHIFT_W-1:0]      right_byte_i,
     // chroma spans clamp U and V pairs, so each lane repeats the edge byte
     // of its own component
-    input  logic                                     pairs_i,
-    output logic        [            OUT-1:0][7:0]   span_o
+    input  logic                                   pairs_i,
+    output logic        [            OUT-1:0][7:0] span_o
 );
 
   logic [POSITIONS-1:0][STRIP-1:0][7:0] by_pos;
@@ -41,7 +41,7 @@ module wv_me_span
 
   always_comb begin
     for (int part = 0; part < 2; part++) begin
-      left_pixel[part]  = pairs_i ? by_pos[left_pos_i][part] : by_pos[left_pos_i][0];
+      left_pixel[part] = pairs_i ? by_pos[left_pos_i][part] : by_pos[left_pos_i][0];
       right_pixel[part] = pairs_i ? by_pos[right_pos_i][right_pair+SHIFT_W'(part)]
                                   : by_pos[right_pos_i][right_byte_i];
     end

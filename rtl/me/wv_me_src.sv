@@ -6,24 +6,24 @@ module wv_me_src
   import wv_pkg::*;
   import wv_me_pkg::*;
 (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  logic                                    clear_i,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        clear_i,
     // copy from the source bank
-    input  logic                                    copy_start_i,
-    input  logic      [        SRC_BANK_W-1:0]      copy_bank_i,
-    output logic                                    copy_done_o,
-    output logic      [SRC_BANK_W+SRC_WADDR_W-1:0]  me_mem_src_addr_o,
-    output logic                                    me_mem_src_en_o,
-    input  axi_data_t                               mem_me_src_data_i,
+    input  logic                                        copy_start_i,
+    input  logic      [            SRC_BANK_W-1:0]      copy_bank_i,
+    output logic                                        copy_done_o,
+    output logic      [SRC_BANK_W+SRC_WADDR_W-1:0]      me_mem_src_addr_o,
+    output logic                                        me_mem_src_en_o,
+    input  axi_data_t                                   mem_me_src_data_i,
     // rows t and t - 1, full or decimated, one cycle after the enable
-    input  logic                                    srch_src_en_i,
-    input  logic                                    srch_src_coarse_i,
+    input  logic                                        srch_src_en_i,
+    input  logic                                        srch_src_coarse_i,
     /* verilator lint_off UNUSEDSIGNAL */  // row 64 meets row B alone, which is row 63
-    input  logic      [        PASS_ROW_W-1:0]      srch_src_row_i,
+    input  logic      [            PASS_ROW_W-1:0]      srch_src_row_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic      [         STRIP_PIX-1:0][7:0] src_srch_a_o,
-    output logic      [         STRIP_PIX-1:0][7:0] src_srch_b_o
+    output logic      [             STRIP_PIX-1:0][7:0] src_srch_a_o,
+    output logic      [             STRIP_PIX-1:0][7:0] src_srch_b_o
 );
 
   localparam int unsigned WORDS = 256;
@@ -70,10 +70,10 @@ module wv_me_src
   // ===========================================================================
   // Row assembly and the two row-parity RAMs
   // ===========================================================================
-  logic [2:0][AXI_DATA_W-1:0] row_part_q;
-  logic [STRIP_PIX-1:0][7:0]  row_full;
-  logic                       row_write;
-  logic [5:0]                 row_index;
+  logic [          2:0][AXI_DATA_W-1:0] row_part_q;
+  logic [STRIP_PIX-1:0][           7:0] row_full;
+  logic                                 row_write;
+  logic [          5:0]                 row_index;
 
   assign row_full  = {mem_me_src_data_i, row_part_q[2], row_part_q[1], row_part_q[0]};
   assign row_write = data_valid_q && (data_word_q[1:0] == 2'd3);
@@ -85,12 +85,12 @@ module wv_me_src
     end
   end
 
-  logic [5:0]                row_a;
-  logic [5:0]                row_b;
-  logic [ROW_BITS-1:0]       even_rdata;
-  logic [ROW_BITS-1:0]       odd_rdata;
-  logic                      odd_a_q;
-  logic                      fine_read;
+  logic [         5:0] row_a;
+  logic [         5:0] row_b;
+  logic [ROW_BITS-1:0] even_rdata;
+  logic [ROW_BITS-1:0] odd_rdata;
+  logic                odd_a_q;
+  logic                fine_read;
 
   assign row_a     = srch_src_row_i[5:0];
   assign row_b     = srch_src_row_i[5:0] - 1'b1;
@@ -126,11 +126,11 @@ module wv_me_src
   // ===========================================================================
   // Decimated copy
   // ===========================================================================
-  logic [DEC_PIX-1:0][ACC_W-1:0] dec_acc_q;
-  logic [DEC_PIX-1:0][ACC_W-1:0] dec_acc_next;
+  logic [DEC_PIX-1:0][  ACC_W-1:0]      dec_acc_q;
+  logic [DEC_PIX-1:0][  ACC_W-1:0]      dec_acc_next;
   logic [DEC_PIX-1:0][DEC_PIX-1:0][7:0] dec_q;
-  logic                          dec_write_q;
-  logic [3:0]                    dec_row_q;
+  logic                                 dec_write_q;
+  logic [        3:0]                   dec_row_q;
 
   always_comb begin
     for (int col = 0; col < DEC_PIX; col++) begin

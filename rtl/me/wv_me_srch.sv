@@ -6,44 +6,44 @@ module wv_me_srch
   import wv_pkg::*;
   import wv_me_pkg::*;
 (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  clear_i,
-    input  logic       [1:0]                      phase_i,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      clear_i,
+    input  logic       [           1:0]               phase_i,
     // frame
-    input  logic       [       DIM_W-1:0]         width_i,
-    input  logic       [       DIM_W-1:0]         height_i,
-    input  logic       [      SB_COL_W:0]         strips_i,
-    input  logic       [            10:0][10:0]   rate_i,
+    input  logic       [     DIM_W-1:0]               width_i,
+    input  logic       [     DIM_W-1:0]               height_i,
+    input  logic       [    SB_COL_W:0]               strips_i,
+    input  logic       [          10:0][        10:0] rate_i,
     // one search
-    input  logic                                  start_i,
-    input  logic                                  last_ref_i,
-    input  logic       [    SB_COL_W-1:0]         sb_col_i,
-    input  logic       [    SB_ROW_W-1:0]         sb_row_i,
-    input  logic       [      SLOT_W-1:0]         slot_i,
-    input  wv_me_vec_t [             2:0]         pred_i,
-    input  logic       [             1:0]         preds_i,
-    output logic                                  done_o,
+    input  logic                                      start_i,
+    input  logic                                      last_ref_i,
+    input  logic       [  SB_COL_W-1:0]               sb_col_i,
+    input  logic       [  SB_ROW_W-1:0]               sb_row_i,
+    input  logic       [    SLOT_W-1:0]               slot_i,
+    input  wv_me_vec_t [           2:0]               pred_i,
+    input  logic       [           1:0]               preds_i,
+    output logic                                      done_o,
     // window of the searched reference
-    output logic                                  srch_win_luma_en_o,
-    output logic       [             2:0][SLOT_W-1:0] srch_win_luma_slot_o,
-    output logic       [  SLOT_ROW_W-1:0]         srch_win_luma_row_o,
-    input  logic       [             2:0][ROW_BITS-1:0] win_srch_luma_data_i,
-    output logic                                  srch_win_dec_en_o,
-    output logic       [             3:0][SLOT_W-1:0] srch_win_dec_slot_o,
-    output logic       [SLOT_ROW_W-3:0]           srch_win_dec_row_o,
-    input  logic       [             3:0][DEC_BITS-1:0] win_srch_dec_data_i,
+    output logic                                      srch_win_luma_en_o,
+    output logic       [           2:0][  SLOT_W-1:0] srch_win_luma_slot_o,
+    output logic       [SLOT_ROW_W-1:0]               srch_win_luma_row_o,
+    input  logic       [           2:0][ROW_BITS-1:0] win_srch_luma_data_i,
+    output logic                                      srch_win_dec_en_o,
+    output logic       [           3:0][  SLOT_W-1:0] srch_win_dec_slot_o,
+    output logic       [SLOT_ROW_W-3:0]               srch_win_dec_row_o,
+    input  logic       [           3:0][DEC_BITS-1:0] win_srch_dec_data_i,
     // source rows
-    output logic                                  srch_src_en_o,
-    output logic                                  srch_src_coarse_o,
-    output logic       [  PASS_ROW_W-1:0]         srch_src_row_o,
-    input  logic       [   STRIP_PIX-1:0][7:0]    src_srch_a_i,
-    input  logic       [   STRIP_PIX-1:0][7:0]    src_srch_b_i,
+    output logic                                      srch_src_en_o,
+    output logic                                      srch_src_coarse_o,
+    output logic       [PASS_ROW_W-1:0]               srch_src_row_o,
+    input  logic       [ STRIP_PIX-1:0][         7:0] src_srch_a_i,
+    input  logic       [ STRIP_PIX-1:0][         7:0] src_srch_b_i,
     // results
-    input  logic       [    ME_IDX_W-1:0]         rd_idx_i,
-    output logic                                  rd_valid_o,
-    output logic       [   ME_COST_W-1:0]         rd_cost_o,
-    output wv_me_vec_t                            rd_vec_o
+    input  logic       [  ME_IDX_W-1:0]               rd_idx_i,
+    output logic                                      rd_valid_o,
+    output logic       [ ME_COST_W-1:0]               rd_cost_o,
+    output wv_me_vec_t                                rd_vec_o
 );
 
   localparam int unsigned LANE_W = 9;
@@ -61,44 +61,44 @@ module wv_me_srch
   // ===========================================================================
   // Search state
   // ===========================================================================
-  state_e                 state_q;
-  logic                   fine_q;
-  logic                   last_q;
-  logic [SB_COL_W-1:0]    k_q;
-  logic [SB_ROW_W-1:0]    r_q;
-  logic [SLOT_W-1:0]      slot_k_q;
-  wv_me_vec_t [4:0]       center_q;
-  logic [2:0]             centers_q;
-  logic [2:0]             center_idx_q;
-  logic [2:0]             pass_idx_q;
-  logic [PASS_ROW_W-1:0]  t_q;
-  logic [3:0]             drain_q;
-  wv_me_vec_t             p0_q;
-  wv_me_vec_t [2:0]       pred_q;
-  logic                   csel_busy;
-  logic                   fsel_busy;
-  wv_me_vec_t [4:0]       coarse_vec;
+  state_e                       state_q;
+  logic                         fine_q;
+  logic                         last_q;
+  logic        [  SB_COL_W-1:0] k_q;
+  logic        [  SB_ROW_W-1:0] r_q;
+  logic        [    SLOT_W-1:0] slot_k_q;
+  wv_me_vec_t  [           4:0] center_q;
+  logic        [           2:0] centers_q;
+  logic        [           2:0] center_idx_q;
+  logic        [           2:0] pass_idx_q;
+  logic        [PASS_ROW_W-1:0] t_q;
+  logic        [           3:0] drain_q;
+  wv_me_vec_t                   p0_q;
+  wv_me_vec_t  [           2:0] pred_q;
+  logic                         csel_busy;
+  logic                         fsel_busy;
+  wv_me_vec_t  [           4:0] coarse_vec;
 
-  logic [2:0]             pass_last;
-  logic [PASS_ROW_W-1:0]  rows;
-  logic signed [7:0]      dy_first;
-  logic signed [7:0]      dx_first;
-  logic [5:0]             lanes;
-  logic                   row_issue;
+  logic        [           2:0] pass_last;
+  logic        [PASS_ROW_W-1:0] rows;
+  logic signed [           7:0] dy_first;
+  logic signed [           7:0] dx_first;
+  logic        [           5:0] lanes;
+  logic                         row_issue;
 
   always_comb begin
     if (fine_q) begin
       pass_last = last_q ? 3'd3 : 3'd1;
-      rows     = PASS_ROW_W'(65);
-      dy_first = last_q ? -8'sd4 : -8'sd2;
-      dx_first = last_q ? -8'sd4 : -8'sd2;
-      lanes    = last_q ? 6'd8 : 6'd4;
+      rows      = PASS_ROW_W'(65);
+      dy_first  = last_q ? -8'sd4 : -8'sd2;
+      dx_first  = last_q ? -8'sd4 : -8'sd2;
+      lanes     = last_q ? 6'd8 : 6'd4;
     end else begin
       pass_last = last_q ? 3'd7 : 3'd3;
-      rows     = PASS_ROW_W'(17);
-      dy_first = last_q ? -8'sd8 : -8'sd4;
-      dx_first = last_q ? -8'sd16 : -8'sd4;
-      lanes    = last_q ? 6'd32 : 6'd8;
+      rows      = PASS_ROW_W'(17);
+      dy_first  = last_q ? -8'sd8 : -8'sd4;
+      dx_first  = last_q ? -8'sd16 : -8'sd4;
+      lanes     = last_q ? 6'd32 : 6'd8;
     end
   end
 
@@ -109,11 +109,11 @@ module wv_me_srch
   // ===========================================================================
   // Pass setup, first cycle: origin of the pass
   // ===========================================================================
-  wv_me_vec_t             center;
-  wv_me_vec_t             pass_base;
+  wv_me_vec_t                center;
+  wv_me_vec_t                pass_base;
   logic signed [COORD_W-1:0] x_origin_q;
   logic signed [COORD_W-1:0] y_origin_q;
-  wv_me_pass_t            pass_q;
+  wv_me_pass_t               pass_q;
 
   always_comb begin
     wv_me_vec_t coarse_center;
@@ -154,12 +154,12 @@ module wv_me_srch
     logic [5:0]               right_byte;
   } span_ctl_t;
 
-  logic [2:0][SLOT_W-1:0]     luma_slot_q;
-  logic [3:0][SLOT_W-1:0]     dec_slot_q;
-  span_ctl_t                  span_ctl_q;
+  logic      [      2:0][SLOT_W-1:0] luma_slot_q;
+  logic      [      3:0][SLOT_W-1:0] dec_slot_q;
+  span_ctl_t                         span_ctl_q;
 
-  logic [DIM_W-1:0]           dec_width;
-  logic [DIM_W-1:0]           dec_height;
+  logic      [DIM_W-1:0]             dec_width;
+  logic      [DIM_W-1:0]             dec_height;
   assign dec_width  = (width_i + DIM_W'(3)) >> 2;
   assign dec_height = (height_i + DIM_W'(3)) >> 2;
 
@@ -190,31 +190,30 @@ module wv_me_srch
         if (pos < 3) luma_slot_q[pos] <= SLOT_W'(slot);
         dec_slot_q[pos] <= SLOT_W'(slot);
       end
-      edge_col                = fine_q ? $signed(COORD_W'(width_i)) - 1
-                                       : $signed(COORD_W'(dec_width)) - 1;
-      right                   = edge_col - x_origin_q;
-      right_pos               = $signed(COORD_W'(strips_i)) - 1 - first_strip;
+      edge_col  = fine_q ? $signed(COORD_W'(width_i)) - 1 : $signed(COORD_W'(dec_width)) - 1;
+      right     = edge_col - x_origin_q;
+      right_pos = $signed(COORD_W'(strips_i)) - 1 - first_strip;
       if (right_pos < 0) right_pos = 0;
       if (right_pos > (fine_q ? 2 : 3)) right_pos = fine_q ? 2 : 3;
-      span_ctl_q.shift       <= fine_q ? x_origin_q[5:0] : {2'b0, x_origin_q[3:0]};
-      span_ctl_q.left_lanes  <= (x_origin_q < 0) ? LANE_W'(-x_origin_q) : '0;
+      span_ctl_q.shift <= fine_q ? x_origin_q[5:0] : {2'b0, x_origin_q[3:0]};
+      span_ctl_q.left_lanes <= (x_origin_q < 0) ? LANE_W'(-x_origin_q) : '0;
       span_ctl_q.right_lane  <= (right > 255) ? LANE_W'(255) : (right < -256) ? LANE_W'(-256)
                                                                               : LANE_W'(right);
-      span_ctl_q.left_pos    <= (first_strip < 0) ? 2'(-first_strip) : 2'd0;
-      span_ctl_q.right_pos   <= 2'(right_pos);
-      span_ctl_q.right_byte  <= fine_q ? 6'(edge_col) : {2'b0, 4'(edge_col)};
+      span_ctl_q.left_pos <= (first_strip < 0) ? 2'(-first_strip) : 2'd0;
+      span_ctl_q.right_pos <= 2'(right_pos);
+      span_ctl_q.right_byte <= fine_q ? 6'(edge_col) : {2'b0, 4'(edge_col)};
     end
   end
 
   // ===========================================================================
   // Row requests
   // ===========================================================================
-  logic                      req_valid_q;
-  logic                      req_coarse_q;
-  logic [PASS_ROW_W-1:0]     req_t_q;
-  logic [SLOT_ROW_W-1:0]     req_row_q;
-  wv_me_pass_t               req_pass_q;
-  span_ctl_t                 req_span_q;
+  logic                         req_valid_q;
+  logic                         req_coarse_q;
+  logic        [PASS_ROW_W-1:0] req_t_q;
+  logic        [SLOT_ROW_W-1:0] req_row_q;
+  wv_me_pass_t                  req_pass_q;
+  span_ctl_t                    req_span_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -233,11 +232,12 @@ module wv_me_srch
       y = y_origin_q + $signed(COORD_W'(t_q));
       if (fine_q) begin
         if (y > $signed(COORD_W'(height_i)) - 1) y = $signed(COORD_W'(height_i)) - 1;
-        top = $signed(COORD_W'({r_q, 6'b0})) - (last_q ? COORD_W'(LAST_MARGIN) : COORD_W'(ALT_MARGIN));
+        top = $signed(COORD_W'({r_q, 6'b0})) -
+            (last_q ? COORD_W'(LAST_MARGIN) : COORD_W'(ALT_MARGIN));
       end else begin
         if (y > $signed(COORD_W'(dec_height)) - 1) y = $signed(COORD_W'(dec_height)) - 1;
-        top = $signed(COORD_W'({r_q, 4'b0}))
-            - (last_q ? COORD_W'(LAST_MARGIN / 4) : COORD_W'(ALT_MARGIN / 4));
+        top = $signed(COORD_W'({r_q, 4'b0})) -
+            (last_q ? COORD_W'(LAST_MARGIN / 4) : COORD_W'(ALT_MARGIN / 4));
       end
       if (y < 0) y = 0;
       req_coarse_q <= !fine_q;
@@ -258,21 +258,21 @@ module wv_me_srch
   // ===========================================================================
   // Span stages
   // ===========================================================================
-  logic                          c_valid_q;
-  logic                          c_coarse_q;
-  logic [PASS_ROW_W-1:0]         c_t_q;
-  wv_me_pass_t                   c_pass_q;
-  span_ctl_t                     c_span_q;
-  logic [3*STRIP_PIX-1:0][7:0]   c_luma_q;
-  logic [4*DEC_PIX-1:0][7:0]     c_dec_q;
-  logic                          d_valid_q;
-  logic                          d_coarse_q;
-  logic [PASS_ROW_W-1:0]         d_t_q;
-  wv_me_pass_t                   d_pass_q;
-  span_ctl_t                     d_span_q;
-  logic [SPAN_PIX-1:0][7:0]      luma_span;
-  logic [DEC_SPAN_PIX-1:0][7:0]  dec_span;
-  logic [SPAN_PIX-1:0][7:0]      span;
+  logic                                c_valid_q;
+  logic                                c_coarse_q;
+  logic        [  PASS_ROW_W-1:0]      c_t_q;
+  wv_me_pass_t                         c_pass_q;
+  span_ctl_t                           c_span_q;
+  logic        [ 3*STRIP_PIX-1:0][7:0] c_luma_q;
+  logic        [   4*DEC_PIX-1:0][7:0] c_dec_q;
+  logic                                d_valid_q;
+  logic                                d_coarse_q;
+  logic        [  PASS_ROW_W-1:0]      d_t_q;
+  wv_me_pass_t                         d_pass_q;
+  span_ctl_t                           d_span_q;
+  logic        [    SPAN_PIX-1:0][7:0] luma_span;
+  logic        [DEC_SPAN_PIX-1:0][7:0] dec_span;
+  logic        [    SPAN_PIX-1:0][7:0] span;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -346,10 +346,10 @@ module wv_me_srch
       .span_o      (dec_span)
   );
 
-  logic                  e_valid_q;
-  logic                  e_coarse_q;
-  logic [PASS_ROW_W-1:0] e_t_q;
-  wv_me_pass_t           e_pass_q;
+  logic                         e_valid_q;
+  logic                         e_coarse_q;
+  logic        [PASS_ROW_W-1:0] e_t_q;
+  wv_me_pass_t                  e_pass_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -384,13 +384,13 @@ module wv_me_srch
   // ===========================================================================
   // Differences and selection
   // ===========================================================================
-  logic                                   ev_valid;
-  logic                                   ev_coarse;
-  logic                                   ev_group;
-  logic [2:0]                             ev_block_row;
-  wv_me_pass_t                            ev_pass;
-  logic [GROUPS/2-1:0][BLOCK_SAD_W-1:0]   ev_sad;
-  logic                                   sel_start;
+  logic                                        ev_valid;
+  logic                                        ev_coarse;
+  logic                                        ev_group;
+  logic        [         2:0]                  ev_block_row;
+  wv_me_pass_t                                 ev_pass;
+  logic        [GROUPS/2-1:0][BLOCK_SAD_W-1:0] ev_sad;
+  logic                                        sel_start;
 
   assign sel_start = start_i && ((state_q == ST_IDLE) || (state_q == ST_DONE));
 

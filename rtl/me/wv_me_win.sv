@@ -6,43 +6,43 @@ module wv_me_win
   import wv_pkg::*;
   import wv_me_pkg::*;
 #(
-    parameter  int unsigned SLOTS     = LAST_SLOTS,
-    parameter  int unsigned ROWS      = LAST_ROWS,
-    localparam int unsigned DEC_ROWS  = ROWS / 4,
-    localparam int unsigned DEC_ROW_W = SLOT_ROW_W - 2,
+    parameter  int unsigned SLOTS      = LAST_SLOTS,
+    parameter  int unsigned ROWS       = LAST_ROWS,
+    localparam int unsigned DEC_ROWS   = ROWS / 4,
+    localparam int unsigned DEC_ROW_W  = SLOT_ROW_W - 2,
     localparam int unsigned SLOT_DEPTH = ROWS + ROWS / 2,
-    localparam int unsigned SLOT_AW   = $clog2(SLOT_DEPTH)
+    localparam int unsigned SLOT_AW    = $clog2(SLOT_DEPTH)
 ) (
-    input  logic                                    clk_i,
+    input  logic                                clk_i,
     // fill writes
-    input  logic                                    fill_win_luma_we_i,
-    input  logic     [    SLOT_W-1:0]               fill_win_luma_slot_i,
-    input  logic     [SLOT_ROW_W-1:0]               fill_win_luma_row_i,
-    input  logic     [  ROW_BITS-1:0]               fill_win_luma_data_i,
-    input  logic                                    fill_win_chroma_we_i,
-    input  logic     [    SLOT_W-1:0]               fill_win_chroma_slot_i,
-    input  logic     [SLOT_ROW_W-1:0]               fill_win_chroma_row_i,
-    input  logic     [  ROW_BITS-1:0]               fill_win_chroma_data_i,
-    input  logic                                    fill_win_dec_we_i,
-    input  logic     [    SLOT_W-1:0]               fill_win_dec_slot_i,
-    input  logic     [ DEC_ROW_W-1:0]               fill_win_dec_row_i,
-    input  logic     [  DEC_BITS-1:0]               fill_win_dec_data_i,
+    input  logic                                fill_win_luma_we_i,
+    input  logic [    SLOT_W-1:0]               fill_win_luma_slot_i,
+    input  logic [SLOT_ROW_W-1:0]               fill_win_luma_row_i,
+    input  logic [  ROW_BITS-1:0]               fill_win_luma_data_i,
+    input  logic                                fill_win_chroma_we_i,
+    input  logic [    SLOT_W-1:0]               fill_win_chroma_slot_i,
+    input  logic [SLOT_ROW_W-1:0]               fill_win_chroma_row_i,
+    input  logic [  ROW_BITS-1:0]               fill_win_chroma_data_i,
+    input  logic                                fill_win_dec_we_i,
+    input  logic [    SLOT_W-1:0]               fill_win_dec_slot_i,
+    input  logic [ DEC_ROW_W-1:0]               fill_win_dec_row_i,
+    input  logic [  DEC_BITS-1:0]               fill_win_dec_data_i,
     // search reads, three strips of one luma row
-    input  logic                                    srch_win_luma_en_i,
-    input  logic     [           2:0][SLOT_W-1:0]   srch_win_luma_slot_i,
-    input  logic     [SLOT_ROW_W-1:0]               srch_win_luma_row_i,
-    output logic     [           2:0][ROW_BITS-1:0] win_srch_luma_data_o,
+    input  logic                                srch_win_luma_en_i,
+    input  logic [           2:0][  SLOT_W-1:0] srch_win_luma_slot_i,
+    input  logic [SLOT_ROW_W-1:0]               srch_win_luma_row_i,
+    output logic [           2:0][ROW_BITS-1:0] win_srch_luma_data_o,
     // search reads, four strips of one decimated row
-    input  logic                                    srch_win_dec_en_i,
-    input  logic     [           3:0][SLOT_W-1:0]   srch_win_dec_slot_i,
-    input  logic     [ DEC_ROW_W-1:0]               srch_win_dec_row_i,
-    output logic     [           3:0][DEC_BITS-1:0] win_srch_dec_data_o,
+    input  logic                                srch_win_dec_en_i,
+    input  logic [           3:0][  SLOT_W-1:0] srch_win_dec_slot_i,
+    input  logic [ DEC_ROW_W-1:0]               srch_win_dec_row_i,
+    output logic [           3:0][DEC_BITS-1:0] win_srch_dec_data_o,
     // mode decision reads, three strips of one luma or chroma row
-    input  logic                                    md_win_en_i,
-    input  logic                                    md_win_chroma_i,
-    input  logic     [           2:0][SLOT_W-1:0]   md_win_slot_i,
-    input  logic     [SLOT_ROW_W-1:0]               md_win_row_i,
-    output logic     [           2:0][ROW_BITS-1:0] win_md_data_o
+    input  logic                                md_win_en_i,
+    input  logic                                md_win_chroma_i,
+    input  logic [           2:0][  SLOT_W-1:0] md_win_slot_i,
+    input  logic [SLOT_ROW_W-1:0]               md_win_row_i,
+    output logic [           2:0][ROW_BITS-1:0] win_md_data_o
 );
 
   // ===========================================================================
@@ -62,7 +62,7 @@ module wv_me_win
     logic               md_read;
     logic [SLOT_AW-1:0] addr;
 
-    assign luma_write   = fill_win_luma_we_i && (fill_win_luma_slot_i == SLOT_W'(slot));
+    assign luma_write = fill_win_luma_we_i && (fill_win_luma_slot_i == SLOT_W'(slot));
     assign chroma_write = fill_win_chroma_we_i && (fill_win_chroma_slot_i == SLOT_W'(slot));
     assign srch_read    = srch_win_luma_en_i && ((srch_win_luma_slot_i[0] == SLOT_W'(slot))
                                               || (srch_win_luma_slot_i[1] == SLOT_W'(slot))

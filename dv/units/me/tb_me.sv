@@ -46,8 +46,8 @@ module tb_me;
     output bit [575:0] data
   );
   import "DPI-C" function int me_ref_entry_dpi(
-    input int ref_idx,
-    input int index,
+    input  int ref_idx,
+    input  int index,
     output int mv_row,
     output int mv_col,
     output int cost
@@ -88,27 +88,27 @@ module tb_me;
   // ===========================================================================
   // DUT
   // ===========================================================================
-  logic                              me_stop;
-  logic                              me_start;
-  logic                              me_done;
-  logic          [ME_REFS-1:0]       win_cmd_valid;
-  logic          [ME_REFS-1:0]       win_cmd_ready;
-  wv_dma_cmd_t   [ME_REFS-1:0]       win_cmd;
-  logic          [ME_REFS-1:0]       win_valid;
-  logic          [ME_REFS-1:0]       win_ready;
-  wv_dma_rdata_t [ME_REFS-1:0]       win_data;
-  logic                              win_done;
-  logic                              cand_valid;
-  logic                              cand_bank;
-  logic                              cand_done;
-  logic          [ME_CAND_ADDR_W-1:0] cand_addr;
-  logic                              cand_en;
-  wv_me_cand_t                       cand_data;
-  logic                              span_req_valid;
-  logic                              span_req_ready;
-  wv_me_span_req_t                   span_req;
-  logic                              span_valid;
-  logic          [MD_SPAN_BYTES-1:0][7:0] span_data;
+  logic                                      me_stop;
+  logic                                      me_start;
+  logic                                      me_done;
+  logic            [       ME_REFS-1:0]      win_cmd_valid;
+  logic            [       ME_REFS-1:0]      win_cmd_ready;
+  wv_dma_cmd_t     [       ME_REFS-1:0]      win_cmd;
+  logic            [       ME_REFS-1:0]      win_valid;
+  logic            [       ME_REFS-1:0]      win_ready;
+  wv_dma_rdata_t   [       ME_REFS-1:0]      win_data;
+  logic                                      win_done;
+  logic                                      cand_valid;
+  logic                                      cand_bank;
+  logic                                      cand_done;
+  logic            [ME_CAND_ADDR_W-1:0]      cand_addr;
+  logic                                      cand_en;
+  wv_me_cand_t                               cand_data;
+  logic                                      span_req_valid;
+  logic                                      span_req_ready;
+  wv_me_span_req_t                           span_req;
+  logic                                      span_valid;
+  logic            [ MD_SPAN_BYTES-1:0][7:0] span_data;
 
   wv_me u_dut (
       .clk_i                 (clk),
@@ -158,7 +158,7 @@ module tb_me;
     assign win_data[ref_idx]                  = rd_data[RID_WIN_LAST+ref_idx];
   end
 
-  assign mem_stop = me_stop;
+  assign mem_stop   = me_stop;
   assign m_src_addr = '0;
   assign m_src_en   = 1'b0;
 
@@ -172,20 +172,20 @@ module tb_me;
   localparam longint unsigned MVF_BASE = 64'h00_3000_0000;
   localparam int unsigned REF_BUF[3] = '{2, 9, 7};
 
-  int unsigned width = 192;
-  int unsigned height = 128;
-  int unsigned qindex = 100;
-  int          pan_row[3] = '{5, 4, -4};
-  int          pan_col[3] = '{-11, 8, -4};
-  int unsigned ref_enable = 7;
-  int          src_ref = 0;
+  int unsigned     width = 192;
+  int unsigned     height = 128;
+  int unsigned     qindex = 100;
+  int              pan_row        [3] = '{5, 4, -4};
+  int              pan_col        [3] = '{-11, 8, -4};
+  int unsigned     ref_enable = 7;
+  int              src_ref = 0;
   longint unsigned stride;
   longint unsigned buf_size;
-  int unsigned sb_cols;
-  int unsigned sb_rows;
-  int          left_row[3];
-  int          left_col[3];
-  bit          left_valid[3];
+  int unsigned     sb_cols;
+  int unsigned     sb_rows;
+  int              left_row       [3];
+  int              left_col       [3];
+  bit              left_valid     [3];
 
   function automatic longint unsigned ref_base(int ref_idx);
     return RECON_BASE + longint'(REF_BUF[ref_idx]) * buf_size;
@@ -208,8 +208,8 @@ module tb_me;
     end
     for (int y = 0; y < int'(height); y++) begin
       for (int x = 0; x < int'(width); x++) begin
-        u_memory.write_byte(SRC_Y + longint'(y) * stride + longint'(x),
-                            8'(ref_pixel(src_ref, x + pan_col[src_ref], y + pan_row[src_ref])));
+        u_memory.write_byte(SRC_Y + longint'(y) * stride + longint'(x), 8'(ref_pixel(
+                            src_ref, x + pan_col[src_ref], y + pan_row[src_ref])));
       end
     end
     for (int y = 0; y < int'(height) / 2; y++) begin
@@ -231,18 +231,27 @@ module tb_me;
 
   task automatic load_model_frame();
     bit [127:0] word;
-    bit [63:0]  entry;
+    bit [ 63:0] entry;
     if (me_ref_subpel_dpi(int'(subpel)) != 0) fail("the reference refused the sub-pel setting");
-    if (me_ref_frame_dpi(int'(width), int'(height), int'(kind), int'(model_seed), int'(qindex),
-                         int'(ref_enable), int'(use_prev)) != 0) begin
+    if (me_ref_frame_dpi(
+            int'(width),
+            int'(height),
+            int'(kind),
+            int'(model_seed),
+            int'(qindex),
+            int'(ref_enable),
+            int'(use_prev)
+        ) != 0) begin
       fail("the reference refused the frame");
     end
     for (int ref_idx = 0; ref_idx < 3; ref_idx++) begin
       for (int plane = 0; plane < 2; plane++) begin
         for (int y = 0; y < int'(sb_rows) * (plane == 0 ? 64 : 32); y++) begin
           for (int x16 = 0; x16 < int'(stride) / 16; x16++) begin
-            longint unsigned addr = ref_base(ref_idx) + (plane == 0 ? 0 : stride * 64 * sb_rows)
-                                  + longint'(y) * stride + longint'(16 * x16);
+            longint unsigned addr = ref_base(
+                ref_idx
+            ) + (plane == 0 ? 0 : stride * 64 * sb_rows) + longint'(y) * stride +
+                longint'(16 * x16);
             me_ref_ref_word_dpi(ref_idx, plane, x16, y, word);
             for (int i = 0; i < 16; i++) u_memory.write_byte(addr + longint'(i), word[8*i+:8]);
           end
@@ -254,8 +263,10 @@ module tb_me;
         for (int w = 0; w < 384; w++) begin
           longint unsigned addr;
           me_ref_src_word_dpi(k, r, w, word);
-          if (w < 256) addr = SRC_Y + longint'(64 * r + w / 4) * stride + longint'(64 * k + 16 * (w % 4));
-          else addr = SRC_UV + longint'(32 * r + (w - 256) / 4) * stride + longint'(64 * k + 16 * (w % 4));
+          if (w < 256)
+            addr = SRC_Y + longint'(64 * r + w / 4) * stride + longint'(64 * k + 16 * (w % 4));
+          else
+            addr = SRC_UV + longint'(32 * r + (w - 256) / 4) * stride + longint'(64 * k + 16 * (w % 4));
           for (int i = 0; i < 16; i++) u_memory.write_byte(addr + longint'(i), word[8*i+:8]);
         end
       end
@@ -307,8 +318,17 @@ module tb_me;
       me_ref_span_dpi(ref_idx, plane, x, y, expect_data);
       spans_checked++;
       if (!span_valid || span_data != expect_data) begin
-        note_error($sformatf("SB %0d span ref %0d plane %0d at %0d,%0d: valid %0d, data %h, model %h",
-                             sb, ref_idx, plane, x, y, span_valid, span_data, expect_data));
+        note_error($sformatf(
+                   "SB %0d span ref %0d plane %0d at %0d,%0d: valid %0d, data %h, model %h",
+                   sb,
+                   ref_idx,
+                   plane,
+                   x,
+                   y,
+                   span_valid,
+                   span_data,
+                   expect_data
+                   ));
       end
     end
   endtask
@@ -325,11 +345,29 @@ module tb_me;
         read_entry(ref_idx, idx, data);
         valid = me_ref_entry_dpi(ref_idx, idx, mv_row, mv_col, cost);
         compared++;
-        if (int'(data.valid) != valid || int'($signed(data.mv.row)) != mv_row
-            || int'($signed(data.mv.col)) != mv_col || int'(data.cost) != cost) begin
-          note_error($sformatf("SB %0d ref %0d entry %0d: valid %0d mv %0d,%0d cost %0d, model %0d mv %0d,%0d cost %0d",
-                               sb, ref_idx, idx, data.valid, $signed(data.mv.row), $signed(data.mv.col),
-                               data.cost, valid, mv_row, mv_col, cost));
+        if (int'(data.valid) != valid || int'($signed(
+                data.mv.row
+            )) != mv_row || int'($signed(
+                data.mv.col
+            )) != mv_col || int'(data.cost) != cost) begin
+          note_error($sformatf(
+                     "SB %0d ref %0d entry %0d: valid %0d mv %0d,%0d cost %0d, model %0d mv %0d,%0d cost %0d",
+                     sb,
+                     ref_idx,
+                     idx,
+                     data.valid,
+                     $signed(
+                         data.mv.row
+                     ),
+                     $signed(
+                         data.mv.col
+                     ),
+                     data.cost,
+                     valid,
+                     mv_row,
+                     mv_col,
+                     cost
+                     ));
         end
       end
     end
@@ -411,7 +449,8 @@ module tb_me;
         read_entry(ref_idx, idx, data);
         checked++;
         if (!ref_enable[ref_idx]) begin
-          if (data != '0) note_error($sformatf("SB %0d ref %0d entry %0d not zero", sb, ref_idx, idx));
+          if (data != '0)
+            note_error($sformatf("SB %0d ref %0d entry %0d not zero", sb, ref_idx, idx));
           continue;
         end
         mv_row = int'($signed(data.mv.row)) / 8;
@@ -426,11 +465,26 @@ module tb_me;
           end
         end
         expect_cost = sad + mv_cost(4 * (mv_row - p0_row), 4 * (mv_col - p0_col));
-        if (!data.valid || int'(data.cost) != expect_cost || (int'($signed(data.mv.row)) % 8) != 0
-            || (int'($signed(data.mv.col)) % 8) != 0) begin
-          note_error($sformatf("SB %0d ref %0d entry %0d: valid %0d mv %0d,%0d cost %0d, its SAD and MV cost give %0d",
-                               sb, ref_idx, idx, data.valid, $signed(data.mv.row), $signed(data.mv.col),
-                               data.cost, expect_cost));
+        if (!data.valid || int'(data.cost) != expect_cost || (int'($signed(
+                data.mv.row
+            )) % 8) != 0 || (int'($signed(
+                data.mv.col
+            )) % 8) != 0) begin
+          note_error($sformatf(
+                     "SB %0d ref %0d entry %0d: valid %0d mv %0d,%0d cost %0d, its SAD and MV cost give %0d",
+                     sb,
+                     ref_idx,
+                     idx,
+                     data.valid,
+                     $signed(
+                         data.mv.row
+                     ),
+                     $signed(
+                         data.mv.col
+                     ),
+                     data.cost,
+                     expect_cost
+                     ));
         end
         // Past the frame edge the source repeats its last column, which the
         // moved reference does not, and the coarse vectors of an SB that
@@ -438,17 +492,26 @@ module tb_me;
         // inside the frame qualify
         if (ref_idx == src_ref && 64 * k + 64 <= int'(width) && 64 * r + 64 <= int'(height)
             && int'(data.cost)
-            > mv_cost(4 * (pan_row[ref_idx] - p0_row), 4 * (pan_col[ref_idx] - p0_col))) begin
-          note_error($sformatf("SB %0d ref %0d entry %0d: cost %0d above that of the true motion %0d,%0d",
-                               sb, ref_idx, idx, data.cost, pan_row[ref_idx], pan_col[ref_idx]));
+            > mv_cost(
+                4 * (pan_row[ref_idx] - p0_row), 4 * (pan_col[ref_idx] - p0_col)
+            )) begin
+          note_error($sformatf(
+                     "SB %0d ref %0d entry %0d: cost %0d above that of the true motion %0d,%0d",
+                     sb,
+                     ref_idx,
+                     idx,
+                     data.cost,
+                     pan_row[ref_idx],
+                     pan_col[ref_idx]
+                     ));
         end
         if (idx == 0) begin
           next_row = mv_row;
           next_col = mv_col;
         end
       end
-      left_row[ref_idx] = next_row;
-      left_col[ref_idx] = next_col;
+      left_row[ref_idx]   = next_row;
+      left_col[ref_idx]   = next_col;
       // The 64x64 vector is the next SB's first predictor
       left_valid[ref_idx] = (k != int'(sb_cols) - 1);
     end
@@ -553,7 +616,8 @@ module tb_me;
       quiet_watch = 1'b0;
       rst_n <= 1'b1;
       @(posedge clk);
-      $display("reset after %0d cycles of the frame, new frame in the first cycle after it", wait_cycles);
+      $display("reset after %0d cycles of the frame, new frame in the first cycle after it",
+               wait_cycles);
     end else begin
       me_stop <= 1'b1;
       @(posedge clk);
@@ -584,22 +648,22 @@ module tb_me;
     void'($value$plusargs("subpel=%d", subpel));
     use_model = $test$plusargs("model");
     void'($value$plusargs("case=%s", test_case));
-    sb_cols  = (width + 63) / 64;
-    sb_rows  = (height + 63) / 64;
-    stride   = 64 * sb_cols;
-    buf_size = stride * 64 * sb_rows * 3 / 2;
+    sb_cols            = (width + 63) / 64;
+    sb_rows            = (height + 63) / 64;
+    stride             = 64 * sb_cols;
+    buf_size           = stride * 64 * sb_rows * 3 / 2;
 
-    rst_n      = 1'b0;
-    me_stop    = 1'b0;
-    me_start   = 1'b0;
-    mem_start  = 1'b0;
-    win_done   = 1'b0;
-    cand_done  = 1'b0;
-    cand_en    = 1'b0;
-    cand_addr  = '0;
-    span_req_valid = 1'b0;
-    span_req   = '0;
-    m_src_done = 1'b0;
+    rst_n              = 1'b0;
+    me_stop            = 1'b0;
+    me_start           = 1'b0;
+    mem_start          = 1'b0;
+    win_done           = 1'b0;
+    cand_done          = 1'b0;
+    cand_en            = 1'b0;
+    cand_addr          = '0;
+    span_req_valid     = 1'b0;
+    span_req           = '0;
+    m_src_done         = 1'b0;
 
     cfg                = '0;
     cfg.frame_type     = FRAME_INTER;
@@ -637,10 +701,10 @@ module tb_me;
     run_frame();
     repeat (20) @(posedge clk);
     if (u_memory.protocol_errors != 0) note_error("memory protocol errors");
-    if (use_model) $display("%0d entries and %0d spans compared with the reference", compared,
-                            spans_checked);
-    $display("%0dx%0d: %0d entries checked, %0d cycles per SB in the frame", width, height, checked,
-             frame_cycles / (sb_cols * sb_rows));
+    if (use_model)
+      $display("%0d entries and %0d spans compared with the reference", compared, spans_checked);
+    $display("%0dx%0d: %0d entries checked, %0d cycles per SB in the frame", width, height,
+             checked, frame_cycles / (sb_cols * sb_rows));
     if (sb_count != sb_cols * sb_rows) note_error("bank hand-overs do not match the SBs");
     $display("busy cycles per SB: mean %0d, largest %0d", sb_busy_sum / sb_count, sb_busy_max);
     if (errors == 0) $display("TEST PASSED");

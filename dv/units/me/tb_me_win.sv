@@ -49,32 +49,32 @@ module tb_me_win;
   localparam int unsigned REF_REACH_OF[3] = '{LAST_REACH, ALT_REACH, ALT_REACH};
   localparam int unsigned REF_BUF_OF[3] = '{1, 4, 9};
 
-  int unsigned width = 200;
-  int unsigned height = 136;
-  int unsigned strips;
-  int unsigned sb_rows;
-  longint unsigned stride;
-  longint unsigned buf_size;
-  int unsigned release_delay_max = 40;
+  int unsigned                                     width = 200;
+  int unsigned                                     height = 136;
+  int unsigned                                     strips;
+  int unsigned                                     sb_rows;
+  longint unsigned                                 stride;
+  longint unsigned                                 buf_size;
+  int unsigned                                     release_delay_max = 40;
 
-  logic                                   start;
-  logic       [ME_REFS-1:0]               enable;
-  axi_addr_t  [ME_REFS-1:0]               base;
-  axi_addr_t                              chroma_offset;
-  logic       [1:0]                       phase;
-  logic                                   win_done;
-  logic       [STRIP_IDX_W-1:0]           filled       [ME_REFS];
-  logic       [STRIP_IDX_W-1:0]           released     [ME_REFS];
-  logic                                   luma_en;
-  logic       [2:0][SLOT_W-1:0]           luma_slot;
-  logic       [SLOT_ROW_W-1:0]            luma_row;
-  logic       [2:0][ROW_BITS-1:0]         luma_data    [ME_REFS];
-  logic                                   dec_en;
-  logic       [3:0][SLOT_W-1:0]           dec_slot;
-  logic       [SLOT_ROW_W-3:0]            dec_row;
-  logic       [3:0][DEC_BITS-1:0]         dec_data     [ME_REFS];
-  logic       [ME_REFS-1:0]               read_ref;
-  wv_me_tag_t                             tags         [ME_REFS][LAST_SLOTS];
+  logic                                            start;
+  logic            [    ME_REFS-1:0]               enable;
+  axi_addr_t       [    ME_REFS-1:0]               base;
+  axi_addr_t                                       chroma_offset;
+  logic            [            1:0]               phase;
+  logic                                            win_done;
+  logic            [STRIP_IDX_W-1:0]               filled                 [ME_REFS];
+  logic            [STRIP_IDX_W-1:0]               released               [ME_REFS];
+  logic                                            luma_en;
+  logic            [            2:0][  SLOT_W-1:0] luma_slot;
+  logic            [ SLOT_ROW_W-1:0]               luma_row;
+  logic            [            2:0][ROW_BITS-1:0] luma_data              [ME_REFS];
+  logic                                            dec_en;
+  logic            [            3:0][  SLOT_W-1:0] dec_slot;
+  logic            [ SLOT_ROW_W-3:0]               dec_row;
+  logic            [            3:0][DEC_BITS-1:0] dec_data               [ME_REFS];
+  logic            [    ME_REFS-1:0]               read_ref;
+  wv_me_tag_t                                      tags                   [ME_REFS] [LAST_SLOTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) phase <= '0;
@@ -163,8 +163,8 @@ module tb_me_win;
   endfunction
 
   function automatic int chroma_byte(int ref_idx, int x, int y);
-    return int'(u_memory.read_byte(ref_base(ref_idx) + stride * 64 * sb_rows
-                                   + longint'(y) * stride + longint'(x)));
+    return int'(u_memory.read_byte(
+                ref_base(ref_idx) + stride * 64 * sb_rows + longint'(y) * stride + longint'(x)));
   endfunction
 
   task automatic load_references();
@@ -177,8 +177,9 @@ module tb_me_win;
       end
       for (int y = 0; y < int'(height) / 2; y++) begin
         for (int x = 0; x < int'(width); x++) begin
-          u_memory.write_byte(ref_base(ref_idx) + stride * 64 * sb_rows + longint'(y) * stride
-                              + longint'(x), 8'($urandom_range(0, 255)));
+          u_memory.write_byte(ref_base(ref_idx
+                              ) + stride * 64 * sb_rows + longint'(y) * stride + longint'(x),
+                              8'($urandom_range(0, 255)));
         end
       end
     end
@@ -192,9 +193,9 @@ module tb_me_win;
     int unsigned     beats;
     int unsigned     strip_index;
   } cmd_expect_t;
-  cmd_expect_t cmd_expect[ME_REFS][$];
-  longint      first_cmd_cycle[ME_REFS][int unsigned];
-  longint      e_done_cycle[int unsigned];
+  cmd_expect_t cmd_expect     [ME_REFS]      [$];
+  longint      first_cmd_cycle[ME_REFS]      [int unsigned];
+  longint      e_done_cycle   [int unsigned];
 
   task automatic build_commands(int ref_idx);
     int margin = int'(REF_MARGIN_OF[ref_idx]);
@@ -215,7 +216,9 @@ module tb_me_win;
           cmd_expect[ref_idx].push_back(entry);
         end
         top = 32 * r - margin / 2;
-        for (int y = (top < 0 ? 0 : top); y <= top + rows / 2 - 1 && y < int'(height) / 2; y++) begin
+        for (
+            int y = (top < 0 ? 0 : top); y <= top + rows / 2 - 1 && y < int'(height) / 2; y++
+        ) begin
           entry.addr = ref_base(ref_idx) + stride * 64 * sb_rows + longint'(y) * stride + 64 * c;
           cmd_expect[ref_idx].push_back(entry);
         end
@@ -234,9 +237,14 @@ module tb_me_win;
           checked_cmds++;
           if (rd_cmd[RID_WIN_LAST+ref_idx].addr != axi_addr_t'(entry.addr)
               || int'(rd_cmd[RID_WIN_LAST+ref_idx].beats) != int'(entry.beats)) begin
-            note_error($sformatf("ref %0d: command %h/%0d, expected %h/%0d", ref_idx,
-                                 rd_cmd[RID_WIN_LAST+ref_idx].addr,
-                                 rd_cmd[RID_WIN_LAST+ref_idx].beats, entry.addr, entry.beats));
+            note_error($sformatf(
+                       "ref %0d: command %h/%0d, expected %h/%0d",
+                       ref_idx,
+                       rd_cmd[RID_WIN_LAST+ref_idx].addr,
+                       rd_cmd[RID_WIN_LAST+ref_idx].beats,
+                       entry.addr,
+                       entry.beats
+                       ));
           end
           if (!first_cmd_cycle[ref_idx].exists(entry.strip_index)) begin
             first_cmd_cycle[ref_idx][entry.strip_index] = longint'(cycles);
@@ -283,8 +291,16 @@ module tb_me_win;
     wv_me_tag_t tag = tags[ref_idx][slot];
 
     if (!tag.valid || int'(tag.sb_row) != r || int'(tag.strip) != c) begin
-      note_error($sformatf("ref %0d slot %0d: tag %0d/%0d/%0d, expected strip %0d of SB row %0d",
-                           ref_idx, slot, tag.valid, tag.sb_row, tag.strip, c, r));
+      note_error($sformatf(
+                 "ref %0d slot %0d: tag %0d/%0d/%0d, expected strip %0d of SB row %0d",
+                 ref_idx,
+                 slot,
+                 tag.valid,
+                 tag.sb_row,
+                 tag.strip,
+                 c,
+                 r
+                 ));
     end
     for (int j = 0; j < rows; j++) begin
       if (top + j < 0 || top + j >= int'(height)) continue;
@@ -293,8 +309,16 @@ module tb_me_win;
       for (int i = 0; i < 64; i++) begin
         expect_value = luma_pixel(ref_idx, 64 * c + i, top + j);
         if (int'(row_data[8*i+:8]) != expect_value) begin
-          note_error($sformatf("ref %0d strip %0d/%0d row %0d byte %0d: %0d, expected %0d",
-                               ref_idx, r, c, j, i, row_data[8*i+:8], expect_value));
+          note_error($sformatf(
+                     "ref %0d strip %0d/%0d row %0d byte %0d: %0d, expected %0d",
+                     ref_idx,
+                     r,
+                     c,
+                     j,
+                     i,
+                     row_data[8*i+:8],
+                     expect_value
+                     ));
           break;
         end
       end
@@ -305,12 +329,21 @@ module tb_me_win;
       for (int u = 0; u < 16; u++) begin
         sum = 0;
         for (int j = 0; j < 4; j++) begin
-          for (int i = 0; i < 4; i++) sum += luma_pixel(ref_idx, 64 * c + 4 * u + i, top + 4 * v + j);
+          for (int i = 0; i < 4; i++)
+          sum += luma_pixel(ref_idx, 64 * c + 4 * u + i, top + 4 * v + j);
         end
         expect_value = (sum + 8) >> 4;
         if (int'(dec_word[8*u+:8]) != expect_value) begin
-          note_error($sformatf("ref %0d strip %0d/%0d decimated row %0d column %0d: %0d, expected %0d",
-                               ref_idx, r, c, v, u, dec_word[8*u+:8], expect_value));
+          note_error($sformatf(
+                     "ref %0d strip %0d/%0d decimated row %0d column %0d: %0d, expected %0d",
+                     ref_idx,
+                     r,
+                     c,
+                     v,
+                     u,
+                     dec_word[8*u+:8],
+                     expect_value
+                     ));
           break;
         end
       end
@@ -337,7 +370,7 @@ module tb_me_win;
       int k = n % int'(strips);
       for (int ref_idx = 0; ref_idx < ME_REFS; ref_idx++) begin
         reach = int'(REF_REACH_OF[ref_idx]);
-        need = r * int'(strips) + ((k + reach > int'(strips) - 1) ? int'(strips) - 1 : k + reach);
+        need  = r * int'(strips) + ((k + reach > int'(strips) - 1) ? int'(strips) - 1 : k + reach);
         while (int'(filled[ref_idx]) <= need) @(posedge clk);
       end
       for (int ref_idx = 0; ref_idx < ME_REFS; ref_idx++) begin
@@ -359,9 +392,11 @@ module tb_me_win;
       for (int r = 0; r + 1 < int'(sb_rows); r++) begin
         int unsigned next_strip = (r + 1) * strips;
         int unsigned last_sb = (r + 1) * strips - 1;
-        if (!first_cmd_cycle[ref_idx].exists(next_strip)
-            || first_cmd_cycle[ref_idx][next_strip] >= e_done_cycle[last_sb]) begin
-          note_error($sformatf("ref %0d: strip 0 of SB row %0d was not fetched ahead", ref_idx, r + 1));
+        if (!first_cmd_cycle[ref_idx].exists(
+                next_strip
+            ) || first_cmd_cycle[ref_idx][next_strip] >= e_done_cycle[last_sb]) begin
+          note_error($sformatf(
+                     "ref %0d: strip 0 of SB row %0d was not fetched ahead", ref_idx, r + 1));
         end
       end
     end
@@ -393,7 +428,8 @@ module tb_me_win;
     dec_slot = '0;
     dec_row  = '0;
     chroma_offset = axi_addr_t'(stride * 64 * sb_rows);
-    for (int ref_idx = 0; ref_idx < ME_REFS; ref_idx++) base[ref_idx] = axi_addr_t'(ref_base(ref_idx));
+    for (int ref_idx = 0; ref_idx < ME_REFS; ref_idx++)
+    base[ref_idx] = axi_addr_t'(ref_base(ref_idx));
     if (test_case == "slow") begin
       u_memory.set_latency(40, 120, 2, 8);
       u_memory.set_backpressure(30, 30, 0, 0, 0);
@@ -413,10 +449,13 @@ module tb_me_win;
 
     for (int ref_idx = 0; ref_idx < ME_REFS; ref_idx++) begin
       if (cmd_expect[ref_idx].size() != 0) begin
-        note_error($sformatf("ref %0d: %0d commands never issued", ref_idx, cmd_expect[ref_idx].size()));
+        note_error($sformatf(
+                   "ref %0d: %0d commands never issued", ref_idx, cmd_expect[ref_idx].size()));
       end
       if (int'(filled[ref_idx]) != int'(strips * sb_rows)) begin
-        note_error($sformatf("ref %0d: %0d strips filled of %0d", ref_idx, filled[ref_idx], strips * sb_rows));
+        note_error($sformatf(
+                   "ref %0d: %0d strips filled of %0d", ref_idx, filled[ref_idx], strips * sb_rows
+                   ));
       end
     end
     check_prefetch();
