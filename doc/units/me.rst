@@ -236,8 +236,9 @@ chroma   max(0, y0 / 2) to min(ceil(         B + stride * 64 * R + y * stride + 
 =======  ==================================  ========================================  ======================================
 
 R is ``ceil(ref_height / 64)``. A strip never holds more than 176 luma and
-88 chroma commands, and the fill keeps at most 16 rows of beats in flight,
-which is the read buffer of its client.
+88 chroma commands. Each command issued leaves a row record in a FIFO of 32
+entries, which the arriving beats consume in order, so at most 32 rows are
+in flight for each reference.
 
 4.2 Flow
 --------
