@@ -20,6 +20,12 @@ The following table lists the failing tests and the targets that the block misse
 
    * - Item
      - Reason
+   * - Stage E budget with sub-pel refinement
+     - The integer search takes about 5,000 busy cycles per SB with three references (``me_model_smooth``).
+       The plan's sub-pel figure of about 2,300 cycles assumes a fully fed engine, but the window reads one
+       row of at most 72 pixels in three cycles of four, so a row-streaming engine would need about
+       5,000 cycles and the stage about 10,000 against its 8,000 (motion estimation unit document,
+       section 10).
    * - Motion estimation against the sub-pel reference (``me_model_subpel``)
      - The unit has no sub-pel engine, so its square blocks keep integer vectors while the reference
        refines them to quarter pel. The tests that compare with the reference's integer results pass.

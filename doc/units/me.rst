@@ -543,7 +543,15 @@ Total                                                                  about 7,3
 The stage's budget is 8,000 cycles per SB, and intra estimation runs beside
 the unit on its own data. The sub-pel figure is the plan's estimate for an
 engine of 128 samples a cycle. The engine is not built, so the figure has
-not been measured.
+not been measured, and the estimate assumes that the engine is fed at its
+full width. A block of N x N needs N + 8 reference rows a step, and the
+window gives one clamped row of up to 72 pixels per read in three cycles of
+four. An engine that streams one row a read therefore needs 3,280 reads for
+the two steps of the 85 LAST blocks and 464 for the half-pel step of
+GOLDEN and ALTREF, about 4,990 cycles, and the stage would take about
+10,000 cycles per SB. Meeting the plan's figure takes a wider window read
+for the small blocks or a narrower set of refined blocks, which is a
+change of this document and of the model.
 
 The measured figures of the integer search are listed below. A busy cycle
 counts from the start of the SB's source copy to the hand-over of its
