@@ -26,8 +26,8 @@ ME_REF_CSRC := dv/units/me/me_ref.cc dv/model/wv_model_me.cc
 
 TESTS += me_pan
 
-# 192x128 with the source LAST moved by a known vector: every block of every
-# reference finds its vector with a SAD of zero
+# 192x128 with the source LAST moved by a known vector: every entry holds its
+# own SAD and MV cost, and on LAST no more than the cost of the true motion
 me_pan_FILES := dv/units/me/tb_me.f
 me_pan_TOP   := tb_me
 me_pan_ARGS  := +width=192 +height=128
