@@ -607,7 +607,8 @@ tb_me runs the whole unit with the memory engine, whose source fetch fills
 the source banks. In its own mode the source is one reference moved by a
 known vector, and every entry must hold the SAD of its own vector plus the
 MV cost against the testbench's own predictor, and on the moved reference
-no more than the cost of the true motion. In model mode the frame, the
+no more than the cost of the true motion in every SB that lies wholly
+inside the frame. In model mode the frame, the
 references and the MV field come from the C++ reference
 (dv/units/me/me_ref.cc with dv/model/wv_model_me.cc), which the verifier
 wrote from this document, and every entry is compared with it. The DPI
