@@ -21,14 +21,11 @@ The following table lists the failing tests and the targets that the block misse
    * - Item
      - Reason
    * - Stage E budget with sub-pel refinement
-     - The integer search takes about 5,000 busy cycles per SB with three references (``me_model_smooth``).
-       The plan's sub-pel figure of about 2,300 cycles assumes a fully fed engine, but the window reads one
-       row of at most 72 pixels in three cycles of four, so a row-streaming engine would need about
-       5,000 cycles and the stage about 10,000 against its 8,000 (motion estimation unit document,
-       section 10).
-   * - Motion estimation against the sub-pel reference (``me_model_subpel``)
-     - The unit has no sub-pel engine, so its square blocks keep integer vectors while the reference
-       refines them to quarter pel. The tests that compare with the reference's integer results pass.
+     - The unit takes a mean of 14,033 busy cycles per SB with three references and sub-pel refinement
+       (``me_model_smooth``), against the stage's 8,000. The integer search takes about 5,000 and the
+       sub-pel engine about 9,000: it refines one block and one step at a time and waits 21 cycles for
+       each step's SADs and decision, and the window gives it one row of one block in three cycles of
+       four (motion estimation unit document, section 10). The sub-pel engine has not been synthesized.
    * - Top-level partition search tests (``top_search_*``)
      - The RTL codes the fixed partition only, so the streams of these tests differ from the model's,
        which searches. The model side runs and its streams decode.
@@ -87,11 +84,11 @@ The following features of the requirements are not built yet.
        R1-3, R1-4, R3-1, R3-2 and S-4 are therefore not covered by a test.
    * - Inter frames, motion estimation and the window fills
      - The motion estimation unit (wv_me) holds the windows with their fills and span reads, the
-       integer search and the candidate table, and is tested as a unit (dv/units/me). It is not
-       instantiated in the top, so the memory engine's window and MV field clients stay tied off there.
-       Its sub-pel engine is specified in the unit document but not built, so square blocks keep their
-       integer vectors. The unit takes the source bank as a second stage E consumer, which the memory
-       engine's bank controller does not offer yet.
+       integer search, the sub-pel refinement and the candidate table, and is tested as a unit
+       (dv/units/me). It is not instantiated in the top, so the memory engine's window and MV field
+       clients stay tied off there, and it misses the stage's cycle budget (see above). The unit takes
+       the source bank as a second stage E consumer, which the memory engine's bank controller does not
+       offer yet.
    * - References of the layer pattern
      - Layers, phases, per-layer buckets and forced error resilience reach the top level through
        intra-only frames (``top_seq_vbr_layers_64``). Inter frames are not built, so the references

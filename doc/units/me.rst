@@ -26,8 +26,9 @@ The unit contains the following parts:
 * the integer search: a span reader with the clamp of section 3.5, an array
   of 1,024 absolute differences, the sums per 8x8 block, the shape sums and
   the best-vector selection;
-* the sub-pel engine of 128 samples a cycle with the VP9 regular 8-tap
-  filters;
+* the sub-pel engine, which filters one reference row of 64 lanes a
+  cycle for three column positions and eight neighbouring vectors with the
+  VP9 regular 8-tap filters;
 * the candidate table of two banks.
 
 All pixel rules below are exact, and the C++ reference of the unit test
@@ -450,6 +451,70 @@ evaluates ``qh + (a, b)`` around the best half-pel vector qh, each for
 its cost is strictly lower. The result is the best vector and its cost
 after the last step of the block.
 
+7.4 Engine
+----------
+
+The engine (wv_me_subpel) refines the blocks of one reference after its
+integer search and before its table writes, in index order, one block and
+one step at a time. Every vector of both steps lies within three quarter
+pels of 4v for the block's integer vector v, so both steps of an N x N
+block read the same region: the N + 8 reference rows from y - 4 to
+y + N + 3, and in each the N + 8 pixels from x - 4 to x + N + 3, where x and
+y are the block's position moved by v. A step streams these rows once. Each
+row is one clamped span of 72 pixels, read through the search's port of
+the window RAMs in cycles 0 to 2 of the schedule (section 9), so a step
+issues its N + 8 rows in about (N + 8) x 4/3 cycles.
+
+A step has three column positions, ``c - s``, ``c`` and ``c + s`` quarter
+pels from 4v (c is 0 for the half-pel step and ``qh - 4v`` for the quarter-pel
+step, s is 2 and 1), and likewise three row positions. Each column position
+has its own horizontal filter of 64 lanes, and the eight neighbours of
+section 7.3 each have a vertical filter of 64 lanes over the history of the
+column position they lie on. A position whose offset is below zero takes
+the integer pixel to its left, so its filter window starts one pixel or one
+row earlier. Phase 0 uses the taps (0, 0, 0, 128, 0, 0, 0, 0), which return
+the pixel, so every position takes the same two passes. Lanes at N and
+above are masked out of the SADs. The pipeline of a row is given in the
+following table.
+
+=====  ==========================================================================
+Stage  Work
+=====  ==========================================================================
+1      row request, clamped to the frame, with the three slots of its strips
+2      slot RAM read
+3      three strips registered
+4      clamped span of 72 pixels
+5      horizontal half sums of taps 0 to 3 and 4 to 7, three positions x 64 lanes
+6      round, clip, shift into a history of nine filtered rows per position
+7      vertical half sums, eight neighbours x 64 lanes, and the source row read
+8      round and clip of the predictions, source row aligned to the block
+9      absolute differences, summed in groups of eight lanes
+10     SAD of every neighbour accumulated
+=====  ==========================================================================
+
+Output row m of the block is formed when stream row m + 8 reaches the
+history. The last SAD is complete ten cycles after the last row request.
+The costs of the eight neighbours are then formed and compared in the
+order of section 7.3, one a cycle through three stages, which takes eleven
+cycles. Each block also takes three cycles to read its integer result and
+set up its region. The refined vector and cost of each of the 85 blocks are
+held in registers, and the table writes of section 8 take them in place of
+the integer result of a square block.
+
+The cycles per SB that follow from this, with the search's port free, are
+given in the following table.
+
+==========================  ======  ===========================  ==========
+Blocks                      Steps   Cycles a block               Cycles
+==========================  ======  ===========================  ==========
+LAST 64x64                  2       3 + 2 x (96 + 10 + 11)       237
+LAST 32x32, 4               2       3 + 2 x (53 + 10 + 11)       604
+LAST 16x16, 16              2       3 + 2 x (32 + 10 + 11)       1,744
+LAST 8x8, 64                2       3 + 2 x (21 + 10 + 11)       5,568
+GOLDEN and ALTREF, 2 x 5    1       as above, one step           856
+Total                                                            about 9,000
+==========================  ======  ===========================  ==========
+
 8. Candidate table
 ==================
 
@@ -536,35 +601,34 @@ Refinement, GOLDEN and ALTREF                20 passes x (65 x 4/3+2)  1,773
 Table writes                                 3 x 169                   507
 Level drains                                 6 x about 20              120
 Integer search                                                         about 5,040
-Sub-pel, LAST and half pel on the others     plan figure               about 2,300
-Total                                                                  about 7,340
+Sub-pel refinement (section 7.4)                                       about 9,000
+Total                                                                  about 14,000
 ===========================================  ========================  ==========
 
 The stage's budget is 8,000 cycles per SB, and intra estimation runs beside
-the unit on its own data. The sub-pel figure is the plan's estimate for an
-engine of 128 samples a cycle. The engine is not built, so the figure has
-not been measured, and the estimate assumes that the engine is fed at its
-full width. A block of N x N needs N + 8 reference rows a step, and the
-window gives one clamped row of up to 72 pixels per read in three cycles of
-four. An engine that streams one row a read therefore needs 3,280 reads for
-the two steps of the 85 LAST blocks and 464 for the half-pel step of
-GOLDEN and ALTREF, about 4,990 cycles, and the stage would take about
-10,000 cycles per SB. Meeting the plan's figure takes a wider window read
-for the small blocks or a narrower set of refined blocks, which is a
-change of this document and of the model.
+the unit on its own data. The sub-pel refinement alone takes more than the
+budget, for two reasons. Each block and step waits for its own SAD and
+decision (21 cycles) before the next stream starts, which is more than
+the 21 cycles that an 8x8 block's rows take, and the search port gives a
+row of one block in three cycles of four, so the 1,725 rows of the two
+LAST steps and the 474 rows of the GOLDEN and ALTREF step take about 5,100
+cycles even when fed back to back.
 
-The measured figures of the integer search are listed below. A busy cycle
-counts from the start of the SB's source copy to the hand-over of its
-candidate bank, so waits for a source bank, a free candidate bank or the
-window fill are left out. Every test searches all three references.
+The measured figures of the unit with sub-pel refinement are listed below.
+A busy cycle counts from the start of the SB's source copy to the hand-over
+of its candidate bank, so waits for a source bank, a free candidate bank or
+the window fill are left out. Every test searches all three references. The
+integer search alone measured a mean of 4,965 and a largest of 5,016 busy
+cycles per SB on me_model_smooth before the engine was added.
 
-=======================  ==========  =============  ==============
-Test (``make test``)     Frame       Mean busy      Largest
-=======================  ==========  =============  ==============
-me_model_smooth          256x192     4,965          5,016
-me_model_random          192x128     4,914          5,016
-me_pan                   192x128     4,813          4,864
-=======================  ==========  =============  ==============
+=============================================  ==========  =========  =======
+Test (``make build/test/NAME.result``)         Frame       Mean busy  Largest
+=============================================  ==========  =========  =======
+me_model_smooth                                256x192     14,033     14,084
+me_model_random                                192x128     13,982     14,084
+me_model_subpel                                192x128     13,982     14,084
+me_pan                                         192x128     13,881     13,932
+=============================================  ==========  =========  =======
 
 Synthesis of wv_me on its own, with the command
 ``make build/syn/wv_me/run.json SYNTH_FILES=rtl/me/me_unit.f`` (the unit is
@@ -631,9 +695,8 @@ me_ref_span_dpi(ref, plane, x, y, output bit [575:0])               72 clamped b
 int me_ref_subpel_dpi(enable)                                       0 keeps every block's integer result
 ==================================================================  =========================================
 
-The tests are listed in the following table. Each but me_model_subpel
-passes in the simulator with the seed that dv/units/me/me.mk gives it, and
-me_win, me_pan and me_model_random also pass in Verilator.
+The tests are listed in the following table. Each passes in the simulator
+with the seed that dv/units/me/me.mk gives it.
 
 ================  =========  ===============================================================
 Test              Bench      Checks
@@ -659,18 +722,19 @@ me_refs_none      tb_me      136x72 inter frame with no reference enabled, every
 me_model_refs     tb_me      322x136 with LAST and ALTREF only, compared with the model
 me_model_slow     tb_me      200x136 with 40 to 120 cycles of read latency and 30 % stalls
                              on every AXI channel, compared with the model
-me_model_subpel   tb_me      192x128 smooth picture against the sub-pel results, known to
-                             fail
+me_model_subpel   tb_me      192x128 smooth picture, qindex 100, compared with the model
 ================  =========  ===============================================================
 
-The model refines the square blocks at sub-pel precision, which the RTL
-does not do yet. The model-mode tests therefore turn the refinement off
-with me_ref_subpel_dpi(0), which leaves every block its integer result, and
-compare all 507 entries of every SB. me_model_subpel compares with the
-refinement on and fails on the square blocks, and it is listed as a known
-failing test. In model mode the testbench also makes 40 span reads of
-random reference, plane and position for every SB, in the SB's reach and
-past the frame edges, and compares them with me_ref_span_dpi.
+The model-mode tests compare all 507 entries of every SB with the
+refinement of section 7 on. The option ``+subpel=0`` turns it off in the
+model, which the RTL does not follow, and no test uses it. In its own mode
+the testbench forms the prediction of each refined entry with the filters
+of section 7.2 and checks its cost. The own mode's P0 is the left SB's
+integer 64x64 vector, which the refined entry gives only to within three
+quarter pels, so every integer vector that close is accepted as P0 for the
+next SB. In model mode the testbench also makes 40 span reads of random
+reference, plane and position for every SB, in the SB's reach and past the
+frame edges, and compares them with me_ref_span_dpi.
 
 The bound checkers (wv_me_chk, wv_me_fill_chk, wv_me_win_chk,
 wv_me_srch_chk, wv_me_sel_chk, wv_me_mdrd_chk) check the fill and MV field command
@@ -690,11 +754,10 @@ elaborated by synthesis, on its own file list (rtl/me/me_unit.f) by
 The RTL holds the three windows with their fill engines and rings, the
 decimation, the span reads of mode decision, the MV field reader, the
 predictors, the coarse and refined integer search with its array of 1,024
-absolute differences, the shape sums and best-vector selection, and the
-candidate table. The following part of this document is not built:
-
-* the sub-pel engine of section 7, so every block, square ones included,
-  holds its integer vector and cost.
+absolute differences, the shape sums and best-vector selection, the sub-pel
+engine and the candidate table. The unit takes about 14,000 busy cycles
+per SB against the stage's 8,000 (section 10), and the sub-pel engine has
+not been synthesized.
 
 wv_me is not instantiated in the top level, and the memory engine's window
 and MV field clients stay tied off there. Connecting it takes the following

@@ -8,6 +8,7 @@ rtl/me/wv_me_sad.sv
 rtl/me/wv_me_csel.sv
 rtl/me/wv_me_fsel.sv
 rtl/me/wv_me_srch.sv
+rtl/me/wv_me_subpel.sv
 rtl/me/wv_me_cand.sv
 rtl/me/wv_me_mdrd.sv
 rtl/me/wv_me.sv

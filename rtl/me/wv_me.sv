@@ -66,6 +66,7 @@ module wv_me
     ST_REF,
     ST_PRED,
     ST_SEARCH,
+    ST_SUBPEL,
     ST_WRITE,
     ST_NEXT
   } state_e;
@@ -205,6 +206,10 @@ module wv_me
   logic                                                 srch_luma_en;
   logic                                                 srch_dec_en;
   logic [           1:0]                                ref_q;
+  logic                                                 sp_active;
+  logic                                                 sp_luma_en;
+  logic [           2:0][     SLOT_W-1:0]               sp_luma_slot;
+  logic [SLOT_ROW_W-1:0]                                sp_luma_row;
   logic [   ME_REFS-1:0][   SB_COL_W-1:0]               md_col;
   logic [   ME_REFS-1:0][   SB_ROW_W-1:0]               md_row;
   logic [   ME_REFS-1:0][     SLOT_W-1:0]               md_slot;
@@ -218,7 +223,7 @@ module wv_me
     localparam bit IS_LAST = (ref_idx == 0);
     localparam int unsigned SLOTS = IS_LAST ? LAST_SLOTS : ALT_SLOTS;
 
-    assign luma_en[ref_idx] = srch_luma_en && (ref_q == 2'(ref_idx));
+    assign luma_en[ref_idx] = (srch_luma_en || sp_luma_en) && (ref_q == 2'(ref_idx));
     assign dec_en[ref_idx]  = srch_dec_en && (ref_q == 2'(ref_idx));
 
     wv_me_ref #(
@@ -255,8 +260,8 @@ module wv_me
         .win_mem_rd_ready_o    (win_mem_rd_ready_o[ref_idx]),
         .mem_win_rd_data_i     (mem_win_rd_data_i[ref_idx]),
         .srch_win_luma_en_i    (luma_en[ref_idx]),
-        .srch_win_luma_slot_i  (srch_luma_slot),
-        .srch_win_luma_row_i   (srch_luma_row),
+        .srch_win_luma_slot_i  (sp_active ? sp_luma_slot : srch_luma_slot),
+        .srch_win_luma_row_i   (sp_active ? sp_luma_row : srch_luma_row),
         .win_srch_luma_data_o  (luma_data[ref_idx]),
         .srch_win_dec_en_i     (dec_en[ref_idx]),
         .srch_win_dec_slot_i   (srch_dec_slot),
@@ -331,6 +336,8 @@ module wv_me
   logic [ STRIP_PIX-1:0][7:0] src_a;
   logic [ STRIP_PIX-1:0][7:0] src_b;
   logic                       bank_free;
+  logic                       sp_src_en;
+  logic [PASS_ROW_W-1:0]      sp_src_row;
 
   assign copy_start = (state_q == ST_WAIT) && mem_me_src_valid_i && bank_free && (ready == '1);
 
@@ -350,9 +357,9 @@ module wv_me
       .me_mem_src_addr_o(me_mem_src_addr_o),
       .me_mem_src_en_o  (me_mem_src_en_o),
       .mem_me_src_data_i(mem_me_src_data_i),
-      .srch_src_en_i    (src_en),
-      .srch_src_coarse_i(src_coarse),
-      .srch_src_row_i   (src_row),
+      .srch_src_en_i    (src_en || sp_src_en),
+      .srch_src_coarse_i(src_coarse && !sp_active),
+      .srch_src_row_i   (sp_active ? sp_src_row : src_row),
       .src_srch_a_o     (src_a),
       .src_srch_b_o     (src_b)
   );
@@ -474,17 +481,31 @@ module wv_me
   logic                        ref_written;
 
   logic                        srch_busy_q;
+  logic                        sp_start;
+  logic                        sp_done;
+  logic        [ ME_IDX_W-1:0] sp_idx;
+  logic                        sp_refined;
+  logic        [ME_COST_W-1:0] sp_cost;
+  wv_me_qvec_t                 sp_vec;
 
   assign srch_start  = (state_q == ST_SEARCH) && !srch_busy_q;
+  assign sp_active   = (state_q == ST_SUBPEL);
+  assign sp_start    = (state_q == ST_SEARCH) && srch_busy_q && srch_done;
   assign table_write = (state_q == ST_WRITE);
   assign ref_written = table_write && (write_idx_q == ME_IDX_W'(ME_SHAPES - 1));
 
   always_comb begin
-    entry        = '0;
-    entry.valid  = best_valid;
-    entry.cost   = best_cost;
-    entry.mv.row = MV_COMP_W'($signed(best_vec.row) * 8);
-    entry.mv.col = MV_COMP_W'($signed(best_vec.col) * 8);
+    entry       = '0;
+    entry.valid = best_valid;
+    if (sp_refined) begin
+      entry.cost   = sp_cost;
+      entry.mv.row = MV_COMP_W'($signed(sp_vec.row) * 2);
+      entry.mv.col = MV_COMP_W'($signed(sp_vec.col) * 2);
+    end else begin
+      entry.cost   = best_cost;
+      entry.mv.row = MV_COMP_W'($signed(best_vec.row) * 8);
+      entry.mv.col = MV_COMP_W'($signed(best_vec.col) * 8);
+    end
   end
 
   wv_me_srch u_srch (
@@ -517,10 +538,42 @@ module wv_me
       .srch_src_row_o      (src_row),
       .src_srch_a_i        (src_a),
       .src_srch_b_i        (src_b),
-      .rd_idx_i            (write_idx_q),
+      .rd_idx_i            (sp_active ? sp_idx : write_idx_q),
       .rd_valid_o          (best_valid),
       .rd_cost_o           (best_cost),
       .rd_vec_o            (best_vec)
+  );
+
+  wv_me_subpel u_subpel (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear),
+      .phase_i           (phase_q),
+      .width_i           (ref_width_q[ref_q]),
+      .height_i          (ref_height_q[ref_q]),
+      .strips_i          (sb_cols_q),
+      .rate_i            (rate_q),
+      .start_i           (sp_start),
+      .last_ref_i        (ref_q == 2'd0),
+      .sb_col_i          (k_q),
+      .sb_row_i          (r_q),
+      .slot_i            (slot_k_q[ref_q]),
+      .p0_i              (pred_q[0]),
+      .done_o            (sp_done),
+      .sp_srch_idx_o     (sp_idx),
+      .srch_sp_cost_i    (best_cost),
+      .srch_sp_vec_i     (best_vec),
+      .sp_win_luma_en_o  (sp_luma_en),
+      .sp_win_luma_slot_o(sp_luma_slot),
+      .sp_win_luma_row_o (sp_luma_row),
+      .win_sp_luma_data_i(luma_data[ref_q]),
+      .sp_src_en_o       (sp_src_en),
+      .sp_src_row_o      (sp_src_row),
+      .src_sp_row_i      (src_a),
+      .rd_idx_i          (write_idx_q),
+      .rd_refined_o      (sp_refined),
+      .rd_cost_o         (sp_cost),
+      .rd_vec_o          (sp_vec)
   );
 
   wv_me_cand u_cand (
@@ -621,6 +674,11 @@ module wv_me
             srch_busy_q <= 1'b1;
           end else if (srch_done) begin
             srch_busy_q <= 1'b0;
+            state_q     <= ST_SUBPEL;
+          end
+        end
+        ST_SUBPEL: begin
+          if (sp_done) begin
             state_q     <= ST_WRITE;
             write_idx_q <= '0;
           end

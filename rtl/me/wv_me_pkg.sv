@@ -81,6 +81,14 @@ package wv_me_pkg;
     logic signed [7:0] col;
   } wv_me_vec_t;
 
+  // Sub-pel vector in quarter pels
+  localparam int unsigned QMV_W = 12;
+
+  typedef struct packed {
+    logic signed [QMV_W-1:0] row;
+    logic signed [QMV_W-1:0] col;
+  } wv_me_qvec_t;
+
   // Vector of lane 0 of the pass's first offset row, and the lanes in use
   typedef struct packed {
     wv_me_vec_t base;

@@ -183,8 +183,8 @@ module tb_me;
   longint unsigned buf_size;
   int unsigned     sb_cols;
   int unsigned     sb_rows;
-  int              left_row       [3];
-  int              left_col       [3];
+  int              left_rows      [3][$];
+  int              left_cols      [3][$];
   bit              left_valid     [3];
 
   function automatic longint unsigned ref_base(int ref_idx);
@@ -227,7 +227,7 @@ module tb_me;
   int unsigned model_seed = 1;
   int unsigned use_prev = 0;
   int unsigned compared = 0;
-  int unsigned subpel = 0;
+  int unsigned subpel = 1;
 
   task automatic load_model_frame();
     bit [127:0] word;
@@ -424,28 +424,90 @@ module tb_me;
     return int'(u_memory.read_byte(SRC_Y + longint'(cy) * stride + longint'(cx)));
   endfunction
 
+  // ===========================================================================
+  // Sub-pel prediction of a square block, from the filter taps alone
+  // ===========================================================================
+  localparam int FILTER[4][8] = '{
+      '{0, 0, 0, 128, 0, 0, 0, 0},
+      '{-1, 4, -16, 112, 37, -11, 4, -1},
+      '{-1, 6, -19, 78, 78, -19, 6, -1},
+      '{-1, 4, -11, 37, 112, -16, 4, -1}
+  };
+
+  function automatic int clip_round(int sum);
+    int value = (sum + 64) >>> 7;
+    return (value < 0) ? 0 : (value > 255) ? 255 : value;
+  endfunction
+
+  function automatic bit refined_entry(int ref_idx, int idx);
+    if (idx == 0 || (idx >= 5 && idx <= 8)) return 1'b1;
+    return ref_idx == 0 && ((idx >= 25 && idx <= 40) || idx >= 105);
+  endfunction
+
+  function automatic int subpel_sad(int ref_idx, int x0, int y0, int size, int q_row, int q_col);
+    int x = x0 + (q_col >>> 2);
+    int y = y0 + (q_row >>> 2);
+    int col_phase = q_col & 3;
+    int row_phase = q_row & 3;
+    int horizontal[][];
+    int sad = 0;
+    horizontal = new[size + 7];
+    for (int i = 0; i < size + 7; i++) begin
+      horizontal[i] = new[size];
+      for (int j = 0; j < size; j++) begin
+        int sum = 0;
+        for (int t = 0; t < 8; t++) sum += FILTER[col_phase][t] * ref_pixel(ref_idx, x + j + t - 3, y + i - 3);
+        horizontal[i][j] = clip_round(sum);
+      end
+    end
+    for (int i = 0; i < size; i++) begin
+      for (int j = 0; j < size; j++) begin
+        int sum = 0;
+        int pred;
+        for (int t = 0; t < 8; t++) sum += FILTER[row_phase][t] * horizontal[i+t][j];
+        pred = clip_round(sum);
+        sad += (source_pixel(x0 + j, y0 + i) > pred) ? source_pixel(x0 + j, y0 + i) - pred
+                                                      : pred - source_pixel(x0 + j, y0 + i);
+      end
+    end
+    return sad;
+  endfunction
+
   // Every entry must hold the SAD of its own vector plus its MV cost, and the
-  // reference the source was made from must reach the cost of the true motion
+  // reference the source was made from must reach the cost of the true motion.
+  // The first predictor is the left SB's integer 64x64 vector, which a
+  // refined 64x64 entry gives only to within one pel when it is not a whole
+  // pel, so each of its candidates is allowed as P0.
   task automatic check_sb(int sb);
     int k = sb % int'(sb_cols);
     int r = sb / int'(sb_cols);
     wv_me_cand_t data;
     for (int ref_idx = 0; ref_idx < 3; ref_idx++) begin
-      int p0_row = 0;
-      int p0_col = 0;
       int limit_col = (ref_idx == 0) ? 32 : 16;
-      int next_row = 0;
-      int next_col = 0;
+      int p0_rows[$];
+      int p0_cols[$];
+      int next_rows[$];
+      int next_cols[$];
       if (k > 0 && left_valid[ref_idx]) begin
-        p0_row = (left_row[ref_idx] > 16) ? 16 : (left_row[ref_idx] < -16) ? -16 : left_row[ref_idx];
-        p0_col = (left_col[ref_idx] > limit_col) ? limit_col
-               : (left_col[ref_idx] < -limit_col) ? -limit_col : left_col[ref_idx];
+        for (int i = 0; i < left_rows[ref_idx].size(); i++) begin
+          int value = left_rows[ref_idx][i];
+          p0_rows.push_back((value > 16) ? 16 : (value < -16) ? -16 : value);
+        end
+        for (int i = 0; i < left_cols[ref_idx].size(); i++) begin
+          int value = left_cols[ref_idx][i];
+          p0_cols.push_back((value > limit_col) ? limit_col : (value < -limit_col) ? -limit_col
+                                                                                  : value);
+        end
+      end else begin
+        p0_rows.push_back(0);
+        p0_cols.push_back(0);
       end
       for (int idx = 0; idx < int'(ME_SHAPES); idx++) begin
         int bx, by, bw, bh;
-        int mv_row, mv_col;
+        int q_row, q_col;
         int sad;
-        int expect_cost;
+        bit matched;
+        int bound;
         read_entry(ref_idx, idx, data);
         checked++;
         if (!ref_enable[ref_idx]) begin
@@ -453,65 +515,59 @@ module tb_me;
             note_error($sformatf("SB %0d ref %0d entry %0d not zero", sb, ref_idx, idx));
           continue;
         end
-        mv_row = int'($signed(data.mv.row)) / 8;
-        mv_col = int'($signed(data.mv.col)) / 8;
         entry_block(idx, bx, by, bw, bh);
-        sad = 0;
-        for (int y = 0; y < bh; y++) begin
-          for (int x = 0; x < bw; x++) begin
-            int a = source_pixel(64 * k + bx + x, 64 * r + by + y);
-            int b = ref_pixel(ref_idx, 64 * k + bx + x + mv_col, 64 * r + by + y + mv_row);
-            sad += (a > b) ? a - b : b - a;
+        q_row = int'($signed(data.mv.row)) / 2;
+        q_col = int'($signed(data.mv.col)) / 2;
+        if (refined_entry(ref_idx, idx)) begin
+          sad = subpel_sad(ref_idx, 64 * k + bx, 64 * r + by, bw, q_row, q_col);
+        end else begin
+          sad = 0;
+          for (int y = 0; y < bh; y++) begin
+            for (int x = 0; x < bw; x++) begin
+              int a = source_pixel(64 * k + bx + x, 64 * r + by + y);
+              int b = ref_pixel(ref_idx, 64 * k + bx + x + q_col / 4, 64 * r + by + y + q_row / 4);
+              sad += (a > b) ? a - b : b - a;
+            end
           end
         end
-        expect_cost = sad + mv_cost(4 * (mv_row - p0_row), 4 * (mv_col - p0_col));
-        if (!data.valid || int'(data.cost) != expect_cost || (int'($signed(
-                data.mv.row
-            )) % 8) != 0 || (int'($signed(
-                data.mv.col
-            )) % 8) != 0) begin
+        matched = 1'b0;
+        bound   = 0;
+        foreach (p0_rows[i]) begin
+          foreach (p0_cols[j]) begin
+            int true_cost = mv_cost(4 * (pan_row[ref_idx] - p0_rows[i]),
+                                    4 * (pan_col[ref_idx] - p0_cols[j]));
+            if (int'(data.cost) == sad + mv_cost(q_row - 4 * p0_rows[i], q_col - 4 * p0_cols[j]))
+              matched = 1'b1;
+            if (true_cost > bound) bound = true_cost;
+          end
+        end
+        if (!data.valid || !matched || (data.mv.row % 2) != 0 || (data.mv.col % 2) != 0
+            || (!refined_entry(ref_idx, idx) && ((q_row % 4) != 0 || (q_col % 4) != 0))) begin
           note_error($sformatf(
-                     "SB %0d ref %0d entry %0d: valid %0d mv %0d,%0d cost %0d, its SAD and MV cost give %0d",
-                     sb,
-                     ref_idx,
-                     idx,
-                     data.valid,
-                     $signed(
-                         data.mv.row
-                     ),
-                     $signed(
-                         data.mv.col
-                     ),
-                     data.cost,
-                     expect_cost
-                     ));
+                     "SB %0d ref %0d entry %0d: valid %0d mv %0d,%0d cost %0d, its SAD is %0d",
+                     sb, ref_idx, idx, data.valid, $signed(data.mv.row), $signed(data.mv.col),
+                     data.cost, sad));
         end
         // Past the frame edge the source repeats its last column, which the
         // moved reference does not, and the coarse vectors of an SB that
         // crosses the edge need not lie near the motion, so only whole SBs
         // inside the frame qualify
         if (ref_idx == src_ref && 64 * k + 64 <= int'(width) && 64 * r + 64 <= int'(height)
-            && int'(data.cost)
-            > mv_cost(
-                4 * (pan_row[ref_idx] - p0_row), 4 * (pan_col[ref_idx] - p0_col)
-            )) begin
+            && int'(data.cost) > bound) begin
           note_error($sformatf(
                      "SB %0d ref %0d entry %0d: cost %0d above that of the true motion %0d,%0d",
-                     sb,
-                     ref_idx,
-                     idx,
-                     data.cost,
-                     pan_row[ref_idx],
-                     pan_col[ref_idx]
-                     ));
+                     sb, ref_idx, idx, data.cost, pan_row[ref_idx], pan_col[ref_idx]));
         end
+        // Integer vectors within three quarter pels of the refined 64x64
         if (idx == 0) begin
-          next_row = mv_row;
-          next_col = mv_col;
+          for (int v = (q_row - 3) >>> 2; v <= (q_row + 3) >>> 2; v++)
+            if (q_row - 4 * v >= -3 && q_row - 4 * v <= 3) next_rows.push_back(v);
+          for (int v = (q_col - 3) >>> 2; v <= (q_col + 3) >>> 2; v++)
+            if (q_col - 4 * v >= -3 && q_col - 4 * v <= 3) next_cols.push_back(v);
         end
       end
-      left_row[ref_idx]   = next_row;
-      left_col[ref_idx]   = next_col;
+      left_rows[ref_idx]  = next_rows;
+      left_cols[ref_idx]  = next_cols;
       // The 64x64 vector is the next SB's first predictor
       left_valid[ref_idx] = (k != int'(sb_cols) - 1);
     end

@@ -1,0 +1,743 @@
+// =============================================================================
+// wv_me_subpel.sv : half and quarter pel refinement of the square blocks
+// =============================================================================
+
+module wv_me_subpel
+  import wv_pkg::*;
+  import wv_me_pkg::*;
+(
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       clear_i,
+    input  logic        [           1:0]               phase_i,
+    // frame
+    input  logic        [     DIM_W-1:0]               width_i,
+    input  logic        [     DIM_W-1:0]               height_i,
+    input  logic        [    SB_COL_W:0]               strips_i,
+    input  logic        [          10:0][        10:0] rate_i,
+    // one refinement
+    input  logic                                       start_i,
+    input  logic                                       last_ref_i,
+    input  logic        [  SB_COL_W-1:0]               sb_col_i,
+    input  logic        [  SB_ROW_W-1:0]               sb_row_i,
+    input  logic        [    SLOT_W-1:0]               slot_i,
+    input  wv_me_vec_t                                 p0_i,
+    output logic                                       done_o,
+    // integer results of the search
+    output logic        [  ME_IDX_W-1:0]               sp_srch_idx_o,
+    input  logic        [ ME_COST_W-1:0]               srch_sp_cost_i,
+    input  wv_me_vec_t                                 srch_sp_vec_i,
+    // window of the refined reference
+    output logic                                       sp_win_luma_en_o,
+    output logic        [           2:0][  SLOT_W-1:0] sp_win_luma_slot_o,
+    output logic        [SLOT_ROW_W-1:0]               sp_win_luma_row_o,
+    input  logic        [           2:0][ROW_BITS-1:0] win_sp_luma_data_i,
+    // source rows, one cycle after the enable
+    output logic                                       sp_src_en_o,
+    output logic        [PASS_ROW_W-1:0]               sp_src_row_o,
+    input  logic        [ STRIP_PIX-1:0][         7:0] src_sp_row_i,
+    // results
+    input  logic        [  ME_IDX_W-1:0]               rd_idx_i,
+    output logic                                       rd_refined_o,
+    output logic        [ ME_COST_W-1:0]               rd_cost_o,
+    output wv_me_qvec_t                                rd_vec_o
+);
+
+  localparam int unsigned LANE_W = 9;
+  localparam int unsigned LANES = STRIP_PIX;
+  localparam int unsigned VARIANTS = 3;
+  localparam int unsigned CANDS = 8;
+  localparam int unsigned TAPS = 8;
+  localparam int unsigned HALF_TAPS = TAPS / 2;
+  localparam int unsigned STREAM_PIX = LANES + TAPS;
+  localparam int unsigned HISTORY = TAPS + 1;
+  localparam int unsigned PART_W = 17;
+  localparam int unsigned GROUP_W = 11;
+  localparam int unsigned SAD_W = 20;
+  localparam int unsigned SQUARES = 85;
+  localparam int unsigned SQUARE_W = 7;
+  localparam int unsigned OFFSET_W = 4;
+  localparam int unsigned DIFF_W = QMV_W + 1;
+  localparam int unsigned TAP_W = 9;
+
+  // VP9 regular filter at quarter-pel phases 0 to 3
+  localparam logic signed [TAP_W-1:0] FILTER[4][TAPS] = '{
+      '{9'sd0, 9'sd0, 9'sd0, 9'sd128, 9'sd0, 9'sd0, 9'sd0, 9'sd0},
+      '{-9'sd1, 9'sd4, -9'sd16, 9'sd112, 9'sd37, -9'sd11, 9'sd4, -9'sd1},
+      '{-9'sd1, 9'sd6, -9'sd19, 9'sd78, 9'sd78, -9'sd19, 9'sd6, -9'sd1},
+      '{-9'sd1, 9'sd4, -9'sd11, 9'sd37, 9'sd112, -9'sd16, 9'sd4, -9'sd1}
+  };
+
+  // Steps of the eight neighbours
+  localparam int STEP_ROW[CANDS] = '{-1, -1, -1, 0, 0, 1, 1, 1};
+  localparam int STEP_COL[CANDS] = '{-1, 0, 1, -1, 1, -1, 0, 1};
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_FETCH,
+    ST_SETUP,
+    ST_PASS,
+    ST_ROWS,
+    ST_DRAIN,
+    ST_DECIDE
+  } state_e;
+
+  typedef struct packed {
+    logic [5:0]               shift;
+    logic [LANE_W-1:0]        left_lanes;
+    logic signed [LANE_W-1:0] right_lane;
+    logic [1:0]               left_pos;
+    logic [1:0]               right_pos;
+    logic [5:0]               right_byte;
+  } span_ctl_t;
+
+  // ===========================================================================
+  // Block sequence
+  // ===========================================================================
+  state_e                       state_q;
+  logic                         last_q;
+  logic        [  SB_COL_W-1:0] k_q;
+  logic        [  SB_ROW_W-1:0] r_q;
+  logic        [    SLOT_W-1:0] slot_k_q;
+  wv_me_vec_t                   p0_q;
+  logic        [           1:0] level_q;
+  logic        [           5:0] pos_q;
+  logic        [  SQUARE_W-1:0] square_q;
+  logic                         quarter_q;
+  wv_me_vec_t                   vec_q;
+  wv_me_qvec_t                  best_q;
+  logic        [ ME_COST_W-1:0] best_cost_q;
+  logic signed [  OFFSET_W-1:0] center_row_q;
+  logic signed [  OFFSET_W-1:0] center_col_q;
+  logic        [PASS_ROW_W-1:0] t_q;
+  logic        [           3:0] decide_q;
+  logic                         acc_done;
+
+  logic        [           6:0] size;
+  logic        [           5:0] block_x;
+  logic        [           5:0] block_y;
+  logic                         level_end;
+  logic                         block_end;
+  logic                         row_issue;
+  logic                         rows_end;
+  logic                         decide_end;
+
+  assign size      = 7'd64 >> level_q;
+  assign block_x   = 6'((pos_q & ((6'd1 << level_q) - 1'b1)) << (3'd6 - 3'(level_q)));
+  assign block_y   = 6'((pos_q >> level_q) << (3'd6 - 3'(level_q)));
+  assign level_end = pos_q == 6'((7'd1 << (2 * level_q)) - 1'b1);
+  assign block_end = decide_end && (quarter_q || !last_q);
+
+  always_comb begin
+    unique case (level_q)
+      2'd0:    sp_srch_idx_o = ME_IDX_W'(0);
+      2'd1:    sp_srch_idx_o = ME_IDX_W'(5) + ME_IDX_W'(pos_q);
+      2'd2:    sp_srch_idx_o = ME_IDX_W'(25) + ME_IDX_W'(pos_q);
+      default: sp_srch_idx_o = ME_IDX_W'(105) + ME_IDX_W'(pos_q);
+    endcase
+  end
+
+  // Rows reach the luma RAMs in the next cycle, which must not be mode
+  // decision's cycle of the port schedule
+  assign row_issue  = (state_q == ST_ROWS) && (phase_i != PHASE_MD - 2'd1);
+  assign rows_end   = row_issue && (t_q == PASS_ROW_W'(size + 7'd7));
+  assign decide_end = (state_q == ST_DECIDE) && (decide_q == 4'(CANDS + 2));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q   <= ST_IDLE;
+      done_o    <= 1'b0;
+      last_q    <= 1'b0;
+      level_q   <= '0;
+      pos_q     <= '0;
+      square_q  <= '0;
+      quarter_q <= 1'b0;
+      t_q       <= '0;
+      decide_q  <= '0;
+    end else if (clear_i) begin
+      state_q <= ST_IDLE;
+      done_o  <= 1'b0;
+    end else begin
+      done_o <= 1'b0;
+      unique case (state_q)
+        ST_IDLE: begin
+          if (start_i) begin
+            state_q  <= ST_FETCH;
+            last_q   <= last_ref_i;
+            level_q  <= '0;
+            pos_q    <= '0;
+            square_q <= '0;
+          end
+        end
+        ST_FETCH: begin
+          state_q   <= ST_SETUP;
+          quarter_q <= 1'b0;
+        end
+        ST_SETUP: begin
+          state_q <= ST_PASS;
+        end
+        ST_PASS: begin
+          state_q <= ST_ROWS;
+          t_q     <= '0;
+        end
+        ST_ROWS: begin
+          if (row_issue) begin
+            t_q <= t_q + 1'b1;
+          end
+          if (rows_end) begin
+            state_q <= ST_DRAIN;
+          end
+        end
+        ST_DRAIN: begin
+          if (acc_done) begin
+            state_q  <= ST_DECIDE;
+            decide_q <= '0;
+          end
+        end
+        ST_DECIDE: begin
+          decide_q <= decide_q + 1'b1;
+          if (decide_end && !block_end) begin
+            state_q   <= ST_ROWS;
+            quarter_q <= 1'b1;
+            t_q       <= '0;
+          end else if (block_end) begin
+            square_q <= square_q + 1'b1;
+            if (!level_end) begin
+              state_q <= ST_FETCH;
+              pos_q   <= pos_q + 1'b1;
+            end else if (level_q == (last_q ? 2'd3 : 2'd1)) begin
+              state_q <= ST_IDLE;
+              done_o  <= 1'b1;
+            end else begin
+              state_q <= ST_FETCH;
+              level_q <= level_q + 1'b1;
+              pos_q   <= '0;
+            end
+          end
+        end
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_IDLE && start_i) begin
+      k_q      <= sb_col_i;
+      r_q      <= sb_row_i;
+      slot_k_q <= slot_i;
+      p0_q     <= p0_i;
+    end
+  end
+
+  // ===========================================================================
+  // Block origin and the clamp of its rows
+  // ===========================================================================
+  logic signed [COORD_W-1:0] x_origin_q;
+  logic signed [COORD_W-1:0] y_origin_q;
+  logic        [  LANES-1:0] lane_mask_q;
+  logic        [        5:0] src_x_q;
+  logic        [        5:0] src_y_q;
+  logic        [ SLOT_W-1:0] luma_slot_q [3];
+  span_ctl_t                 span_ctl_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_FETCH) begin
+      vec_q <= srch_sp_vec_i;
+    end
+    if (state_q == ST_SETUP) begin
+      x_origin_q <= $signed(COORD_W'({k_q, 6'b0})) + COORD_W'(block_x) + COORD_W'(vec_q.col) - 4;
+      y_origin_q <= $signed(COORD_W'({r_q, 6'b0})) + COORD_W'(block_y) + COORD_W'(vec_q.row) - 4;
+      src_x_q    <= block_x;
+      src_y_q    <= block_y;
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_mask_q[lane] <= 7'(lane) < size;
+      end
+    end
+  end
+
+  // Strips past the reach of the SB are never met by an unclamped lane, so
+  // their positions repeat the nearest strip of the reach
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_PASS) begin
+      logic signed [COORD_W-1:0] first_strip;
+      logic signed [COORD_W-1:0] reach_lo;
+      logic signed [COORD_W-1:0] reach_hi;
+      logic signed [COORD_W-1:0] right;
+      logic signed [COORD_W-1:0] edge_col;
+      logic signed [COORD_W-1:0] right_pos;
+      logic signed [COORD_W-1:0] slots;
+      slots       = last_q ? COORD_W'(LAST_SLOTS) : COORD_W'(ALT_SLOTS);
+      first_strip = x_origin_q >>> 6;
+      reach_lo    = $signed(COORD_W'(k_q)) - (last_q ? COORD_W'(LAST_REACH) : COORD_W'(ALT_REACH));
+      reach_hi    = $signed(COORD_W'(k_q)) + (last_q ? COORD_W'(LAST_REACH) : COORD_W'(ALT_REACH));
+      if (reach_lo < 0) reach_lo = 0;
+      if (reach_hi > $signed(COORD_W'(strips_i)) - 1) reach_hi = $signed(COORD_W'(strips_i)) - 1;
+      for (int pos = 0; pos < 3; pos++) begin
+        logic signed [COORD_W-1:0] strip;
+        logic signed [COORD_W-1:0] slot;
+        strip = first_strip + COORD_W'(pos);
+        if (strip < reach_lo) strip = reach_lo;
+        if (strip > reach_hi) strip = reach_hi;
+        slot = $signed(COORD_W'(slot_k_q)) + strip - $signed(COORD_W'(k_q));
+        if (slot < 0) slot = slot + slots;
+        if (slot >= slots) slot = slot - slots;
+        luma_slot_q[pos] <= SLOT_W'(slot);
+      end
+      edge_col  = $signed(COORD_W'(width_i)) - 1;
+      right     = edge_col - x_origin_q;
+      right_pos = $signed(COORD_W'(strips_i)) - 1 - first_strip;
+      if (right_pos < 0) right_pos = 0;
+      if (right_pos > 2) right_pos = 2;
+      span_ctl_q.shift <= x_origin_q[5:0];
+      span_ctl_q.left_lanes <= (x_origin_q < 0) ? LANE_W'(-x_origin_q) : '0;
+      span_ctl_q.right_lane  <= (right > 255) ? LANE_W'(255) : (right < -256) ? LANE_W'(-256)
+                                                                              : LANE_W'(right);
+      span_ctl_q.left_pos <= (first_strip < 0) ? 2'(-first_strip) : 2'd0;
+      span_ctl_q.right_pos <= 2'(right_pos);
+      span_ctl_q.right_byte <= 6'(edge_col);
+    end
+  end
+
+  // ===========================================================================
+  // Filters of the pass
+  // ===========================================================================
+  // Variant 0, 1 and 2 sit one step left of, on, and right of the center.
+  // An offset below zero takes the integer pixel to its left, so its window
+  // starts one pixel, or one row, earlier.
+  logic signed [VARIANTS-1:0][TAPS-1:0][TAP_W-1:0] col_taps_q;
+  logic        [VARIANTS-1:0]                      col_early_q;
+  logic signed [VARIANTS-1:0][TAPS-1:0][TAP_W-1:0] row_taps_q;
+  logic        [VARIANTS-1:0]                      row_early_q;
+
+  logic signed [OFFSET_W-1:0]                      best_row_offset;
+  logic signed [OFFSET_W-1:0]                      best_col_offset;
+
+  assign best_row_offset = OFFSET_W'(best_q.row - $signed(QMV_W'(vec_q.row)) * 4);
+  assign best_col_offset = OFFSET_W'(best_q.col - $signed(QMV_W'(vec_q.col)) * 4);
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_PASS || (decide_end && !block_end)) begin
+      for (int variant = 0; variant < VARIANTS; variant++) begin
+        logic signed [OFFSET_W-1:0] col_offset;
+        logic signed [OFFSET_W-1:0] row_offset;
+        if (state_q == ST_PASS) begin
+          col_offset = OFFSET_W'(2 * (variant - 1));
+          row_offset = OFFSET_W'(2 * (variant - 1));
+        end else begin
+          col_offset = best_col_offset + OFFSET_W'(variant - 1);
+          row_offset = best_row_offset + OFFSET_W'(variant - 1);
+        end
+        for (int tap = 0; tap < TAPS; tap++) begin
+          col_taps_q[variant][tap] <= FILTER[col_offset[1:0]][tap];
+          row_taps_q[variant][tap] <= FILTER[row_offset[1:0]][tap];
+        end
+        col_early_q[variant] <= col_offset[OFFSET_W-1];
+        row_early_q[variant] <= row_offset[OFFSET_W-1];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Row requests and span
+  // ===========================================================================
+  logic                  req_valid_q;
+  logic [PASS_ROW_W-1:0] req_t_q;
+  logic [SLOT_ROW_W-1:0] req_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q <= row_issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (row_issue) begin
+      logic signed [COORD_W-1:0] y;
+      logic signed [COORD_W-1:0] top;
+      y = y_origin_q + $signed(COORD_W'(t_q));
+      if (y > $signed(COORD_W'(height_i)) - 1) y = $signed(COORD_W'(height_i)) - 1;
+      if (y < 0) y = 0;
+      top = $signed(COORD_W'({r_q, 6'b0})) -
+          (last_q ? COORD_W'(LAST_MARGIN) : COORD_W'(ALT_MARGIN));
+      req_t_q   <= t_q;
+      req_row_q <= SLOT_ROW_W'(y - top);
+    end
+  end
+
+  assign sp_win_luma_en_o   = req_valid_q;
+  assign sp_win_luma_slot_o = {luma_slot_q[2], luma_slot_q[1], luma_slot_q[0]};
+  assign sp_win_luma_row_o  = req_row_q;
+
+  logic                        c_valid_q;
+  logic [ PASS_ROW_W-1:0]      c_t_q;
+  logic [3*STRIP_PIX-1:0][7:0] c_luma_q;
+  logic                        d_valid_q;
+  logic [ PASS_ROW_W-1:0]      d_t_q;
+  logic                        e_valid_q;
+  logic [ PASS_ROW_W-1:0]      e_t_q;
+  logic [ STREAM_PIX-1:0][7:0] span;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_valid_q <= 1'b0;
+      d_valid_q <= 1'b0;
+      e_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      c_valid_q <= 1'b0;
+      d_valid_q <= 1'b0;
+      e_valid_q <= 1'b0;
+    end else begin
+      c_valid_q <= req_valid_q;
+      d_valid_q <= c_valid_q;
+      e_valid_q <= d_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_valid_q) begin
+      c_t_q <= req_t_q;
+    end
+    if (c_valid_q) begin
+      d_t_q    <= c_t_q;
+      c_luma_q <= win_sp_luma_data_i;
+    end
+    if (d_valid_q) begin
+      e_t_q <= d_t_q;
+    end
+  end
+
+  wv_me_span #(
+      .POSITIONS(3),
+      .STRIP    (STRIP_PIX),
+      .OUT      (STREAM_PIX),
+      .LANE_W   (LANE_W)
+  ) u_span (
+      .clk_i       (clk_i),
+      .valid_i     (d_valid_q),
+      .strips_i    (c_luma_q),
+      .shift_i     (span_ctl_q.shift),
+      .left_lanes_i(span_ctl_q.left_lanes),
+      .left_pos_i  (span_ctl_q.left_pos),
+      .right_lane_i(span_ctl_q.right_lane),
+      .right_pos_i (span_ctl_q.right_pos),
+      .right_byte_i(span_ctl_q.right_byte),
+      .pairs_i     (1'b0),
+      .span_o      (span)
+  );
+
+  // ===========================================================================
+  // Horizontal pass: two half sums, then round, clip and shift into history
+  // ===========================================================================
+  logic                                                             h_valid_q;
+  logic        [PASS_ROW_W-1:0]                                     h_t_q;
+  logic signed [  VARIANTS-1:0][  LANES-1:0][      1:0][PART_W-1:0] h_part_q;
+  logic                                                             hist_valid_q;
+  logic        [PASS_ROW_W-1:0]                                     hist_t_q;
+  logic        [  VARIANTS-1:0][HISTORY-1:0][LANES-1:0][       7:0] hist_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      h_valid_q    <= 1'b0;
+      hist_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      h_valid_q    <= 1'b0;
+      hist_valid_q <= 1'b0;
+    end else begin
+      h_valid_q    <= e_valid_q;
+      hist_valid_q <= h_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (e_valid_q) begin
+      h_t_q <= e_t_q;
+      for (int variant = 0; variant < VARIANTS; variant++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          for (int part = 0; part < 2; part++) begin
+            logic signed [PART_W-1:0] sum;
+            logic signed [PART_W-1:0] product;
+            sum = '0;
+            for (int tap = 0; tap < HALF_TAPS; tap++) begin
+              int unsigned index;
+              index = lane + (col_early_q[variant] ? 0 : 1) + part * HALF_TAPS + tap;
+              product = $signed(col_taps_q[variant][part*HALF_TAPS+tap]) *
+                  $signed({1'b0, span[index]});
+              sum = sum + product;
+            end
+            h_part_q[variant][lane][part] <= sum;
+          end
+        end
+      end
+    end
+    if (h_valid_q) begin
+      hist_t_q <= h_t_q;
+      for (int variant = 0; variant < VARIANTS; variant++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          hist_q[variant][0][lane] <=
+              clip_pixel(h_part_q[variant][lane][0] + h_part_q[variant][lane][1]);
+        end
+        for (int row = 1; row < HISTORY; row++) begin
+          hist_q[variant][row] <= hist_q[variant][row-1];
+        end
+      end
+    end
+  end
+
+  function automatic logic [7:0] clip_pixel(input logic signed [PART_W-1:0] sum);
+    logic signed [PART_W-1:0] value;
+    value = (sum + $signed(PART_W'(64))) >>> 7;
+    if (value < 0) return 8'd0;
+    if (value > 255) return 8'd255;
+    return value[7:0];
+  endfunction
+
+  // ===========================================================================
+  // Vertical pass of the eight neighbours
+  // ===========================================================================
+  // History row 0 is the newest. Output row m of the block is formed when
+  // row m + 8 of the stream arrives.
+  logic                                                     v_valid_q;
+  logic                                                     v_last_q;
+  logic signed [     CANDS-1:0][LANES-1:0][1:0][PART_W-1:0] v_part_q;
+  logic                                                     out_valid;
+  logic        [PASS_ROW_W-1:0]                             out_row;
+
+  assign out_valid    = hist_valid_q && (hist_t_q >= PASS_ROW_W'(TAPS));
+  assign out_row      = hist_t_q - PASS_ROW_W'(TAPS);
+  assign sp_src_en_o  = out_valid;
+  assign sp_src_row_o = PASS_ROW_W'(src_y_q) + out_row;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v_valid_q <= 1'b0;
+      v_last_q  <= 1'b0;
+    end else if (clear_i) begin
+      v_valid_q <= 1'b0;
+      v_last_q  <= 1'b0;
+    end else begin
+      v_valid_q <= out_valid;
+      v_last_q  <= out_valid && (hist_t_q == PASS_ROW_W'(size + 7'd7));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_valid) begin
+      for (int cand = 0; cand < CANDS; cand++) begin
+        int unsigned row_variant;
+        int unsigned col_variant;
+        row_variant = 32'(STEP_ROW[cand] + 1);
+        col_variant = 32'(STEP_COL[cand] + 1);
+        for (int lane = 0; lane < LANES; lane++) begin
+          for (int part = 0; part < 2; part++) begin
+            logic signed [PART_W-1:0] sum;
+            logic signed [PART_W-1:0] product;
+            sum = '0;
+            for (int tap = 0; tap < HALF_TAPS; tap++) begin
+              int unsigned row;
+              row = (row_early_q[row_variant] ? 8 : 7) - (part * HALF_TAPS + tap);
+              product = $signed(row_taps_q[row_variant][part*HALF_TAPS+tap]) *
+                  $signed({1'b0, hist_q[col_variant][row][lane]});
+              sum = sum + product;
+            end
+            v_part_q[cand][lane][part] <= sum;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Prediction, source and SADs
+  // ===========================================================================
+  logic                                     p_valid_q;
+  logic                                     p_last_q;
+  logic [CANDS-1:0][LANES-1:0][        7:0] pred_q;
+  logic [LANES-1:0][      7:0]              src_q;
+  logic                                     g_valid_q;
+  logic                                     g_last_q;
+  logic [CANDS-1:0][      7:0][GROUP_W-1:0] group_q;
+  logic [CANDS-1:0][SAD_W-1:0]              sad_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_valid_q <= 1'b0;
+      p_last_q  <= 1'b0;
+      g_valid_q <= 1'b0;
+      g_last_q  <= 1'b0;
+      acc_done  <= 1'b0;
+    end else if (clear_i) begin
+      p_valid_q <= 1'b0;
+      p_last_q  <= 1'b0;
+      g_valid_q <= 1'b0;
+      g_last_q  <= 1'b0;
+      acc_done  <= 1'b0;
+    end else begin
+      p_valid_q <= v_valid_q;
+      p_last_q  <= v_valid_q && v_last_q;
+      g_valid_q <= p_valid_q;
+      g_last_q  <= p_valid_q && p_last_q;
+      acc_done  <= g_valid_q && g_last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (v_valid_q) begin
+      for (int cand = 0; cand < CANDS; cand++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          pred_q[cand][lane] <= clip_pixel(v_part_q[cand][lane][0] + v_part_q[cand][lane][1]);
+        end
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        src_q[lane] <= lane_mask_q[lane] ? src_sp_row_i[6'(lane)+src_x_q] : 8'd0;
+      end
+    end
+    if (p_valid_q) begin
+      for (int cand = 0; cand < CANDS; cand++) begin
+        for (int group = 0; group < 8; group++) begin
+          logic [GROUP_W-1:0] sum;
+          sum = '0;
+          for (int lane = 8 * group; lane < 8 * group + 8; lane++) begin
+            logic [7:0] diff;
+            diff = (src_q[lane] > pred_q[cand][lane]) ? src_q[lane] - pred_q[cand][lane]
+                                                       : pred_q[cand][lane] - src_q[lane];
+            sum = sum + (lane_mask_q[lane] ? GROUP_W'(diff) : '0);
+          end
+          group_q[cand][group] <= sum;
+        end
+      end
+    end
+    if (state_q == ST_PASS || (decide_end && !block_end)) begin
+      sad_q <= '0;
+    end else if (g_valid_q) begin
+      for (int cand = 0; cand < CANDS; cand++) begin
+        logic [SAD_W-1:0] sum;
+        sum = sad_q[cand];
+        for (int group = 0; group < 8; group++) begin
+          sum = sum + SAD_W'(group_q[cand][group]);
+        end
+        sad_q[cand] <= sum;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Decision: MV cost, then the strictly lower cost in neighbour order
+  // ===========================================================================
+  function automatic logic [3:0] mv_class(input logic [DIFF_W-1:0] magnitude);
+    logic [3:0] bits;
+    bits = '0;
+    for (int bit_idx = 0; bit_idx < DIFF_W; bit_idx++) begin
+      if (magnitude[bit_idx]) bits = 4'(bit_idx + 1);
+    end
+    // No difference of the search reaches 1,024 quarter pels
+    return (bits > 4'd10) ? 4'd10 : bits;
+  endfunction
+
+  logic                        cost_valid_q;
+  logic        [          2:0] cost_cand_q;
+  wv_me_qvec_t                 cost_vec_q;
+  logic        [   DIFF_W-1:0] abs_row_q;
+  logic        [   DIFF_W-1:0] abs_col_q;
+  logic                        total_valid_q;
+  wv_me_qvec_t                 total_vec_q;
+  logic        [ME_COST_W-1:0] total_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cost_valid_q  <= 1'b0;
+      total_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      cost_valid_q  <= 1'b0;
+      total_valid_q <= 1'b0;
+    end else begin
+      cost_valid_q  <= (state_q == ST_DECIDE) && (decide_q < 4'(CANDS));
+      total_valid_q <= cost_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_DECIDE && decide_q < 4'(CANDS)) begin
+      logic signed [OFFSET_W-1:0] step;
+      logic signed [OFFSET_W-1:0] center_row;
+      logic signed [OFFSET_W-1:0] center_col;
+      logic signed [QMV_W-1:0] q_row;
+      logic signed [QMV_W-1:0] q_col;
+      logic signed [DIFF_W-1:0] d_row;
+      logic signed [DIFF_W-1:0] d_col;
+      step = quarter_q ? 4'sd1 : 4'sd2;
+      center_row = quarter_q ? center_row_q : 4'sd0;
+      center_col = quarter_q ? center_col_q : 4'sd0;
+      q_row = QMV_W'($signed(QMV_W'(vec_q.row)) * 4 + int'(center_row) +
+                     int'(step) * STEP_ROW[decide_q[2:0]]);
+      q_col = QMV_W'($signed(QMV_W'(vec_q.col)) * 4 + int'(center_col) +
+                     int'(step) * STEP_COL[decide_q[2:0]]);
+      d_row = DIFF_W'(q_row) - $signed(DIFF_W'(p0_q.row)) * 4;
+      d_col = DIFF_W'(q_col) - $signed(DIFF_W'(p0_q.col)) * 4;
+      cost_cand_q    <= decide_q[2:0];
+      cost_vec_q.row <= q_row;
+      cost_vec_q.col <= q_col;
+      abs_row_q      <= (d_row < 0) ? DIFF_W'(-d_row) : DIFF_W'(d_row);
+      abs_col_q      <= (d_col < 0) ? DIFF_W'(-d_col) : DIFF_W'(d_col);
+    end
+    if (cost_valid_q) begin
+      logic [11:0] rate;
+      rate = 12'(rate_i[mv_class(abs_row_q)]) + 12'(rate_i[mv_class(abs_col_q)]);
+      total_vec_q <= cost_vec_q;
+      total_q     <= ME_COST_W'(sad_q[cost_cand_q]) + ME_COST_W'(rate >> 2);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_FETCH) begin
+      best_q.row  <= $signed(QMV_W'(srch_sp_vec_i.row)) * 4;
+      best_q.col  <= $signed(QMV_W'(srch_sp_vec_i.col)) * 4;
+      best_cost_q <= srch_sp_cost_i;
+    end else if (total_valid_q && total_q < best_cost_q) begin
+      best_q      <= total_vec_q;
+      best_cost_q <= total_q;
+    end
+    if (decide_end && !block_end) begin
+      center_row_q <= best_row_offset;
+      center_col_q <= best_col_offset;
+    end
+  end
+
+  // ===========================================================================
+  // Results of the square blocks
+  // ===========================================================================
+  wv_me_qvec_t [SQUARES-1:0]                result_vec_q;
+  logic        [SQUARES-1:0][ME_COST_W-1:0] result_cost_q;
+
+  always_ff @(posedge clk_i) begin
+    if (block_end) begin
+      result_vec_q[square_q]  <= best_q;
+      result_cost_q[square_q] <= best_cost_q;
+    end
+  end
+
+  always_comb begin
+    logic [SQUARE_W-1:0] square;
+    square       = '0;
+    rd_refined_o = 1'b0;
+    if (rd_idx_i == ME_IDX_W'(0)) begin
+      square       = '0;
+      rd_refined_o = 1'b1;
+    end else if (rd_idx_i >= ME_IDX_W'(5) && rd_idx_i <= ME_IDX_W'(8)) begin
+      square       = SQUARE_W'(rd_idx_i - ME_IDX_W'(4));
+      rd_refined_o = 1'b1;
+    end else if (rd_idx_i >= ME_IDX_W'(25) && rd_idx_i <= ME_IDX_W'(40)) begin
+      square       = SQUARE_W'(rd_idx_i - ME_IDX_W'(20));
+      rd_refined_o = last_q;
+    end else if (rd_idx_i >= ME_IDX_W'(105) && rd_idx_i <= ME_IDX_W'(168)) begin
+      square       = SQUARE_W'(rd_idx_i - ME_IDX_W'(84));
+      rd_refined_o = last_q;
+    end
+    rd_vec_o  = result_vec_q[square];
+    rd_cost_o = result_cost_q[square];
+  end
+
+endmodule : wv_me_subpel
