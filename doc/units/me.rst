@@ -455,8 +455,10 @@ after the last step of the block.
 ----------
 
 The engine (wv_me_subpel) refines the blocks of one reference after its
-integer search and before its table writes, in index order, one block and
-one step at a time. Every vector of both steps lies within three quarter
+integer search and before its table writes. It takes the half-pel step of
+every block in index order, then on LAST the quarter-pel step of every
+block in index order, so no step waits for the one before it, and each
+block and step is one stream of rows. Every vector of both steps lies within three quarter
 pels of 4v for the block's integer vector v, so both steps of an N x N
 block read the same region: the N + 8 reference rows from y - 4 to
 y + N + 3, and in each the N + 8 pixels from x - 4 to x + N + 3, where x and
@@ -493,27 +495,32 @@ Stage  Work
 =====  ==========================================================================
 
 Output row m of the block is formed when stream row m + 8 reaches the
-history. The last SAD is complete ten cycles after the last row request.
-The costs of the eight neighbours are then formed and compared in the
-order of section 7.3, one a cycle through three stages, which takes eleven
-cycles. Each block also takes three cycles to read its integer result and
-set up its region. The refined vector and cost of each of the 85 blocks are
-held in registers, and the table writes of section 8 take them in place of
-the integer result of a square block.
+history. The last SAD of a stream is complete ten cycles after its last row
+request. Each stream's filters, lane mask, source position and starting
+best are held in one of two stream registers, chosen by the stream's
+parity, which every row carries down the pipeline, and the SAD sums are
+kept per parity as well. The next stream therefore starts three cycles
+after the last row of the one before, which is the time to read its
+starting result and set up its region. The costs of the eight neighbours
+are formed and compared in the order of section 7.3, one a cycle through
+three stages, in eleven cycles, while the next stream's rows are already
+being read. A half-pel step starts from the block's integer result and a
+quarter-pel step from its half-pel result. The refined vector and cost of
+each of the 85 blocks are held in registers, and the table writes of
+section 8 take them in place of the integer result of a square block.
 
 The cycles per SB that follow from this, with the search's port free, are
 given in the following table.
 
-==========================  ======  ===========================  ==========
-Blocks                      Steps   Cycles a block               Cycles
-==========================  ======  ===========================  ==========
-LAST 64x64                  2       3 + 2 x (96 + 10 + 11)       237
-LAST 32x32, 4               2       3 + 2 x (53 + 10 + 11)       604
-LAST 16x16, 16              2       3 + 2 x (32 + 10 + 11)       1,744
-LAST 8x8, 64                2       3 + 2 x (21 + 10 + 11)       5,568
-GOLDEN and ALTREF, 2 x 5    1       as above, one step           856
-Total                                                            about 9,000
-==========================  ======  ===========================  ==========
+================================  ===========  ================================  ==========
+Streams                           Rows         Cycles                            Total
+================================  ===========  ================================  ==========
+LAST half pel, 85 blocks          1,725        3 x 85 + 1,725 x 4/3              2,555
+LAST quarter pel, 85 blocks       1,725        3 x 85 + 1,725 x 4/3              2,555
+GOLDEN and ALTREF, 5 blocks each  2 x 232      2 x (3 x 5 + 232 x 4/3)           648
+Last decision, per reference      3 x 21                                         63
+Total                                                                            about 5,800
+================================  ===========  ================================  ==========
 
 8. Candidate table
 ==================
@@ -601,18 +608,20 @@ Refinement, GOLDEN and ALTREF                20 passes x (65 x 4/3+2)  1,773
 Table writes                                 3 x 169                   507
 Level drains                                 6 x about 20              120
 Integer search                                                         about 5,040
-Sub-pel refinement (section 7.4)                                       about 9,000
-Total                                                                  about 14,000
+Sub-pel refinement (section 7.4)                                       about 5,800
+Total                                                                  about 10,800
 ===========================================  ========================  ==========
 
 The stage's budget is 8,000 cycles per SB, and intra estimation runs beside
-the unit on its own data. The sub-pel refinement alone takes more than the
-budget, for two reasons. Each block and step waits for its own SAD and
-decision (21 cycles) before the next stream starts, which is more than
-the 21 cycles that an 8x8 block's rows take, and the search port gives a
-row of one block in three cycles of four, so the 1,725 rows of the two
-LAST steps and the 474 rows of the GOLDEN and ALTREF step take about 5,100
-cycles even when fed back to back.
+the unit on its own data. The unit misses the budget by about 2,500 cycles.
+The sub-pel engine reads the window through the search's port, which gives
+a row of one block in three cycles of four, so its 3,924 rows take about
+5,200 cycles however the engine is built, and it runs after the search of
+its reference. The refinement of LAST could instead run beside the integer
+search of GOLDEN and ALTREF, whose windows are separate RAMs, but that
+takes a second read port of the local source store and a copy of LAST's
+integer results, because the search of the next reference overwrites
+them. That is not built.
 
 The measured figures of the unit with sub-pel refinement are listed below.
 A busy cycle counts from the start of the SB's source copy to the hand-over
@@ -624,10 +633,10 @@ cycles per SB on me_model_smooth before the engine was added.
 =============================================  ==========  =========  =======
 Test (``make build/test/NAME.result``)         Frame       Mean busy  Largest
 =============================================  ==========  =========  =======
-me_model_smooth                                256x192     14,033     14,084
-me_model_random                                192x128     13,982     14,084
-me_model_subpel                                192x128     13,982     14,084
-me_pan                                         192x128     13,881     13,932
+me_model_smooth                                256x192     10,501     10,552
+me_model_random                                192x128     10,450     10,552
+me_model_subpel                                192x128     10,450     10,552
+me_pan                                         192x128     10,349     10,400
 =============================================  ==========  =========  =======
 
 Synthesis of wv_me on its own, with the command
@@ -755,7 +764,7 @@ The RTL holds the three windows with their fill engines and rings, the
 decimation, the span reads of mode decision, the MV field reader, the
 predictors, the coarse and refined integer search with its array of 1,024
 absolute differences, the shape sums and best-vector selection, the sub-pel
-engine and the candidate table. The unit takes about 14,000 busy cycles
+engine and the candidate table. The unit takes about 10,500 busy cycles
 per SB against the stage's 8,000 (section 10), and the sub-pel engine has
 not been synthesized.
 
@@ -767,7 +776,8 @@ field port to client 4; a source bank controller of three consumers
 md_me_win_done_i, the candidate table and the span port to mode decision;
 and the frame controller's start, stop and done, with the fill of a frame
 started only after the recon writes of its references have their B
-responses (Memory Engine Unit, section 4). Synthesis elaboration reports 20
-array reads whose index could pass the end of a three- or five-entry array
-(reference index, slot, MV class), which the sequencing never drives out of
-range but which are not guarded in the logic.
+responses (Memory Engine Unit, section 4). Synthesis elaboration
+(``make elab-unit-me``) reports 21 array reads whose index could pass the
+end of an array (reference index, slot, MV class, and the 85 results of
+the sub-pel engine), which the sequencing never drives out of range but
+which are not guarded in the logic.

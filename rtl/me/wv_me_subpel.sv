@@ -78,8 +78,7 @@ module wv_me_subpel
     ST_SETUP,
     ST_PASS,
     ST_ROWS,
-    ST_DRAIN,
-    ST_DECIDE
+    ST_FINISH
   } state_e;
 
   typedef struct packed {
@@ -91,42 +90,63 @@ module wv_me_subpel
     logic [5:0]               right_byte;
   } span_ctl_t;
 
+  // One step of one block, held from its setup to the end of its decision
+  typedef struct packed {
+    logic [VARIANTS-1:0][TAPS-1:0][TAP_W-1:0] col_taps;
+    logic [VARIANTS-1:0]                      col_early;
+    logic [VARIANTS-1:0][TAPS-1:0][TAP_W-1:0] row_taps;
+    logic [VARIANTS-1:0]                      row_early;
+    logic [LANES-1:0]                         lane_mask;
+    logic [5:0]                               src_x;
+    logic [5:0]                               src_y;
+    logic [6:0]                               size;
+    wv_me_vec_t                               vec;
+    logic signed [OFFSET_W-1:0]               center_row;
+    logic signed [OFFSET_W-1:0]               center_col;
+    logic                                     quarter;
+    logic [SQUARE_W-1:0]                      square;
+    wv_me_qvec_t                              best;
+    logic [ME_COST_W-1:0]                     cost;
+    logic                                     final_step;
+  } stream_t;
+
   // ===========================================================================
   // Block sequence
   // ===========================================================================
+  // Every block takes its half-pel step first, then on LAST every block its
+  // quarter-pel step, so consecutive streams never wait for each other and
+  // the decision of one overlaps the rows of the next.
   state_e                       state_q;
   logic                         last_q;
   logic        [  SB_COL_W-1:0] k_q;
   logic        [  SB_ROW_W-1:0] r_q;
   logic        [    SLOT_W-1:0] slot_k_q;
   wv_me_vec_t                   p0_q;
+  logic                         quarter_q;
   logic        [           1:0] level_q;
   logic        [           5:0] pos_q;
   logic        [  SQUARE_W-1:0] square_q;
-  logic                         quarter_q;
-  wv_me_vec_t                   vec_q;
-  wv_me_qvec_t                  best_q;
-  logic        [ ME_COST_W-1:0] best_cost_q;
-  logic signed [  OFFSET_W-1:0] center_row_q;
-  logic signed [  OFFSET_W-1:0] center_col_q;
+  logic                         parity_q;
   logic        [PASS_ROW_W-1:0] t_q;
-  logic        [           3:0] decide_q;
-  logic                         acc_done;
+  wv_me_vec_t                   vec_q;
+  wv_me_qvec_t                  start_best_q;
+  logic        [ ME_COST_W-1:0] start_cost_q;
+  stream_t     [           1:0] stream_q;
+  logic                         final_done;
 
   logic        [           6:0] size;
   logic        [           5:0] block_x;
   logic        [           5:0] block_y;
   logic                         level_end;
-  logic                         block_end;
+  logic                         sequence_end;
   logic                         row_issue;
   logic                         rows_end;
-  logic                         decide_end;
 
-  assign size      = 7'd64 >> level_q;
-  assign block_x   = 6'((pos_q & ((6'd1 << level_q) - 1'b1)) << (3'd6 - 3'(level_q)));
-  assign block_y   = 6'((pos_q >> level_q) << (3'd6 - 3'(level_q)));
-  assign level_end = pos_q == 6'((7'd1 << (2 * level_q)) - 1'b1);
-  assign block_end = decide_end && (quarter_q || !last_q);
+  assign size         = 7'd64 >> level_q;
+  assign block_x      = 6'((pos_q & ((6'd1 << level_q) - 1'b1)) << (3'd6 - 3'(level_q)));
+  assign block_y      = 6'((pos_q >> level_q) << (3'd6 - 3'(level_q)));
+  assign level_end    = pos_q == 6'((7'd1 << (2 * level_q)) - 1'b1);
+  assign sequence_end = level_end && (level_q == (last_q ? 2'd3 : 2'd1));
 
   always_comb begin
     unique case (level_q)
@@ -139,21 +159,20 @@ module wv_me_subpel
 
   // Rows reach the luma RAMs in the next cycle, which must not be mode
   // decision's cycle of the port schedule
-  assign row_issue  = (state_q == ST_ROWS) && (phase_i != PHASE_MD - 2'd1);
-  assign rows_end   = row_issue && (t_q == PASS_ROW_W'(size + 7'd7));
-  assign decide_end = (state_q == ST_DECIDE) && (decide_q == 4'(CANDS + 2));
+  assign row_issue = (state_q == ST_ROWS) && (phase_i != PHASE_MD - 2'd1);
+  assign rows_end  = row_issue && (t_q == PASS_ROW_W'(size + 7'd7));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q   <= ST_IDLE;
       done_o    <= 1'b0;
       last_q    <= 1'b0;
+      quarter_q <= 1'b0;
       level_q   <= '0;
       pos_q     <= '0;
       square_q  <= '0;
-      quarter_q <= 1'b0;
+      parity_q  <= 1'b0;
       t_q       <= '0;
-      decide_q  <= '0;
     end else if (clear_i) begin
       state_q <= ST_IDLE;
       done_o  <= 1'b0;
@@ -162,16 +181,16 @@ module wv_me_subpel
       unique case (state_q)
         ST_IDLE: begin
           if (start_i) begin
-            state_q  <= ST_FETCH;
-            last_q   <= last_ref_i;
-            level_q  <= '0;
-            pos_q    <= '0;
-            square_q <= '0;
+            state_q   <= ST_FETCH;
+            last_q    <= last_ref_i;
+            quarter_q <= 1'b0;
+            level_q   <= '0;
+            pos_q     <= '0;
+            square_q  <= '0;
           end
         end
         ST_FETCH: begin
-          state_q   <= ST_SETUP;
-          quarter_q <= 1'b0;
+          state_q <= ST_SETUP;
         end
         ST_SETUP: begin
           state_q <= ST_PASS;
@@ -185,34 +204,31 @@ module wv_me_subpel
             t_q <= t_q + 1'b1;
           end
           if (rows_end) begin
-            state_q <= ST_DRAIN;
-          end
-        end
-        ST_DRAIN: begin
-          if (acc_done) begin
-            state_q  <= ST_DECIDE;
-            decide_q <= '0;
-          end
-        end
-        ST_DECIDE: begin
-          decide_q <= decide_q + 1'b1;
-          if (decide_end && !block_end) begin
-            state_q   <= ST_ROWS;
-            quarter_q <= 1'b1;
-            t_q       <= '0;
-          end else if (block_end) begin
-            square_q <= square_q + 1'b1;
+            parity_q <= !parity_q;
             if (!level_end) begin
-              state_q <= ST_FETCH;
-              pos_q   <= pos_q + 1'b1;
-            end else if (level_q == (last_q ? 2'd3 : 2'd1)) begin
-              state_q <= ST_IDLE;
-              done_o  <= 1'b1;
+              state_q  <= ST_FETCH;
+              pos_q    <= pos_q + 1'b1;
+              square_q <= square_q + 1'b1;
+            end else if (!sequence_end) begin
+              state_q  <= ST_FETCH;
+              level_q  <= level_q + 1'b1;
+              pos_q    <= '0;
+              square_q <= square_q + 1'b1;
+            end else if (last_q && !quarter_q) begin
+              state_q   <= ST_FETCH;
+              quarter_q <= 1'b1;
+              level_q   <= '0;
+              pos_q     <= '0;
+              square_q  <= '0;
             end else begin
-              state_q <= ST_FETCH;
-              level_q <= level_q + 1'b1;
-              pos_q   <= '0;
+              state_q <= ST_FINISH;
             end
+          end
+        end
+        ST_FINISH: begin
+          if (final_done) begin
+            state_q <= ST_IDLE;
+            done_o  <= 1'b1;
           end
         end
         default: state_q <= ST_IDLE;
@@ -232,26 +248,30 @@ module wv_me_subpel
   // ===========================================================================
   // Block origin and the clamp of its rows
   // ===========================================================================
-  logic signed [COORD_W-1:0] x_origin_q;
-  logic signed [COORD_W-1:0] y_origin_q;
-  logic        [  LANES-1:0] lane_mask_q;
-  logic        [        5:0] src_x_q;
-  logic        [        5:0] src_y_q;
-  logic        [ SLOT_W-1:0] luma_slot_q [3];
-  span_ctl_t                 span_ctl_q;
+  wv_me_qvec_t                 result_vec_q [SQUARES];
+  logic        [ME_COST_W-1:0] result_cost_q[SQUARES];
+  logic signed [  COORD_W-1:0] x_origin_q;
+  logic signed [  COORD_W-1:0] y_origin_q;
+  logic        [   SLOT_W-1:0] luma_slot_q  [      3];
+  span_ctl_t                   span_ctl_q;
 
+  // The half-pel step starts from the integer result, the quarter-pel step
+  // from the half-pel result
   always_ff @(posedge clk_i) begin
     if (state_q == ST_FETCH) begin
       vec_q <= srch_sp_vec_i;
+      if (quarter_q) begin
+        start_best_q <= result_vec_q[square_q];
+        start_cost_q <= result_cost_q[square_q];
+      end else begin
+        start_best_q.row <= $signed(QMV_W'(srch_sp_vec_i.row)) * 4;
+        start_best_q.col <= $signed(QMV_W'(srch_sp_vec_i.col)) * 4;
+        start_cost_q     <= srch_sp_cost_i;
+      end
     end
     if (state_q == ST_SETUP) begin
       x_origin_q <= $signed(COORD_W'({k_q, 6'b0})) + COORD_W'(block_x) + COORD_W'(vec_q.col) - 4;
       y_origin_q <= $signed(COORD_W'({r_q, 6'b0})) + COORD_W'(block_y) + COORD_W'(vec_q.row) - 4;
-      src_x_q    <= block_x;
-      src_y_q    <= block_y;
-      for (int lane = 0; lane < LANES; lane++) begin
-        lane_mask_q[lane] <= 7'(lane) < size;
-      end
     end
   end
 
@@ -299,50 +319,56 @@ module wv_me_subpel
   end
 
   // ===========================================================================
-  // Filters of the pass
+  // Step of the stream
   // ===========================================================================
   // Variant 0, 1 and 2 sit one step left of, on, and right of the center.
   // An offset below zero takes the integer pixel to its left, so its window
   // starts one pixel, or one row, earlier.
-  logic signed [VARIANTS-1:0][TAPS-1:0][TAP_W-1:0] col_taps_q;
-  logic        [VARIANTS-1:0]                      col_early_q;
-  logic signed [VARIANTS-1:0][TAPS-1:0][TAP_W-1:0] row_taps_q;
-  logic        [VARIANTS-1:0]                      row_early_q;
-
-  logic signed [OFFSET_W-1:0]                      best_row_offset;
-  logic signed [OFFSET_W-1:0]                      best_col_offset;
-
-  assign best_row_offset = OFFSET_W'(best_q.row - $signed(QMV_W'(vec_q.row)) * 4);
-  assign best_col_offset = OFFSET_W'(best_q.col - $signed(QMV_W'(vec_q.col)) * 4);
-
   always_ff @(posedge clk_i) begin
-    if (state_q == ST_PASS || (decide_end && !block_end)) begin
+    if (state_q == ST_PASS) begin
+      stream_t                    stream;
+      logic signed [OFFSET_W-1:0] center_row;
+      logic signed [OFFSET_W-1:0] center_col;
+      center_row = quarter_q ? OFFSET_W'(start_best_q.row - $signed(QMV_W'(vec_q.row)) * 4) : '0;
+      center_col = quarter_q ? OFFSET_W'(start_best_q.col - $signed(QMV_W'(vec_q.col)) * 4) : '0;
       for (int variant = 0; variant < VARIANTS; variant++) begin
         logic signed [OFFSET_W-1:0] col_offset;
         logic signed [OFFSET_W-1:0] row_offset;
-        if (state_q == ST_PASS) begin
-          col_offset = OFFSET_W'(2 * (variant - 1));
-          row_offset = OFFSET_W'(2 * (variant - 1));
-        end else begin
-          col_offset = best_col_offset + OFFSET_W'(variant - 1);
-          row_offset = best_row_offset + OFFSET_W'(variant - 1);
-        end
+        col_offset = center_col + OFFSET_W'((quarter_q ? 1 : 2) * (variant - 1));
+        row_offset = center_row + OFFSET_W'((quarter_q ? 1 : 2) * (variant - 1));
         for (int tap = 0; tap < TAPS; tap++) begin
-          col_taps_q[variant][tap] <= FILTER[col_offset[1:0]][tap];
-          row_taps_q[variant][tap] <= FILTER[row_offset[1:0]][tap];
+          stream.col_taps[variant][tap] = FILTER[col_offset[1:0]][tap];
+          stream.row_taps[variant][tap] = FILTER[row_offset[1:0]][tap];
         end
-        col_early_q[variant] <= col_offset[OFFSET_W-1];
-        row_early_q[variant] <= row_offset[OFFSET_W-1];
+        stream.col_early[variant] = col_offset[OFFSET_W-1];
+        stream.row_early[variant] = row_offset[OFFSET_W-1];
       end
+      for (int lane = 0; lane < LANES; lane++) begin
+        stream.lane_mask[lane] = 7'(lane) < size;
+      end
+      stream.src_x      = block_x;
+      stream.src_y      = block_y;
+      stream.size       = size;
+      stream.vec        = vec_q;
+      stream.center_row = center_row;
+      stream.center_col = center_col;
+      stream.quarter    = quarter_q;
+      stream.square     = square_q;
+      stream.best       = start_best_q;
+      stream.cost       = start_cost_q;
+      stream.final_step = sequence_end && (quarter_q || !last_q);
+      stream_q[parity_q] <= stream;
     end
   end
 
   // ===========================================================================
   // Row requests and span
   // ===========================================================================
-  logic                  req_valid_q;
-  logic [PASS_ROW_W-1:0] req_t_q;
-  logic [SLOT_ROW_W-1:0] req_row_q;
+  logic                       req_valid_q;
+  logic                       req_parity_q;
+  logic      [PASS_ROW_W-1:0] req_t_q;
+  logic      [SLOT_ROW_W-1:0] req_row_q;
+  span_ctl_t                  req_span_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -363,23 +389,32 @@ module wv_me_subpel
       if (y < 0) y = 0;
       top = $signed(COORD_W'({r_q, 6'b0})) -
           (last_q ? COORD_W'(LAST_MARGIN) : COORD_W'(ALT_MARGIN));
-      req_t_q   <= t_q;
-      req_row_q <= SLOT_ROW_W'(y - top);
+      req_parity_q <= parity_q;
+      req_t_q      <= t_q;
+      req_row_q    <= SLOT_ROW_W'(y - top);
+      req_span_q   <= span_ctl_q;
     end
   end
 
+  // The slots change at the next block's setup, which comes after the last
+  // request of a stream has reached the RAMs
   assign sp_win_luma_en_o   = req_valid_q;
   assign sp_win_luma_slot_o = {luma_slot_q[2], luma_slot_q[1], luma_slot_q[0]};
   assign sp_win_luma_row_o  = req_row_q;
 
-  logic                        c_valid_q;
-  logic [ PASS_ROW_W-1:0]      c_t_q;
-  logic [3*STRIP_PIX-1:0][7:0] c_luma_q;
-  logic                        d_valid_q;
-  logic [ PASS_ROW_W-1:0]      d_t_q;
-  logic                        e_valid_q;
-  logic [ PASS_ROW_W-1:0]      e_t_q;
-  logic [ STREAM_PIX-1:0][7:0] span;
+  logic                             c_valid_q;
+  logic                             c_parity_q;
+  logic      [ PASS_ROW_W-1:0]      c_t_q;
+  span_ctl_t                        c_span_q;
+  logic      [3*STRIP_PIX-1:0][7:0] c_luma_q;
+  logic                             d_valid_q;
+  logic                             d_parity_q;
+  logic      [ PASS_ROW_W-1:0]      d_t_q;
+  span_ctl_t                        d_span_q;
+  logic                             e_valid_q;
+  logic                             e_parity_q;
+  logic      [ PASS_ROW_W-1:0]      e_t_q;
+  logic      [ STREAM_PIX-1:0][7:0] span;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -399,14 +434,19 @@ module wv_me_subpel
 
   always_ff @(posedge clk_i) begin
     if (req_valid_q) begin
-      c_t_q <= req_t_q;
+      c_parity_q <= req_parity_q;
+      c_t_q      <= req_t_q;
+      c_span_q   <= req_span_q;
     end
     if (c_valid_q) begin
-      d_t_q    <= c_t_q;
-      c_luma_q <= win_sp_luma_data_i;
+      d_parity_q <= c_parity_q;
+      d_t_q      <= c_t_q;
+      d_span_q   <= c_span_q;
+      c_luma_q   <= win_sp_luma_data_i;
     end
     if (d_valid_q) begin
-      e_t_q <= d_t_q;
+      e_parity_q <= d_parity_q;
+      e_t_q      <= d_t_q;
     end
   end
 
@@ -419,12 +459,12 @@ module wv_me_subpel
       .clk_i       (clk_i),
       .valid_i     (d_valid_q),
       .strips_i    (c_luma_q),
-      .shift_i     (span_ctl_q.shift),
-      .left_lanes_i(span_ctl_q.left_lanes),
-      .left_pos_i  (span_ctl_q.left_pos),
-      .right_lane_i(span_ctl_q.right_lane),
-      .right_pos_i (span_ctl_q.right_pos),
-      .right_byte_i(span_ctl_q.right_byte),
+      .shift_i     (d_span_q.shift),
+      .left_lanes_i(d_span_q.left_lanes),
+      .left_pos_i  (d_span_q.left_pos),
+      .right_lane_i(d_span_q.right_lane),
+      .right_pos_i (d_span_q.right_pos),
+      .right_byte_i(d_span_q.right_byte),
       .pairs_i     (1'b0),
       .span_o      (span)
   );
@@ -433,9 +473,11 @@ module wv_me_subpel
   // Horizontal pass: two half sums, then round, clip and shift into history
   // ===========================================================================
   logic                                                             h_valid_q;
+  logic                                                             h_parity_q;
   logic        [PASS_ROW_W-1:0]                                     h_t_q;
   logic signed [  VARIANTS-1:0][  LANES-1:0][      1:0][PART_W-1:0] h_part_q;
   logic                                                             hist_valid_q;
+  logic                                                             hist_parity_q;
   logic        [PASS_ROW_W-1:0]                                     hist_t_q;
   logic        [  VARIANTS-1:0][HISTORY-1:0][LANES-1:0][       7:0] hist_q;
 
@@ -454,7 +496,8 @@ module wv_me_subpel
 
   always_ff @(posedge clk_i) begin
     if (e_valid_q) begin
-      h_t_q <= e_t_q;
+      h_parity_q <= e_parity_q;
+      h_t_q      <= e_t_q;
       for (int variant = 0; variant < VARIANTS; variant++) begin
         for (int lane = 0; lane < LANES; lane++) begin
           for (int part = 0; part < 2; part++) begin
@@ -463,8 +506,9 @@ module wv_me_subpel
             sum = '0;
             for (int tap = 0; tap < HALF_TAPS; tap++) begin
               int unsigned index;
-              index = lane + (col_early_q[variant] ? 0 : 1) + part * HALF_TAPS + tap;
-              product = $signed(col_taps_q[variant][part*HALF_TAPS+tap]) *
+              index = lane + (stream_q[e_parity_q].col_early[variant] ? 0 : 1)
+                    + part * HALF_TAPS + tap;
+              product = $signed(stream_q[e_parity_q].col_taps[variant][part*HALF_TAPS+tap]) *
                   $signed({1'b0, span[index]});
               sum = sum + product;
             end
@@ -474,7 +518,8 @@ module wv_me_subpel
       end
     end
     if (h_valid_q) begin
-      hist_t_q <= h_t_q;
+      hist_parity_q <= h_parity_q;
+      hist_t_q      <= h_t_q;
       for (int variant = 0; variant < VARIANTS; variant++) begin
         for (int lane = 0; lane < LANES; lane++) begin
           hist_q[variant][0][lane] <=
@@ -500,32 +545,38 @@ module wv_me_subpel
   // ===========================================================================
   // History row 0 is the newest. Output row m of the block is formed when
   // row m + 8 of the stream arrives.
+  /* verilator lint_off UNUSEDSIGNAL */  // the row filters and the source fields only
+  stream_t                                                  out_stream;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                     v_valid_q;
+  logic                                                     v_parity_q;
+  logic                                                     v_first_q;
   logic                                                     v_last_q;
   logic signed [     CANDS-1:0][LANES-1:0][1:0][PART_W-1:0] v_part_q;
   logic                                                     out_valid;
   logic        [PASS_ROW_W-1:0]                             out_row;
 
+  assign out_stream   = stream_q[hist_parity_q];
   assign out_valid    = hist_valid_q && (hist_t_q >= PASS_ROW_W'(TAPS));
   assign out_row      = hist_t_q - PASS_ROW_W'(TAPS);
   assign sp_src_en_o  = out_valid;
-  assign sp_src_row_o = PASS_ROW_W'(src_y_q) + out_row;
+  assign sp_src_row_o = PASS_ROW_W'(out_stream.src_y) + out_row;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       v_valid_q <= 1'b0;
-      v_last_q  <= 1'b0;
     end else if (clear_i) begin
       v_valid_q <= 1'b0;
-      v_last_q  <= 1'b0;
     end else begin
       v_valid_q <= out_valid;
-      v_last_q  <= out_valid && (hist_t_q == PASS_ROW_W'(size + 7'd7));
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (out_valid) begin
+      v_parity_q <= hist_parity_q;
+      v_first_q  <= out_row == '0;
+      v_last_q   <= hist_t_q == PASS_ROW_W'(out_stream.size + 7'd7);
       for (int cand = 0; cand < CANDS; cand++) begin
         int unsigned row_variant;
         int unsigned col_variant;
@@ -538,8 +589,8 @@ module wv_me_subpel
             sum = '0;
             for (int tap = 0; tap < HALF_TAPS; tap++) begin
               int unsigned row;
-              row = (row_early_q[row_variant] ? 8 : 7) - (part * HALF_TAPS + tap);
-              product = $signed(row_taps_q[row_variant][part*HALF_TAPS+tap]) *
+              row = (out_stream.row_early[row_variant] ? 8 : 7) - (part * HALF_TAPS + tap);
+              product = $signed(out_stream.row_taps[row_variant][part*HALF_TAPS+tap]) *
                   $signed({1'b0, hist_q[col_variant][row][lane]});
               sum = sum + product;
             end
@@ -553,49 +604,57 @@ module wv_me_subpel
   // ===========================================================================
   // Prediction, source and SADs
   // ===========================================================================
+  // Each parity has its own sums, so a stream's decision reads them while
+  // the next stream accumulates.
   logic                                     p_valid_q;
+  logic                                     p_parity_q;
+  logic                                     p_first_q;
   logic                                     p_last_q;
   logic [CANDS-1:0][LANES-1:0][        7:0] pred_q;
   logic [LANES-1:0][      7:0]              src_q;
   logic                                     g_valid_q;
+  logic                                     g_parity_q;
+  logic                                     g_first_q;
   logic                                     g_last_q;
   logic [CANDS-1:0][      7:0][GROUP_W-1:0] group_q;
-  logic [CANDS-1:0][SAD_W-1:0]              sad_q;
+  logic [      1:0][CANDS-1:0][  SAD_W-1:0] sad_q;
+  logic                                     acc_done;
+  logic                                     acc_parity_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p_valid_q <= 1'b0;
-      p_last_q  <= 1'b0;
       g_valid_q <= 1'b0;
-      g_last_q  <= 1'b0;
       acc_done  <= 1'b0;
     end else if (clear_i) begin
       p_valid_q <= 1'b0;
-      p_last_q  <= 1'b0;
       g_valid_q <= 1'b0;
-      g_last_q  <= 1'b0;
       acc_done  <= 1'b0;
     end else begin
       p_valid_q <= v_valid_q;
-      p_last_q  <= v_valid_q && v_last_q;
       g_valid_q <= p_valid_q;
-      g_last_q  <= p_valid_q && p_last_q;
       acc_done  <= g_valid_q && g_last_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (v_valid_q) begin
+      p_parity_q <= v_parity_q;
+      p_first_q  <= v_first_q;
+      p_last_q   <= v_last_q;
       for (int cand = 0; cand < CANDS; cand++) begin
         for (int lane = 0; lane < LANES; lane++) begin
           pred_q[cand][lane] <= clip_pixel(v_part_q[cand][lane][0] + v_part_q[cand][lane][1]);
         end
       end
       for (int lane = 0; lane < LANES; lane++) begin
-        src_q[lane] <= lane_mask_q[lane] ? src_sp_row_i[6'(lane)+src_x_q] : 8'd0;
+        src_q[lane] <= src_sp_row_i[6'(lane)+stream_q[v_parity_q].src_x];
       end
     end
     if (p_valid_q) begin
+      g_parity_q <= p_parity_q;
+      g_first_q  <= p_first_q;
+      g_last_q   <= p_last_q;
       for (int cand = 0; cand < CANDS; cand++) begin
         for (int group = 0; group < 8; group++) begin
           logic [GROUP_W-1:0] sum;
@@ -604,22 +663,21 @@ module wv_me_subpel
             logic [7:0] diff;
             diff = (src_q[lane] > pred_q[cand][lane]) ? src_q[lane] - pred_q[cand][lane]
                                                        : pred_q[cand][lane] - src_q[lane];
-            sum = sum + (lane_mask_q[lane] ? GROUP_W'(diff) : '0);
+            sum = sum + (stream_q[p_parity_q].lane_mask[lane] ? GROUP_W'(diff) : '0);
           end
           group_q[cand][group] <= sum;
         end
       end
     end
-    if (state_q == ST_PASS || (decide_end && !block_end)) begin
-      sad_q <= '0;
-    end else if (g_valid_q) begin
+    if (g_valid_q) begin
+      acc_parity_q <= g_parity_q;
       for (int cand = 0; cand < CANDS; cand++) begin
         logic [SAD_W-1:0] sum;
-        sum = sad_q[cand];
+        sum = g_first_q ? '0 : sad_q[g_parity_q][cand];
         for (int group = 0; group < 8; group++) begin
           sum = sum + SAD_W'(group_q[cand][group]);
         end
-        sad_q[cand] <= sum;
+        sad_q[g_parity_q][cand] <= sum;
       end
     end
   end
@@ -637,6 +695,12 @@ module wv_me_subpel
     return (bits > 4'd10) ? 4'd10 : bits;
   endfunction
 
+  logic                        decide_busy_q;
+  logic                        decide_parity_q;
+  logic        [          3:0] decide_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the vector and decision fields only
+  stream_t                     decide_stream;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                        cost_valid_q;
   logic        [          2:0] cost_cand_q;
   wv_me_qvec_t                 cost_vec_q;
@@ -645,35 +709,51 @@ module wv_me_subpel
   logic                        total_valid_q;
   wv_me_qvec_t                 total_vec_q;
   logic        [ME_COST_W-1:0] total_q;
+  wv_me_qvec_t                 best_q;
+  logic        [ME_COST_W-1:0] best_cost_q;
+  logic                        decide_end;
+
+  assign decide_stream = stream_q[decide_parity_q];
+  assign decide_end    = decide_busy_q && (decide_q == 4'(CANDS + 2));
+  assign final_done    = decide_end && decide_stream.final_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cost_valid_q  <= 1'b0;
-      total_valid_q <= 1'b0;
+      decide_busy_q   <= 1'b0;
+      decide_parity_q <= 1'b0;
+      decide_q        <= '0;
+      cost_valid_q    <= 1'b0;
+      total_valid_q   <= 1'b0;
     end else if (clear_i) begin
+      decide_busy_q <= 1'b0;
       cost_valid_q  <= 1'b0;
       total_valid_q <= 1'b0;
     end else begin
-      cost_valid_q  <= (state_q == ST_DECIDE) && (decide_q < 4'(CANDS));
+      if (acc_done) begin
+        decide_busy_q   <= 1'b1;
+        decide_parity_q <= acc_parity_q;
+        decide_q        <= '0;
+      end else if (decide_end) begin
+        decide_busy_q <= 1'b0;
+      end else if (decide_busy_q) begin
+        decide_q <= decide_q + 1'b1;
+      end
+      cost_valid_q  <= decide_busy_q && (decide_q < 4'(CANDS));
       total_valid_q <= cost_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == ST_DECIDE && decide_q < 4'(CANDS)) begin
+    if (decide_busy_q && decide_q < 4'(CANDS)) begin
       logic signed [OFFSET_W-1:0] step;
-      logic signed [OFFSET_W-1:0] center_row;
-      logic signed [OFFSET_W-1:0] center_col;
-      logic signed [QMV_W-1:0] q_row;
-      logic signed [QMV_W-1:0] q_col;
-      logic signed [DIFF_W-1:0] d_row;
-      logic signed [DIFF_W-1:0] d_col;
-      step = quarter_q ? 4'sd1 : 4'sd2;
-      center_row = quarter_q ? center_row_q : 4'sd0;
-      center_col = quarter_q ? center_col_q : 4'sd0;
-      q_row = QMV_W'($signed(QMV_W'(vec_q.row)) * 4 + int'(center_row) +
+      logic signed [   QMV_W-1:0] q_row;
+      logic signed [   QMV_W-1:0] q_col;
+      logic signed [  DIFF_W-1:0] d_row;
+      logic signed [  DIFF_W-1:0] d_col;
+      step = decide_stream.quarter ? 4'sd1 : 4'sd2;
+      q_row = QMV_W'($signed(QMV_W'(decide_stream.vec.row)) * 4 + int'(decide_stream.center_row) +
                      int'(step) * STEP_ROW[decide_q[2:0]]);
-      q_col = QMV_W'($signed(QMV_W'(vec_q.col)) * 4 + int'(center_col) +
+      q_col = QMV_W'($signed(QMV_W'(decide_stream.vec.col)) * 4 + int'(decide_stream.center_col) +
                      int'(step) * STEP_COL[decide_q[2:0]]);
       d_row = DIFF_W'(q_row) - $signed(DIFF_W'(p0_q.row)) * 4;
       d_col = DIFF_W'(q_col) - $signed(DIFF_W'(p0_q.col)) * 4;
@@ -687,35 +767,27 @@ module wv_me_subpel
       logic [11:0] rate;
       rate = 12'(rate_i[mv_class(abs_row_q)]) + 12'(rate_i[mv_class(abs_col_q)]);
       total_vec_q <= cost_vec_q;
-      total_q     <= ME_COST_W'(sad_q[cost_cand_q]) + ME_COST_W'(rate >> 2);
+      total_q     <= ME_COST_W'(sad_q[decide_parity_q][cost_cand_q]) + ME_COST_W'(rate >> 2);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == ST_FETCH) begin
-      best_q.row  <= $signed(QMV_W'(srch_sp_vec_i.row)) * 4;
-      best_q.col  <= $signed(QMV_W'(srch_sp_vec_i.col)) * 4;
-      best_cost_q <= srch_sp_cost_i;
+    if (acc_done) begin
+      best_q      <= stream_q[acc_parity_q].best;
+      best_cost_q <= stream_q[acc_parity_q].cost;
     end else if (total_valid_q && total_q < best_cost_q) begin
       best_q      <= total_vec_q;
       best_cost_q <= total_q;
-    end
-    if (decide_end && !block_end) begin
-      center_row_q <= best_row_offset;
-      center_col_q <= best_col_offset;
     end
   end
 
   // ===========================================================================
   // Results of the square blocks
   // ===========================================================================
-  wv_me_qvec_t [SQUARES-1:0]                result_vec_q;
-  logic        [SQUARES-1:0][ME_COST_W-1:0] result_cost_q;
-
   always_ff @(posedge clk_i) begin
-    if (block_end) begin
-      result_vec_q[square_q]  <= best_q;
-      result_cost_q[square_q] <= best_cost_q;
+    if (decide_end) begin
+      result_vec_q[decide_stream.square]  <= best_q;
+      result_cost_q[decide_stream.square] <= best_cost_q;
     end
   end
 
