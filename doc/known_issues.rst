@@ -21,14 +21,11 @@ The following table lists the failing tests and the targets that the block misse
    * - Item
      - Reason
    * - Stage E budget with sub-pel refinement
-     - The unit takes a mean of 10,501 busy cycles per SB with three references and sub-pel refinement
-       (``me_model_smooth``), against the stage's 8,000. The integer search takes about 5,000 and the
-       sub-pel engine about 5,500. The engine reads the window through the search's port, one row of
-       one block in three cycles of four, and runs after the search of its reference. Running the
-       refinement of LAST beside the search of GOLDEN and ALTREF would take a second read port of the
-       source store and a copy of LAST's integer results, and is not built (motion estimation unit
-       document, section 10). The sub-pel engine has not been synthesized, so its timing at 600 MHz
-       and its area are not known.
+     - The unit takes a mean of 8,105 busy cycles per SB with three references and sub-pel refinement
+       (``me_model_smooth``, largest 8,156), 1.3 % above the stage's 8,000. LAST's search and its
+       sub-pel refinement set the pace, because the engine reads the window one row of one block in
+       three cycles of four (motion estimation unit document, section 10). The sub-pel engine has not
+       been synthesized, so its timing at 600 MHz and its area are not known.
    * - Top-level partition search tests (``top_search_*``)
      - The RTL codes the fixed partition only, so the streams of these tests differ from the model's,
        which searches. The model side runs and its streams decode.

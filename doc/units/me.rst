@@ -22,7 +22,8 @@ The unit contains the following parts:
   with a decimated copy of every slot in a 1R1W RAM;
 * the MV field reader, which fetches the co-located entry of the previous
   frame for each SB;
-* a local source store of the SB's luma, in full resolution and decimated;
+* a local source store of the SB's luma, in full resolution and decimated,
+  with a second copy of the full rows for the sub-pel engine;
 * the integer search: a span reader with the clamp of section 3.5, an array
   of 1,024 absolute differences, the sums per 8x8 block, the shape sums and
   the best-vector selection;
@@ -454,18 +455,28 @@ after the last step of the block.
 7.4 Engine
 ----------
 
-The engine (wv_me_subpel) refines the blocks of one reference after its
-integer search and before its table writes. It takes the half-pel step of
-every block in index order, then on LAST the quarter-pel step of every
-block in index order, so no step waits for the one before it, and each
-block and step is one stream of rows. Every vector of both steps lies within three quarter
-pels of 4v for the block's integer vector v, so both steps of an N x N
+The engine (wv_me_subpel) refines one reference at a time, in the order
+LAST, GOLDEN, ALTREF. When the search of a reference ends, the engine takes
+a copy of its square blocks' integer results (85 on LAST, five on the
+others), its P0 and its slot, and the reference becomes a pending job. The
+search then goes on with the next reference while the engine refines the
+pending one, so the refinement of LAST runs beside the searches of GOLDEN
+and ALTREF. The two never read the same reference at once, and each
+reference's window port serves whichever of them reads it. The engine
+reads the source rows from its own copy in the local source store, which
+is written together with the search's rows.
+
+Within a job, the engine takes the half-pel step of every block in index
+order, then on LAST the quarter-pel step of every block in index order, so
+no step waits for the one before it, and each block and step is one stream
+of rows. Every vector of both steps lies within three quarter pels of 4v
+for the block's integer vector v, so both steps of an N x N
 block read the same region: the N + 8 reference rows from y - 4 to
 y + N + 3, and in each the N + 8 pixels from x - 4 to x + N + 3, where x and
 y are the block's position moved by v. A step streams these rows once. Each
-row is one clamped span of 72 pixels, read through the search's port of
-the window RAMs in cycles 0 to 2 of the schedule (section 9), so a step
-issues its N + 8 rows in about (N + 8) x 4/3 cycles.
+row is one clamped span of 72 pixels, read from the reference's window
+RAMs in cycles 0 to 2 of the schedule (section 9), so a step issues its
+N + 8 rows in about (N + 8) x 4/3 cycles.
 
 A step has three column positions, ``c - s``, ``c`` and ``c + s`` quarter
 pels from 4v (c is 0 for the half-pel step and ``qh - 4v`` for the quarter-pel
@@ -507,20 +518,24 @@ three stages, in eleven cycles, while the next stream's rows are already
 being read. A half-pel step starts from the block's integer result and a
 quarter-pel step from its half-pel result. The refined vector and cost of
 each of the 85 blocks are held in registers, and the table writes of
-section 8 take them in place of the integer result of a square block.
+section 8 write them over the integer result of each square block.
 
-The cycles per SB that follow from this, with the search's port free, are
-given in the following table.
+The cycles of the engine's jobs in an SB are given in the following
+table.
 
-================================  ===========  ================================  ==========
-Streams                           Rows         Cycles                            Total
-================================  ===========  ================================  ==========
-LAST half pel, 85 blocks          1,725        3 x 85 + 1,725 x 4/3              2,555
-LAST quarter pel, 85 blocks       1,725        3 x 85 + 1,725 x 4/3              2,555
-GOLDEN and ALTREF, 5 blocks each  2 x 232      2 x (3 x 5 + 232 x 4/3)           648
-Last decision, per reference      3 x 21                                         63
-Total                                                                            about 5,800
-================================  ===========  ================================  ==========
+================================  ===========  ==========
+Streams                           Rows         Cycles
+================================  ===========  ==========
+LAST half pel, 85 blocks          1,725        about 2,330
+LAST quarter pel, 85 blocks       1,725        about 2,330
+GOLDEN and ALTREF, 5 blocks each  2 x 232      about 640
+Last decision, per reference      3 x 21       63
+Total                                          about 5,360
+================================  ===========  ==========
+
+Each row counts 4/3 cycles, and the three cycles that set up a stream
+mostly fall on the fourth cycle of the port schedule, when no row can be
+read.
 
 8. Candidate table
 ==================
@@ -557,9 +572,13 @@ Bits      Field     Meaning
 ========  ========  ============================================
 
 Entries of a reference that is not searched read as zero. Indices 169 to
-255 are never written. A bank is handed to mode decision
-(me_md_cand_valid_o) when every searched reference has written its 169
-entries, and it is written again only after md_me_cand_done_i.
+255 are never written. Each searched reference writes its 169 entries
+with the integer results right after its search. When the sub-pel engine
+has finished every job of the SB, the square blocks of LAST, GOLDEN and
+ALTREF are written again with their refined results (95 writes), and each
+reference counts as written after its last refined entry. A bank is handed
+to mode decision (me_md_cand_valid_o) when every searched reference has
+been written so, and it is written again only after md_me_cand_done_i.
 
 9. Window port schedule
 =======================
@@ -594,8 +613,8 @@ each. A refinement pass covers two offset rows in 65 span reads, and a
 coarse pass covers two offset rows in 17 reads. Each pass takes two cycles
 of setup, each level ends with a drain of about 20 cycles, and the 169
 entries of a reference are written to the table after its search. The
-budget of an SB with all three references searched and three distinct LAST
-predictors is given below.
+integer steps of an SB with all three references searched and three
+distinct LAST predictors are given below.
 
 ===========================================  ========================  ==========
 Step                                         Count                     Cycles
@@ -608,20 +627,29 @@ Refinement, GOLDEN and ALTREF                20 passes x (65 x 4/3+2)  1,773
 Table writes                                 3 x 169                   507
 Level drains                                 6 x about 20              120
 Integer search                                                         about 5,040
-Sub-pel refinement (section 7.4)                                       about 5,800
-Total                                                                  about 10,800
 ===========================================  ========================  ==========
 
-The stage's budget is 8,000 cycles per SB, and intra estimation runs beside
-the unit on its own data. The unit misses the budget by about 2,500 cycles.
-The sub-pel engine reads the window through the search's port, which gives
-a row of one block in three cycles of four, so its 3,924 rows take about
-5,200 cycles however the engine is built, and it runs after the search of
-its reference. The refinement of LAST could instead run beside the integer
-search of GOLDEN and ALTREF, whose windows are separate RAMs, but that
-takes a second read port of the local source store and a copy of LAST's
-integer results, because the search of the next reference overwrites
-them. That is not built.
+The sub-pel refinement of LAST (section 7.4) runs beside the search of
+GOLDEN and ALTREF, so an SB takes the steps below in sequence.
+
+===========================================  ==========
+Step                                         Cycles
+===========================================  ==========
+Source copy                                  260
+LAST search, drains and table writes         about 2,440
+LAST sub-pel, beside the other searches      about 4,700
+GOLDEN and ALTREF sub-pel                    about 640
+Refined table writes                         95
+Total                                        about 8,140
+===========================================  ==========
+
+The sub-pel figures count each row at 4/3 cycles, because the three
+cycles that set up a stream mostly fall on the port's fourth cycle. The
+stage's budget is 8,000 cycles per SB, and intra estimation runs beside
+the unit on its own data. The sub-pel engine reads the window a row of one
+block in three cycles of four, so the 3,450 rows of LAST's two steps take
+about 4,600 cycles however the engine is built, and they set the SB's pace
+together with LAST's own search.
 
 The measured figures of the unit with sub-pel refinement are listed below.
 A busy cycle counts from the start of the SB's source copy to the hand-over
@@ -633,10 +661,10 @@ cycles per SB on me_model_smooth before the engine was added.
 =============================================  ==========  =========  =======
 Test (``make build/test/NAME.result``)         Frame       Mean busy  Largest
 =============================================  ==========  =========  =======
-me_model_smooth                                256x192     10,501     10,552
-me_model_random                                192x128     10,450     10,552
-me_model_subpel                                192x128     10,450     10,552
-me_pan                                         192x128     10,349     10,400
+me_model_smooth                                256x192     8,105      8,156
+me_model_random                                192x128     8,055      8,156
+me_model_subpel                                192x128     8,055      8,156
+me_pan                                         192x128     7,953      8,004
 =============================================  ==========  =========  =======
 
 Synthesis of wv_me on its own, with the command
@@ -764,9 +792,9 @@ The RTL holds the three windows with their fill engines and rings, the
 decimation, the span reads of mode decision, the MV field reader, the
 predictors, the coarse and refined integer search with its array of 1,024
 absolute differences, the shape sums and best-vector selection, the sub-pel
-engine and the candidate table. The unit takes about 10,500 busy cycles
-per SB against the stage's 8,000 (section 10), and the sub-pel engine has
-not been synthesized.
+engine and the candidate table. The unit takes a mean of up to 8,105 busy
+cycles per SB in its tests against the stage's 8,000 (section 10), and the
+sub-pel engine has not been synthesized.
 
 wv_me is not instantiated in the top level, and the memory engine's window
 and MV field clients stay tied off there. Connecting it takes the following

@@ -66,8 +66,10 @@ module wv_me
     ST_REF,
     ST_PRED,
     ST_SEARCH,
-    ST_SUBPEL,
     ST_WRITE,
+    ST_SUBPEL_WAIT,
+    ST_SUBPEL_REF,
+    ST_SUBPEL_WRITE,
     ST_NEXT
   } state_e;
 
@@ -206,7 +208,7 @@ module wv_me
   logic                                                 srch_luma_en;
   logic                                                 srch_dec_en;
   logic [           1:0]                                ref_q;
-  logic                                                 sp_active;
+  logic [           1:0]                                sp_ref;
   logic                                                 sp_luma_en;
   logic [           2:0][     SLOT_W-1:0]               sp_luma_slot;
   logic [SLOT_ROW_W-1:0]                                sp_luma_row;
@@ -223,7 +225,11 @@ module wv_me
     localparam bit IS_LAST = (ref_idx == 0);
     localparam int unsigned SLOTS = IS_LAST ? LAST_SLOTS : ALT_SLOTS;
 
-    assign luma_en[ref_idx] = (srch_luma_en || sp_luma_en) && (ref_q == 2'(ref_idx));
+    // The sub-pel engine refines one reference while the search runs on a
+    // later one, so each reference's port follows whichever of them it serves
+    logic sp_port;
+    assign sp_port          = sp_luma_en && (sp_ref == 2'(ref_idx));
+    assign luma_en[ref_idx] = (srch_luma_en && (ref_q == 2'(ref_idx))) || sp_port;
     assign dec_en[ref_idx]  = srch_dec_en && (ref_q == 2'(ref_idx));
 
     wv_me_ref #(
@@ -260,8 +266,8 @@ module wv_me
         .win_mem_rd_ready_o    (win_mem_rd_ready_o[ref_idx]),
         .mem_win_rd_data_i     (mem_win_rd_data_i[ref_idx]),
         .srch_win_luma_en_i    (luma_en[ref_idx]),
-        .srch_win_luma_slot_i  (sp_active ? sp_luma_slot : srch_luma_slot),
-        .srch_win_luma_row_i   (sp_active ? sp_luma_row : srch_luma_row),
+        .srch_win_luma_slot_i  (sp_port ? sp_luma_slot : srch_luma_slot),
+        .srch_win_luma_row_i   (sp_port ? sp_luma_row : srch_luma_row),
         .win_srch_luma_data_o  (luma_data[ref_idx]),
         .srch_win_dec_en_i     (dec_en[ref_idx]),
         .srch_win_dec_slot_i   (srch_dec_slot),
@@ -337,7 +343,8 @@ module wv_me
   logic [ STRIP_PIX-1:0][7:0] src_b;
   logic                       bank_free;
   logic                       sp_src_en;
-  logic [PASS_ROW_W-1:0]      sp_src_row;
+  logic [           5:0]      sp_src_row;
+  logic [ STRIP_PIX-1:0][7:0] sp_src_data;
 
   assign copy_start = (state_q == ST_WAIT) && mem_me_src_valid_i && bank_free && (ready == '1);
 
@@ -357,11 +364,14 @@ module wv_me
       .me_mem_src_addr_o(me_mem_src_addr_o),
       .me_mem_src_en_o  (me_mem_src_en_o),
       .mem_me_src_data_i(mem_me_src_data_i),
-      .srch_src_en_i    (src_en || sp_src_en),
-      .srch_src_coarse_i(src_coarse && !sp_active),
-      .srch_src_row_i   (sp_active ? sp_src_row : src_row),
+      .srch_src_en_i    (src_en),
+      .srch_src_coarse_i(src_coarse),
+      .srch_src_row_i   (src_row),
       .src_srch_a_o     (src_a),
-      .src_srch_b_o     (src_b)
+      .src_srch_b_o     (src_b),
+      .sp_src_en_i      (sp_src_en),
+      .sp_src_row_i     (sp_src_row),
+      .src_sp_row_o     (sp_src_data)
   );
 
   assign me_mem_src_done_o = (state_q == ST_COPY) && copy_done;
@@ -470,34 +480,42 @@ module wv_me
   // ===========================================================================
   // Search and table writes
   // ===========================================================================
-  logic                        srch_start;
-  logic                        srch_done;
-  logic        [ ME_IDX_W-1:0] write_idx_q;
-  logic                        best_valid;
-  logic        [ME_COST_W-1:0] best_cost;
-  wv_me_vec_t                  best_vec;
-  wv_me_cand_t                 entry;
-  logic                        table_write;
-  logic                        ref_written;
+  logic                                        srch_start;
+  logic                                        srch_done;
+  logic        [  ME_IDX_W-1:0]                write_idx_q;
+  logic                                        best_valid;
+  logic        [ ME_COST_W-1:0]                best_cost;
+  wv_me_vec_t                                  best_vec;
+  wv_me_cand_t                                 entry;
+  logic                                        table_write;
+  logic                                        ref_written;
 
-  logic                        srch_busy_q;
-  logic                        sp_start;
-  logic                        sp_done;
-  logic        [ ME_IDX_W-1:0] sp_idx;
-  logic                        sp_refined;
-  logic        [ME_COST_W-1:0] sp_cost;
-  wv_me_qvec_t                 sp_vec;
+  logic                                        srch_busy_q;
+  logic                                        sp_busy;
+  logic                                        snap;
+  logic        [ME_SQUARES-1:0][ME_COST_W-1:0] square_cost;
+  wv_me_vec_t  [ME_SQUARES-1:0]                square_vec;
+  logic        [           1:0]                sp_write_ref_q;
+  logic        [           6:0]                sp_square_q;
+  logic                                        sp_write;
+  logic                                        sp_ref_written;
+  logic        [ ME_COST_W-1:0]                sp_cost;
+  wv_me_qvec_t                                 sp_vec;
 
-  assign srch_start  = (state_q == ST_SEARCH) && !srch_busy_q;
-  assign sp_active   = (state_q == ST_SUBPEL);
-  assign sp_start    = (state_q == ST_SEARCH) && srch_busy_q && srch_done;
-  assign table_write = (state_q == ST_WRITE);
-  assign ref_written = table_write && (write_idx_q == ME_IDX_W'(ME_SHAPES - 1));
+  // Every reference's 169 entries are written with the integer results after
+  // its search, and its square blocks again once the sub-pel engine is done
+  assign srch_start = (state_q == ST_SEARCH) && !srch_busy_q;
+  assign snap           = (state_q == ST_WRITE) && (write_idx_q == '0);
+  assign sp_write = (state_q == ST_SUBPEL_WRITE);
+  assign table_write = (state_q == ST_WRITE) || sp_write;
+  assign sp_ref_written = sp_write && (sp_square_q == ((sp_write_ref_q == 2'd0) ? 7'(ME_SQUARES - 1)
+                                                                                : 7'd4));
+  assign ref_written = sp_ref_written;
 
   always_comb begin
     entry       = '0;
     entry.valid = best_valid;
-    if (sp_refined) begin
+    if (sp_write) begin
       entry.cost   = sp_cost;
       entry.mv.row = MV_COMP_W'($signed(sp_vec.row) * 2);
       entry.mv.col = MV_COMP_W'($signed(sp_vec.col) * 2);
@@ -538,10 +556,12 @@ module wv_me
       .srch_src_row_o      (src_row),
       .src_srch_a_i        (src_a),
       .src_srch_b_i        (src_b),
-      .rd_idx_i            (sp_active ? sp_idx : write_idx_q),
+      .rd_idx_i            (sp_write ? square_index(sp_square_q) : write_idx_q),
       .rd_valid_o          (best_valid),
       .rd_cost_o           (best_cost),
-      .rd_vec_o            (best_vec)
+      .rd_vec_o            (best_vec),
+      .square_cost_o       (square_cost),
+      .square_vec_o        (square_vec)
   );
 
   wv_me_subpel u_subpel (
@@ -549,29 +569,29 @@ module wv_me
       .rst_ni            (rst_ni),
       .clear_i           (clear),
       .phase_i           (phase_q),
-      .width_i           (ref_width_q[ref_q]),
-      .height_i          (ref_height_q[ref_q]),
+      .width_i           (ref_width_q),
+      .height_i          (ref_height_q),
       .strips_i          (sb_cols_q),
       .rate_i            (rate_q),
-      .start_i           (sp_start),
-      .last_ref_i        (ref_q == 2'd0),
       .sb_col_i          (k_q),
       .sb_row_i          (r_q),
-      .slot_i            (slot_k_q[ref_q]),
-      .p0_i              (pred_q[0]),
-      .done_o            (sp_done),
-      .sp_srch_idx_o     (sp_idx),
-      .srch_sp_cost_i    (best_cost),
-      .srch_sp_vec_i     (best_vec),
+      .snap_i            (snap),
+      .snap_ref_i        (ref_q),
+      .snap_slot_i       (slot_k_q[ref_q]),
+      .snap_p0_i         (pred_q[0]),
+      .snap_cost_i       (square_cost),
+      .snap_vec_i        (square_vec),
+      .busy_o            (sp_busy),
+      .sp_ref_o          (sp_ref),
       .sp_win_luma_en_o  (sp_luma_en),
       .sp_win_luma_slot_o(sp_luma_slot),
       .sp_win_luma_row_o (sp_luma_row),
-      .win_sp_luma_data_i(luma_data[ref_q]),
+      .win_sp_luma_data_i(luma_data[sp_ref]),
       .sp_src_en_o       (sp_src_en),
       .sp_src_row_o      (sp_src_row),
-      .src_sp_row_i      (src_a),
-      .rd_idx_i          (write_idx_q),
-      .rd_refined_o      (sp_refined),
+      .src_sp_row_i      (sp_src_data),
+      .rd_ref_i          (sp_write_ref_q),
+      .rd_square_i       (sp_square_q),
       .rd_cost_o         (sp_cost),
       .rd_vec_o          (sp_vec)
   );
@@ -582,11 +602,11 @@ module wv_me
       .clear_i           (clear),
       .bank_free_o       (bank_free),
       .write_i           (table_write),
-      .write_ref_i       (ref_q),
-      .write_idx_i       (write_idx_q),
+      .write_ref_i       (sp_write ? sp_write_ref_q : ref_q),
+      .write_idx_i       (sp_write ? square_index(sp_square_q) : write_idx_q),
       .write_data_i      (entry),
       .ref_done_i        (ref_written),
-      .ref_done_ref_i    (ref_q),
+      .ref_done_ref_i    (sp_write_ref_q),
       .bank_done_i       (state_q == ST_NEXT),
       .me_md_cand_valid_o(me_md_cand_valid_o),
       .me_md_cand_bank_o (me_md_cand_bank_o),
@@ -610,6 +630,8 @@ module wv_me
       mvf_row_q      <= '0;
       ref_q          <= '0;
       write_idx_q    <= '0;
+      sp_write_ref_q <= '0;
+      sp_square_q    <= '0;
       left_vec_q     <= '0;
       left_valid_q   <= '0;
       srch_busy_q    <= 1'b0;
@@ -659,7 +681,7 @@ module wv_me
         end
         ST_REF: begin
           if (ref_q == 2'd3) begin
-            state_q <= ST_NEXT;
+            state_q <= ST_SUBPEL_WAIT;
           end else if (enable_q[ref_q]) begin
             state_q <= ST_PRED;
           end else begin
@@ -674,11 +696,6 @@ module wv_me
             srch_busy_q <= 1'b1;
           end else if (srch_done) begin
             srch_busy_q <= 1'b0;
-            state_q     <= ST_SUBPEL;
-          end
-        end
-        ST_SUBPEL: begin
-          if (sp_done) begin
             state_q     <= ST_WRITE;
             write_idx_q <= '0;
           end
@@ -689,9 +706,32 @@ module wv_me
             left_vec_q[ref_q]   <= best_vec;
             left_valid_q[ref_q] <= 1'b1;
           end
-          if (ref_written) begin
+          if (write_idx_q == ME_IDX_W'(ME_SHAPES - 1)) begin
             state_q <= ST_REF;
             ref_q   <= ref_q + 1'b1;
+          end
+        end
+        ST_SUBPEL_WAIT: begin
+          if (!sp_busy) begin
+            state_q        <= ST_SUBPEL_REF;
+            sp_write_ref_q <= '0;
+          end
+        end
+        ST_SUBPEL_REF: begin
+          sp_square_q <= '0;
+          if (sp_write_ref_q == 2'd3) begin
+            state_q <= ST_NEXT;
+          end else if (enable_q[sp_write_ref_q]) begin
+            state_q <= ST_SUBPEL_WRITE;
+          end else begin
+            sp_write_ref_q <= sp_write_ref_q + 1'b1;
+          end
+        end
+        ST_SUBPEL_WRITE: begin
+          sp_square_q <= sp_square_q + 1'b1;
+          if (sp_ref_written) begin
+            state_q        <= ST_SUBPEL_REF;
+            sp_write_ref_q <= sp_write_ref_q + 1'b1;
           end
         end
         ST_NEXT: begin

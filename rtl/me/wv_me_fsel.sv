@@ -6,25 +6,28 @@ module wv_me_fsel
   import wv_pkg::*;
   import wv_me_pkg::*;
 (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic                                         clear_i,
-    input  logic                                         start_i,
-    input  wv_me_vec_t                                   p0_i,
-    input  logic        [         10:0][           10:0] rate_i,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          clear_i,
+    input  logic                                          start_i,
+    input  wv_me_vec_t                                    p0_i,
+    input  logic        [          10:0][           10:0] rate_i,
     // closed block rows
-    input  logic                                         sad_sel_valid_i,
-    input  logic                                         sad_sel_coarse_i,
-    input  logic                                         sad_sel_group_i,
-    input  logic        [          2:0]                  sad_sel_block_row_i,
-    input  wv_me_pass_t                                  sad_sel_pass_i,
-    input  logic        [ GROUPS/2-1:0][BLOCK_SAD_W-1:0] sad_sel_sad_i,
+    input  logic                                          sad_sel_valid_i,
+    input  logic                                          sad_sel_coarse_i,
+    input  logic                                          sad_sel_group_i,
+    input  logic        [           2:0]                  sad_sel_block_row_i,
+    input  wv_me_pass_t                                   sad_sel_pass_i,
+    input  logic        [  GROUPS/2-1:0][BLOCK_SAD_W-1:0] sad_sel_sad_i,
     // results
-    output logic                                         busy_o,
-    input  logic        [ ME_IDX_W-1:0]                  rd_idx_i,
-    output logic                                         rd_valid_o,
-    output logic        [ME_COST_W-1:0]                  rd_cost_o,
-    output wv_me_vec_t                                   rd_vec_o
+    output logic                                          busy_o,
+    input  logic        [  ME_IDX_W-1:0]                  rd_idx_i,
+    output logic                                          rd_valid_o,
+    output logic        [ ME_COST_W-1:0]                  rd_cost_o,
+    output wv_me_vec_t                                    rd_vec_o,
+    // results of the square blocks, read together by the sub-pel engine
+    output logic        [ME_SQUARES-1:0][  ME_COST_W-1:0] square_cost_o,
+    output wv_me_vec_t  [ME_SQUARES-1:0]                  square_vec_o
 );
 
   localparam int unsigned SLOTS = 36;
@@ -360,6 +363,13 @@ module wv_me_fsel
         rd_cost_o  = best_cost_q[idx];
         rd_vec_o   = best_vec_q[idx];
       end
+    end
+  end
+
+  always_comb begin
+    for (int square = 0; square < ME_SQUARES; square++) begin
+      square_cost_o[square] = best_cost_q[square_index(7'(square))];
+      square_vec_o[square]  = best_vec_q[square_index(7'(square))];
     end
   end
 

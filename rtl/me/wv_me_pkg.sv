@@ -81,14 +81,6 @@ package wv_me_pkg;
     logic signed [7:0] col;
   } wv_me_vec_t;
 
-  // Sub-pel vector in quarter pels
-  localparam int unsigned QMV_W = 12;
-
-  typedef struct packed {
-    logic signed [QMV_W-1:0] row;
-    logic signed [QMV_W-1:0] col;
-  } wv_me_qvec_t;
-
   // Vector of lane 0 of the pass's first offset row, and the lanes in use
   typedef struct packed {
     wv_me_vec_t base;
@@ -108,6 +100,23 @@ package wv_me_pkg;
     logic [ME_COST_W-1:0] cost;
     wv_mv_t               mv;
   } wv_me_cand_t;
+
+  // Sub-pel vector in quarter pels
+  localparam int unsigned QMV_W = 12;
+  localparam int unsigned ME_SQUARES = 85;
+
+  // Entry index of square block s: the 64x64, four 32x32, 16 16x16, 64 8x8
+  function automatic logic [ME_IDX_W-1:0] square_index(input logic [6:0] square);
+    if (square == '0) return '0;
+    if (square < 7'd5) return ME_IDX_W'(square) + ME_IDX_W'(4);
+    if (square < 7'd21) return ME_IDX_W'(square) + ME_IDX_W'(20);
+    return ME_IDX_W'(square) + ME_IDX_W'(84);
+  endfunction
+
+  typedef struct packed {
+    logic signed [QMV_W-1:0] row;
+    logic signed [QMV_W-1:0] col;
+  } wv_me_qvec_t;
 
   // Span read of mode decision: 72 bytes of one row from x, plane 0 luma
   // and 1 chroma, whose x is an even byte

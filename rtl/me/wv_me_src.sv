@@ -23,7 +23,11 @@ module wv_me_src
     input  logic      [            PASS_ROW_W-1:0]      srch_src_row_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic      [             STRIP_PIX-1:0][7:0] src_srch_a_o,
-    output logic      [             STRIP_PIX-1:0][7:0] src_srch_b_o
+    output logic      [             STRIP_PIX-1:0][7:0] src_srch_b_o,
+    // one row for the sub-pel engine, one cycle after the enable
+    input  logic                                        sp_src_en_i,
+    input  logic      [                       5:0]      sp_src_row_i,
+    output logic      [             STRIP_PIX-1:0][7:0] src_sp_row_o
 );
 
   localparam int unsigned WORDS = 256;
@@ -121,6 +125,21 @@ module wv_me_src
       .re_i   (fine_read),
       .raddr_i(row_a[0] ? row_a[5:1] : row_b[5:1]),
       .rdata_o(odd_rdata)
+  );
+
+  // The sub-pel engine refines one reference while the search runs on the
+  // next, so it reads its own copy of the rows
+  wv_ram_1r1w #(
+      .WIDTH(ROW_BITS),
+      .DEPTH(2 * HALF_ROWS)
+  ) u_subpel (
+      .clk_i  (clk_i),
+      .we_i   (row_write),
+      .waddr_i(row_index),
+      .wdata_i(row_full),
+      .re_i   (sp_src_en_i),
+      .raddr_i(sp_src_row_i),
+      .rdata_o(src_sp_row_o)
   );
 
   // ===========================================================================

@@ -6,44 +6,46 @@ module wv_me_srch
   import wv_pkg::*;
   import wv_me_pkg::*;
 (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  logic                                      clear_i,
-    input  logic       [           1:0]               phase_i,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       clear_i,
+    input  logic       [           1:0]                phase_i,
     // frame
-    input  logic       [     DIM_W-1:0]               width_i,
-    input  logic       [     DIM_W-1:0]               height_i,
-    input  logic       [    SB_COL_W:0]               strips_i,
-    input  logic       [          10:0][        10:0] rate_i,
+    input  logic       [     DIM_W-1:0]                width_i,
+    input  logic       [     DIM_W-1:0]                height_i,
+    input  logic       [    SB_COL_W:0]                strips_i,
+    input  logic       [          10:0][         10:0] rate_i,
     // one search
-    input  logic                                      start_i,
-    input  logic                                      last_ref_i,
-    input  logic       [  SB_COL_W-1:0]               sb_col_i,
-    input  logic       [  SB_ROW_W-1:0]               sb_row_i,
-    input  logic       [    SLOT_W-1:0]               slot_i,
-    input  wv_me_vec_t [           2:0]               pred_i,
-    input  logic       [           1:0]               preds_i,
-    output logic                                      done_o,
+    input  logic                                       start_i,
+    input  logic                                       last_ref_i,
+    input  logic       [  SB_COL_W-1:0]                sb_col_i,
+    input  logic       [  SB_ROW_W-1:0]                sb_row_i,
+    input  logic       [    SLOT_W-1:0]                slot_i,
+    input  wv_me_vec_t [           2:0]                pred_i,
+    input  logic       [           1:0]                preds_i,
+    output logic                                       done_o,
     // window of the searched reference
-    output logic                                      srch_win_luma_en_o,
-    output logic       [           2:0][  SLOT_W-1:0] srch_win_luma_slot_o,
-    output logic       [SLOT_ROW_W-1:0]               srch_win_luma_row_o,
-    input  logic       [           2:0][ROW_BITS-1:0] win_srch_luma_data_i,
-    output logic                                      srch_win_dec_en_o,
-    output logic       [           3:0][  SLOT_W-1:0] srch_win_dec_slot_o,
-    output logic       [SLOT_ROW_W-3:0]               srch_win_dec_row_o,
-    input  logic       [           3:0][DEC_BITS-1:0] win_srch_dec_data_i,
+    output logic                                       srch_win_luma_en_o,
+    output logic       [           2:0][   SLOT_W-1:0] srch_win_luma_slot_o,
+    output logic       [SLOT_ROW_W-1:0]                srch_win_luma_row_o,
+    input  logic       [           2:0][ ROW_BITS-1:0] win_srch_luma_data_i,
+    output logic                                       srch_win_dec_en_o,
+    output logic       [           3:0][   SLOT_W-1:0] srch_win_dec_slot_o,
+    output logic       [SLOT_ROW_W-3:0]                srch_win_dec_row_o,
+    input  logic       [           3:0][ DEC_BITS-1:0] win_srch_dec_data_i,
     // source rows
-    output logic                                      srch_src_en_o,
-    output logic                                      srch_src_coarse_o,
-    output logic       [PASS_ROW_W-1:0]               srch_src_row_o,
-    input  logic       [ STRIP_PIX-1:0][         7:0] src_srch_a_i,
-    input  logic       [ STRIP_PIX-1:0][         7:0] src_srch_b_i,
+    output logic                                       srch_src_en_o,
+    output logic                                       srch_src_coarse_o,
+    output logic       [PASS_ROW_W-1:0]                srch_src_row_o,
+    input  logic       [ STRIP_PIX-1:0][          7:0] src_srch_a_i,
+    input  logic       [ STRIP_PIX-1:0][          7:0] src_srch_b_i,
     // results
-    input  logic       [  ME_IDX_W-1:0]               rd_idx_i,
-    output logic                                      rd_valid_o,
-    output logic       [ ME_COST_W-1:0]               rd_cost_o,
-    output wv_me_vec_t                                rd_vec_o
+    input  logic       [  ME_IDX_W-1:0]                rd_idx_i,
+    output logic                                       rd_valid_o,
+    output logic       [ ME_COST_W-1:0]                rd_cost_o,
+    output wv_me_vec_t                                 rd_vec_o,
+    output logic       [ME_SQUARES-1:0][ME_COST_W-1:0] square_cost_o,
+    output wv_me_vec_t [ME_SQUARES-1:0]                square_vec_o
 );
 
   localparam int unsigned LANE_W = 9;
@@ -447,7 +449,9 @@ module wv_me_srch
       .rd_idx_i           (rd_idx_i),
       .rd_valid_o         (rd_valid_o),
       .rd_cost_o          (rd_cost_o),
-      .rd_vec_o           (rd_vec_o)
+      .rd_vec_o           (rd_vec_o),
+      .square_cost_o      (square_cost_o),
+      .square_vec_o       (square_vec_o)
   );
 
   // ===========================================================================

@@ -6,41 +6,40 @@ module wv_me_subpel
   import wv_pkg::*;
   import wv_me_pkg::*;
 (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  logic                                       clear_i,
-    input  logic        [           1:0]               phase_i,
-    // frame
-    input  logic        [     DIM_W-1:0]               width_i,
-    input  logic        [     DIM_W-1:0]               height_i,
-    input  logic        [    SB_COL_W:0]               strips_i,
-    input  logic        [          10:0][        10:0] rate_i,
-    // one refinement
-    input  logic                                       start_i,
-    input  logic                                       last_ref_i,
-    input  logic        [  SB_COL_W-1:0]               sb_col_i,
-    input  logic        [  SB_ROW_W-1:0]               sb_row_i,
-    input  logic        [    SLOT_W-1:0]               slot_i,
-    input  wv_me_vec_t                                 p0_i,
-    output logic                                       done_o,
-    // integer results of the search
-    output logic        [  ME_IDX_W-1:0]               sp_srch_idx_o,
-    input  logic        [ ME_COST_W-1:0]               srch_sp_cost_i,
-    input  wv_me_vec_t                                 srch_sp_vec_i,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        clear_i,
+    input  logic        [           1:0]                phase_i,
+    // frame and SB
+    input  logic        [   ME_REFS-1:0][    DIM_W-1:0] width_i,
+    input  logic        [   ME_REFS-1:0][    DIM_W-1:0] height_i,
+    input  logic        [    SB_COL_W:0]                strips_i,
+    input  logic        [          10:0][         10:0] rate_i,
+    input  logic        [  SB_COL_W-1:0]                sb_col_i,
+    input  logic        [  SB_ROW_W-1:0]                sb_row_i,
+    // integer results of a reference whose search has ended
+    input  logic                                        snap_i,
+    input  logic        [           1:0]                snap_ref_i,
+    input  logic        [    SLOT_W-1:0]                snap_slot_i,
+    input  wv_me_vec_t                                  snap_p0_i,
+    input  logic        [ME_SQUARES-1:0][ME_COST_W-1:0] snap_cost_i,
+    input  wv_me_vec_t  [ME_SQUARES-1:0]                snap_vec_i,
+    output logic                                        busy_o,
+    output logic        [           1:0]                sp_ref_o,
     // window of the refined reference
-    output logic                                       sp_win_luma_en_o,
-    output logic        [           2:0][  SLOT_W-1:0] sp_win_luma_slot_o,
-    output logic        [SLOT_ROW_W-1:0]               sp_win_luma_row_o,
-    input  logic        [           2:0][ROW_BITS-1:0] win_sp_luma_data_i,
+    output logic                                        sp_win_luma_en_o,
+    output logic        [           2:0][   SLOT_W-1:0] sp_win_luma_slot_o,
+    output logic        [SLOT_ROW_W-1:0]                sp_win_luma_row_o,
+    input  logic        [           2:0][ ROW_BITS-1:0] win_sp_luma_data_i,
     // source rows, one cycle after the enable
-    output logic                                       sp_src_en_o,
-    output logic        [PASS_ROW_W-1:0]               sp_src_row_o,
-    input  logic        [ STRIP_PIX-1:0][         7:0] src_sp_row_i,
+    output logic                                        sp_src_en_o,
+    output logic        [           5:0]                sp_src_row_o,
+    input  logic        [ STRIP_PIX-1:0][          7:0] src_sp_row_i,
     // results
-    input  logic        [  ME_IDX_W-1:0]               rd_idx_i,
-    output logic                                       rd_refined_o,
-    output logic        [ ME_COST_W-1:0]               rd_cost_o,
-    output wv_me_qvec_t                                rd_vec_o
+    input  logic        [           1:0]                rd_ref_i,
+    input  logic        [           6:0]                rd_square_i,
+    output logic        [ ME_COST_W-1:0]                rd_cost_o,
+    output wv_me_qvec_t                                 rd_vec_o
 );
 
   localparam int unsigned LANE_W = 9;
@@ -54,7 +53,7 @@ module wv_me_subpel
   localparam int unsigned PART_W = 17;
   localparam int unsigned GROUP_W = 11;
   localparam int unsigned SAD_W = 20;
-  localparam int unsigned SQUARES = 85;
+  localparam int unsigned SQUARES = ME_SQUARES + 2 * 5;  // LAST, then five each
   localparam int unsigned SQUARE_W = 7;
   localparam int unsigned OFFSET_W = 4;
   localparam int unsigned DIFF_W = QMV_W + 1;
@@ -116,31 +115,39 @@ module wv_me_subpel
   // Every block takes its half-pel step first, then on LAST every block its
   // quarter-pel step, so consecutive streams never wait for each other and
   // the decision of one overlaps the rows of the next.
-  state_e                       state_q;
-  logic                         last_q;
-  logic        [  SB_COL_W-1:0] k_q;
-  logic        [  SB_ROW_W-1:0] r_q;
-  logic        [    SLOT_W-1:0] slot_k_q;
-  wv_me_vec_t                   p0_q;
-  logic                         quarter_q;
-  logic        [           1:0] level_q;
-  logic        [           5:0] pos_q;
-  logic        [  SQUARE_W-1:0] square_q;
-  logic                         parity_q;
-  logic        [PASS_ROW_W-1:0] t_q;
-  wv_me_vec_t                   vec_q;
-  wv_me_qvec_t                  start_best_q;
-  logic        [ ME_COST_W-1:0] start_cost_q;
-  stream_t     [           1:0] stream_q;
-  logic                         final_done;
+  logic        [   ME_REFS-1:0]             pending_q;
+  logic        [   ME_REFS-1:0][SLOT_W-1:0] snap_slot_q;
+  wv_me_vec_t  [   ME_REFS-1:0]             snap_p0_q;
+  wv_me_vec_t                               snap_vec_q   [SQUARES];
+  logic        [ ME_COST_W-1:0]             snap_cost_q  [SQUARES];
+  logic                                     job_start;
+  logic        [           1:0]             job_ref;
+  state_e                                   state_q;
+  logic        [           1:0]             job_ref_q;
+  logic                                     last_q;
+  logic        [  SB_COL_W-1:0]             k_q;
+  logic        [  SB_ROW_W-1:0]             r_q;
+  logic        [    SLOT_W-1:0]             slot_k_q;
+  wv_me_vec_t                               p0_q;
+  logic                                     quarter_q;
+  logic        [           1:0]             level_q;
+  logic        [           5:0]             pos_q;
+  logic        [  SQUARE_W-1:0]             square_q;
+  logic                                     parity_q;
+  logic        [PASS_ROW_W-1:0]             t_q;
+  wv_me_vec_t                               vec_q;
+  wv_me_qvec_t                              start_best_q;
+  logic        [ ME_COST_W-1:0]             start_cost_q;
+  stream_t     [           1:0]             stream_q;
+  logic                                     final_done;
 
-  logic        [           6:0] size;
-  logic        [           5:0] block_x;
-  logic        [           5:0] block_y;
-  logic                         level_end;
-  logic                         sequence_end;
-  logic                         row_issue;
-  logic                         rows_end;
+  logic        [           6:0]             size;
+  logic        [           5:0]             block_x;
+  logic        [           5:0]             block_y;
+  logic                                     level_end;
+  logic                                     sequence_end;
+  logic                                     row_issue;
+  logic                                     rows_end;
 
   assign size         = 7'd64 >> level_q;
   assign block_x      = 6'((pos_q & ((6'd1 << level_q) - 1'b1)) << (3'd6 - 3'(level_q)));
@@ -148,24 +155,19 @@ module wv_me_subpel
   assign level_end    = pos_q == 6'((7'd1 << (2 * level_q)) - 1'b1);
   assign sequence_end = level_end && (level_q == (last_q ? 2'd3 : 2'd1));
 
-  always_comb begin
-    unique case (level_q)
-      2'd0:    sp_srch_idx_o = ME_IDX_W'(0);
-      2'd1:    sp_srch_idx_o = ME_IDX_W'(5) + ME_IDX_W'(pos_q);
-      2'd2:    sp_srch_idx_o = ME_IDX_W'(25) + ME_IDX_W'(pos_q);
-      default: sp_srch_idx_o = ME_IDX_W'(105) + ME_IDX_W'(pos_q);
-    endcase
-  end
+  logic [SQUARE_W-1:0] job_square;
+
+  assign job_square = result_base(job_ref_q) + square_q;
 
   // Rows reach the luma RAMs in the next cycle, which must not be mode
   // decision's cycle of the port schedule
-  assign row_issue = (state_q == ST_ROWS) && (phase_i != PHASE_MD - 2'd1);
-  assign rows_end  = row_issue && (t_q == PASS_ROW_W'(size + 7'd7));
+  assign row_issue  = (state_q == ST_ROWS) && (phase_i != PHASE_MD - 2'd1);
+  assign rows_end   = row_issue && (t_q == PASS_ROW_W'(size + 7'd7));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q   <= ST_IDLE;
-      done_o    <= 1'b0;
+      job_ref_q <= '0;
       last_q    <= 1'b0;
       quarter_q <= 1'b0;
       level_q   <= '0;
@@ -175,14 +177,13 @@ module wv_me_subpel
       t_q       <= '0;
     end else if (clear_i) begin
       state_q <= ST_IDLE;
-      done_o  <= 1'b0;
     end else begin
-      done_o <= 1'b0;
       unique case (state_q)
         ST_IDLE: begin
-          if (start_i) begin
+          if (job_start) begin
             state_q   <= ST_FETCH;
-            last_q    <= last_ref_i;
+            last_q    <= job_ref == 2'd0;
+            job_ref_q <= job_ref;
             quarter_q <= 1'b0;
             level_q   <= '0;
             pos_q     <= '0;
@@ -228,7 +229,6 @@ module wv_me_subpel
         ST_FINISH: begin
           if (final_done) begin
             state_q <= ST_IDLE;
-            done_o  <= 1'b1;
           end
         end
         default: state_q <= ST_IDLE;
@@ -236,14 +236,57 @@ module wv_me_subpel
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (state_q == ST_IDLE && start_i) begin
-      k_q      <= sb_col_i;
-      r_q      <= sb_row_i;
-      slot_k_q <= slot_i;
-      p0_q     <= p0_i;
+  // ===========================================================================
+  // Jobs: the integer results of each searched reference, refined in order
+  // ===========================================================================
+  assign job_start = (state_q == ST_IDLE) && (pending_q != '0);
+  assign job_ref   = pending_q[0] ? 2'd0 : pending_q[1] ? 2'd1 : 2'd2;
+  assign busy_o    = (state_q != ST_IDLE) || (pending_q != '0);
+  assign sp_ref_o  = job_ref_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else if (clear_i) begin
+      pending_q <= '0;
+    end else begin
+      for (int ref_idx = 0; ref_idx < ME_REFS; ref_idx++) begin
+        if (snap_i && snap_ref_i == 2'(ref_idx)) begin
+          pending_q[ref_idx] <= 1'b1;
+        end else if (job_start && job_ref == 2'(ref_idx)) begin
+          pending_q[ref_idx] <= 1'b0;
+        end
+      end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (snap_i) begin
+      snap_slot_q[snap_ref_i] <= snap_slot_i;
+      snap_p0_q[snap_ref_i]   <= snap_p0_i;
+      if (snap_ref_i == 2'd0) begin
+        for (int square = 0; square < ME_SQUARES; square++) begin
+          snap_vec_q[square]  <= snap_vec_i[square];
+          snap_cost_q[square] <= snap_cost_i[square];
+        end
+      end else begin
+        for (int square = 0; square < 5; square++) begin
+          snap_vec_q[result_base(snap_ref_i)+SQUARE_W'(square)]  <= snap_vec_i[square];
+          snap_cost_q[result_base(snap_ref_i)+SQUARE_W'(square)] <= snap_cost_i[square];
+        end
+      end
+    end
+    if (job_start) begin
+      k_q      <= sb_col_i;
+      r_q      <= sb_row_i;
+      slot_k_q <= snap_slot_q[job_ref];
+      p0_q     <= snap_p0_q[job_ref];
+    end
+  end
+
+  function automatic logic [SQUARE_W-1:0] result_base(input logic [1:0] ref_idx);
+    return (ref_idx == 2'd0) ? '0 : SQUARE_W'(ME_SQUARES) + ((ref_idx == 2'd2) ? SQUARE_W'(5) : '0);
+  endfunction
 
   // ===========================================================================
   // Block origin and the clamp of its rows
@@ -259,14 +302,16 @@ module wv_me_subpel
   // from the half-pel result
   always_ff @(posedge clk_i) begin
     if (state_q == ST_FETCH) begin
-      vec_q <= srch_sp_vec_i;
+      wv_me_vec_t integer_vec;
+      integer_vec = snap_vec_q[job_square];
+      vec_q <= integer_vec;
       if (quarter_q) begin
-        start_best_q <= result_vec_q[square_q];
-        start_cost_q <= result_cost_q[square_q];
+        start_best_q <= result_vec_q[job_square];
+        start_cost_q <= result_cost_q[job_square];
       end else begin
-        start_best_q.row <= $signed(QMV_W'(srch_sp_vec_i.row)) * 4;
-        start_best_q.col <= $signed(QMV_W'(srch_sp_vec_i.col)) * 4;
-        start_cost_q     <= srch_sp_cost_i;
+        start_best_q.row <= $signed(QMV_W'(integer_vec.row)) * 4;
+        start_best_q.col <= $signed(QMV_W'(integer_vec.col)) * 4;
+        start_cost_q     <= snap_cost_q[job_square];
       end
     end
     if (state_q == ST_SETUP) begin
@@ -303,7 +348,7 @@ module wv_me_subpel
         if (slot >= slots) slot = slot - slots;
         luma_slot_q[pos] <= SLOT_W'(slot);
       end
-      edge_col  = $signed(COORD_W'(width_i)) - 1;
+      edge_col  = $signed(COORD_W'(width_i[job_ref_q])) - 1;
       right     = edge_col - x_origin_q;
       right_pos = $signed(COORD_W'(strips_i)) - 1 - first_strip;
       if (right_pos < 0) right_pos = 0;
@@ -353,7 +398,7 @@ module wv_me_subpel
       stream.center_row = center_row;
       stream.center_col = center_col;
       stream.quarter    = quarter_q;
-      stream.square     = square_q;
+      stream.square     = job_square;
       stream.best       = start_best_q;
       stream.cost       = start_cost_q;
       stream.final_step = sequence_end && (quarter_q || !last_q);
@@ -385,7 +430,8 @@ module wv_me_subpel
       logic signed [COORD_W-1:0] y;
       logic signed [COORD_W-1:0] top;
       y = y_origin_q + $signed(COORD_W'(t_q));
-      if (y > $signed(COORD_W'(height_i)) - 1) y = $signed(COORD_W'(height_i)) - 1;
+      if (y > $signed(COORD_W'(height_i[job_ref_q])) - 1)
+        y = $signed(COORD_W'(height_i[job_ref_q])) - 1;
       if (y < 0) y = 0;
       top = $signed(COORD_W'({r_q, 6'b0})) -
           (last_q ? COORD_W'(LAST_MARGIN) : COORD_W'(ALT_MARGIN));
@@ -560,7 +606,7 @@ module wv_me_subpel
   assign out_valid    = hist_valid_q && (hist_t_q >= PASS_ROW_W'(TAPS));
   assign out_row      = hist_t_q - PASS_ROW_W'(TAPS);
   assign sp_src_en_o  = out_valid;
-  assign sp_src_row_o = PASS_ROW_W'(out_stream.src_y) + out_row;
+  assign sp_src_row_o = out_stream.src_y + 6'(out_row);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -791,25 +837,7 @@ module wv_me_subpel
     end
   end
 
-  always_comb begin
-    logic [SQUARE_W-1:0] square;
-    square       = '0;
-    rd_refined_o = 1'b0;
-    if (rd_idx_i == ME_IDX_W'(0)) begin
-      square       = '0;
-      rd_refined_o = 1'b1;
-    end else if (rd_idx_i >= ME_IDX_W'(5) && rd_idx_i <= ME_IDX_W'(8)) begin
-      square       = SQUARE_W'(rd_idx_i - ME_IDX_W'(4));
-      rd_refined_o = 1'b1;
-    end else if (rd_idx_i >= ME_IDX_W'(25) && rd_idx_i <= ME_IDX_W'(40)) begin
-      square       = SQUARE_W'(rd_idx_i - ME_IDX_W'(20));
-      rd_refined_o = last_q;
-    end else if (rd_idx_i >= ME_IDX_W'(105) && rd_idx_i <= ME_IDX_W'(168)) begin
-      square       = SQUARE_W'(rd_idx_i - ME_IDX_W'(84));
-      rd_refined_o = last_q;
-    end
-    rd_vec_o  = result_vec_q[square];
-    rd_cost_o = result_cost_q[square];
-  end
+  assign rd_vec_o  = result_vec_q[result_base(rd_ref_i)+rd_square_i];
+  assign rd_cost_o = result_cost_q[result_base(rd_ref_i)+rd_square_i];
 
 endmodule : wv_me_subpel
