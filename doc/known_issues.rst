@@ -20,12 +20,11 @@ The following table lists the failing tests and the targets that the block misse
 
    * - Item
      - Reason
-   * - Stage E budget with sub-pel refinement
-     - The unit takes a mean of 8,105 busy cycles per SB with three references and sub-pel refinement
-       (``me_model_smooth``, largest 8,156), 1.3 % above the stage's 8,000. LAST's search and its
-       sub-pel refinement set the pace, because the engine reads the window one row of one block in
-       three cycles of four (motion estimation unit document, section 10). The sub-pel engine has not
-       been synthesized, so its timing at 600 MHz and its area are not known.
+   * - Sub-pel engine of motion estimation not synthesized
+     - The unit with its sub-pel engine (wv_me_subpel, 5,632 filter products a cycle and their
+       registers) has not been synthesized, so its timing at 600 MHz and its area are not known. The
+       unit takes a mean of 7,973 busy cycles per SB in ``me_model_smooth`` (largest 8,024), within the
+       stage's 8,000 by only 27 cycles (motion estimation unit document, section 10).
    * - Top-level partition search tests (``top_search_*``)
      - The RTL codes the fixed partition only, so the streams of these tests differ from the model's,
        which searches. The model side runs and its streams decode.

@@ -516,9 +516,10 @@ starting result and set up its region. The costs of the eight neighbours
 are formed and compared in the order of section 7.3, one a cycle through
 three stages, in eleven cycles, while the next stream's rows are already
 being read. A half-pel step starts from the block's integer result and a
-quarter-pel step from its half-pel result. The refined vector and cost of
-each of the 85 blocks are held in registers, and the table writes of
-section 8 write them over the integer result of each square block.
+quarter-pel step from its half-pel result. The refined vectors and costs
+of the 95 square blocks of an SB (85 on LAST, five each on GOLDEN and
+ALTREF) are held in registers, and the table writes of section 8 write
+them over the integer result of each square block.
 
 The cycles of the engine's jobs in an SB are given in the following
 table.
@@ -528,9 +529,9 @@ Streams                           Rows         Cycles
 ================================  ===========  ==========
 LAST half pel, 85 blocks          1,725        about 2,330
 LAST quarter pel, 85 blocks       1,725        about 2,330
-GOLDEN and ALTREF, 5 blocks each  2 x 232      about 640
-Last decision, per reference      3 x 21       63
-Total                                          about 5,360
+GOLDEN and ALTREF, 5 blocks each  2 x 232      about 620
+Last decision of ALTREF                        21
+Total                                          about 5,300
 ================================  ===========  ==========
 
 Each row counts 4/3 cycles, and the three cycles that set up a stream
@@ -573,10 +574,11 @@ Bits      Field     Meaning
 
 Entries of a reference that is not searched read as zero. Indices 169 to
 255 are never written. Each searched reference writes its 169 entries
-with the integer results right after its search. When the sub-pel engine
-has finished every job of the SB, the square blocks of LAST, GOLDEN and
-ALTREF are written again with their refined results (95 writes), and each
-reference counts as written after its last refined entry. A bank is handed
+with the integer results right after its search. After the last of these
+writes, the square blocks of LAST, GOLDEN and ALTREF are written again with
+their refined results, in that order, each reference as soon as its last
+decision is made, and each reference counts as written after its last
+refined entry. A bank is handed
 to mode decision (me_md_cand_valid_o) when every searched reference has
 been written so, and it is written again only after md_me_cand_done_i.
 
@@ -638,13 +640,14 @@ Step                                         Cycles
 Source copy                                  260
 LAST search, drains and table writes         about 2,440
 LAST sub-pel, beside the other searches      about 4,700
-GOLDEN and ALTREF sub-pel                    about 640
-Refined table writes                         95
-Total                                        about 8,140
+GOLDEN and ALTREF sub-pel                    about 600
+ALTREF's last decision and refined writes    about 30
+Total                                        about 8,030
 ===========================================  ==========
 
 The sub-pel figures count each row at 4/3 cycles, because the three
 cycles that set up a stream mostly fall on the port's fourth cycle. The
+refined writes of LAST take place while GOLDEN and ALTREF are refined. The
 stage's budget is 8,000 cycles per SB, and intra estimation runs beside
 the unit on its own data. The sub-pel engine reads the window a row of one
 block in three cycles of four, so the 3,450 rows of LAST's two steps take
@@ -661,16 +664,17 @@ cycles per SB on me_model_smooth before the engine was added.
 =============================================  ==========  =========  =======
 Test (``make build/test/NAME.result``)         Frame       Mean busy  Largest
 =============================================  ==========  =========  =======
-me_model_smooth                                256x192     8,105      8,156
-me_model_random                                192x128     8,055      8,156
-me_model_subpel                                192x128     8,055      8,156
-me_pan                                         192x128     7,953      8,004
+me_model_smooth                                256x192     7,973      8,024
+me_model_random                                192x128     7,922      8,024
+me_model_subpel                                192x128     7,922      8,024
+me_model_slow                                  200x136     7,948      8,024
+me_pan                                         192x128     7,821      7,872
 =============================================  ==========  =========  =======
 
-Synthesis of wv_me on its own, with the command
-``make build/syn/wv_me/run.json SYNTH_FILES=rtl/me/me_unit.f`` (the unit is
-not in the list of ``make synth``), gave the figures below at the slow
-corner. The timing is the synthesis tool's estimate of the layout, and no
+Synthesis of wv_me on its own, before the sub-pel engine was added, with
+the command ``make build/syn/wv_me/run.json SYNTH_FILES=rtl/me/me_unit.f``
+(the unit is not in the list of ``make synth``), gave the figures below at
+the slow corner. The unit with the engine has not been synthesized. The timing is the synthesis tool's estimate of the layout, and no
 layout has been made.
 
 =============================  =================================================
@@ -774,14 +778,19 @@ reference, plane and position for every SB, in the SB's reach and past the
 frame edges, and compares them with me_ref_span_dpi.
 
 The bound checkers (wv_me_chk, wv_me_fill_chk, wv_me_win_chk,
-wv_me_srch_chk, wv_me_sel_chk, wv_me_mdrd_chk) check the fill and MV field command
+wv_me_srch_chk, wv_me_sel_chk, wv_me_mdrd_chk, and in dv/units/me
+wv_me_subpel_chk and wv_me_sp_port_chk) check the fill and MV field command
 handshakes, that a strip is fetched only into a released slot and a beat
 only for an issued row, that chroma writes and luma search reads keep out
 of mode decision's cycle, that span reads use that cycle alone and return
 after six cycles, that the slot being filled is never read, that
 every read stays inside the slot's rows, that a closed block row never
 overruns a selection buffer, and the source bank and candidate bank
-handshakes. The unit is linted with Verilator -Wall and slang, and
+handshakes. For the sub-pel engine they check that its reads keep out of
+mode decision's cycle and inside the slots and rows, that the search and
+the engine never read the same reference in one cycle, that a stream's
+setup never overwrites the stream being decided, and that refined entries
+are written only from finished jobs. The unit is linted with Verilator -Wall and slang, and
 elaborated by synthesis, on its own file list (rtl/me/me_unit.f) by
 ``make lint`` and ``make elab``.
 
@@ -792,9 +801,9 @@ The RTL holds the three windows with their fill engines and rings, the
 decimation, the span reads of mode decision, the MV field reader, the
 predictors, the coarse and refined integer search with its array of 1,024
 absolute differences, the shape sums and best-vector selection, the sub-pel
-engine and the candidate table. The unit takes a mean of up to 8,105 busy
-cycles per SB in its tests against the stage's 8,000 (section 10), and the
-sub-pel engine has not been synthesized.
+engine and the candidate table. The unit takes a mean of up to 7,973 busy
+cycles per SB in its tests, within the stage's 8,000 by 27 cycles (section
+10), and the sub-pel engine has not been synthesized.
 
 wv_me is not instantiated in the top level, and the memory engine's window
 and MV field clients stay tied off there. Connecting it takes the following
@@ -806,6 +815,6 @@ and the frame controller's start, stop and done, with the fill of a frame
 started only after the recon writes of its references have their B
 responses (Memory Engine Unit, section 4). Synthesis elaboration
 (``make elab-unit-me``) reports 21 array reads whose index could pass the
-end of an array (reference index, slot, MV class, and the 85 results of
-the sub-pel engine), which the sequencing never drives out of range but
+end of an array (reference index, slot, MV class, and the results and
+copies of integer results in the sub-pel engine), which the sequencing never drives out of range but
 which are not guarded in the logic.

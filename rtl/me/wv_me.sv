@@ -67,7 +67,6 @@ module wv_me
     ST_PRED,
     ST_SEARCH,
     ST_WRITE,
-    ST_SUBPEL_WAIT,
     ST_SUBPEL_REF,
     ST_SUBPEL_WRITE,
     ST_NEXT
@@ -491,7 +490,7 @@ module wv_me
   logic                                        ref_written;
 
   logic                                        srch_busy_q;
-  logic                                        sp_busy;
+  logic        [   ME_REFS-1:0]                sp_refined;
   logic                                        snap;
   logic        [ME_SQUARES-1:0][ME_COST_W-1:0] square_cost;
   wv_me_vec_t  [ME_SQUARES-1:0]                square_vec;
@@ -505,7 +504,7 @@ module wv_me
   // Every reference's 169 entries are written with the integer results after
   // its search, and its square blocks again once the sub-pel engine is done
   assign srch_start = (state_q == ST_SEARCH) && !srch_busy_q;
-  assign snap           = (state_q == ST_WRITE) && (write_idx_q == '0);
+  assign snap = (state_q == ST_WRITE) && (write_idx_q == '0);
   assign sp_write = (state_q == ST_SUBPEL_WRITE);
   assign table_write = (state_q == ST_WRITE) || sp_write;
   assign sp_ref_written = sp_write && (sp_square_q == ((sp_write_ref_q == 2'd0) ? 7'(ME_SQUARES - 1)
@@ -581,12 +580,12 @@ module wv_me
       .snap_p0_i         (pred_q[0]),
       .snap_cost_i       (square_cost),
       .snap_vec_i        (square_vec),
-      .busy_o            (sp_busy),
+      .refined_o         (sp_refined),
       .sp_ref_o          (sp_ref),
       .sp_win_luma_en_o  (sp_luma_en),
       .sp_win_luma_slot_o(sp_luma_slot),
       .sp_win_luma_row_o (sp_luma_row),
-      .win_sp_luma_data_i(luma_data[sp_ref]),
+      .win_sp_luma_data_i(luma_data),
       .sp_src_en_o       (sp_src_en),
       .sp_src_row_o      (sp_src_row),
       .src_sp_row_i      (sp_src_data),
@@ -681,7 +680,8 @@ module wv_me
         end
         ST_REF: begin
           if (ref_q == 2'd3) begin
-            state_q <= ST_SUBPEL_WAIT;
+            state_q        <= ST_SUBPEL_REF;
+            sp_write_ref_q <= '0;
           end else if (enable_q[ref_q]) begin
             state_q <= ST_PRED;
           end else begin
@@ -711,20 +711,14 @@ module wv_me
             ref_q   <= ref_q + 1'b1;
           end
         end
-        ST_SUBPEL_WAIT: begin
-          if (!sp_busy) begin
-            state_q        <= ST_SUBPEL_REF;
-            sp_write_ref_q <= '0;
-          end
-        end
         ST_SUBPEL_REF: begin
           sp_square_q <= '0;
           if (sp_write_ref_q == 2'd3) begin
             state_q <= ST_NEXT;
-          end else if (enable_q[sp_write_ref_q]) begin
-            state_q <= ST_SUBPEL_WRITE;
-          end else begin
+          end else if (!enable_q[sp_write_ref_q]) begin
             sp_write_ref_q <= sp_write_ref_q + 1'b1;
+          end else if (sp_refined[sp_write_ref_q]) begin
+            state_q <= ST_SUBPEL_WRITE;
           end
         end
         ST_SUBPEL_WRITE: begin

@@ -6,40 +6,40 @@ module wv_me_subpel
   import wv_pkg::*;
   import wv_me_pkg::*;
 (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        clear_i,
-    input  logic        [           1:0]                phase_i,
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    input  logic                                                      clear_i,
+    input  logic        [           1:0]                              phase_i,
     // frame and SB
-    input  logic        [   ME_REFS-1:0][    DIM_W-1:0] width_i,
-    input  logic        [   ME_REFS-1:0][    DIM_W-1:0] height_i,
-    input  logic        [    SB_COL_W:0]                strips_i,
-    input  logic        [          10:0][         10:0] rate_i,
-    input  logic        [  SB_COL_W-1:0]                sb_col_i,
-    input  logic        [  SB_ROW_W-1:0]                sb_row_i,
+    input  logic        [   ME_REFS-1:0][    DIM_W-1:0]               width_i,
+    input  logic        [   ME_REFS-1:0][    DIM_W-1:0]               height_i,
+    input  logic        [    SB_COL_W:0]                              strips_i,
+    input  logic        [          10:0][         10:0]               rate_i,
+    input  logic        [  SB_COL_W-1:0]                              sb_col_i,
+    input  logic        [  SB_ROW_W-1:0]                              sb_row_i,
     // integer results of a reference whose search has ended
-    input  logic                                        snap_i,
-    input  logic        [           1:0]                snap_ref_i,
-    input  logic        [    SLOT_W-1:0]                snap_slot_i,
-    input  wv_me_vec_t                                  snap_p0_i,
-    input  logic        [ME_SQUARES-1:0][ME_COST_W-1:0] snap_cost_i,
-    input  wv_me_vec_t  [ME_SQUARES-1:0]                snap_vec_i,
-    output logic                                        busy_o,
-    output logic        [           1:0]                sp_ref_o,
+    input  logic                                                      snap_i,
+    input  logic        [           1:0]                              snap_ref_i,
+    input  logic        [    SLOT_W-1:0]                              snap_slot_i,
+    input  wv_me_vec_t                                                snap_p0_i,
+    input  logic        [ME_SQUARES-1:0][ME_COST_W-1:0]               snap_cost_i,
+    input  wv_me_vec_t  [ME_SQUARES-1:0]                              snap_vec_i,
+    output logic        [   ME_REFS-1:0]                              refined_o,
+    output logic        [           1:0]                              sp_ref_o,
     // window of the refined reference
-    output logic                                        sp_win_luma_en_o,
-    output logic        [           2:0][   SLOT_W-1:0] sp_win_luma_slot_o,
-    output logic        [SLOT_ROW_W-1:0]                sp_win_luma_row_o,
-    input  logic        [           2:0][ ROW_BITS-1:0] win_sp_luma_data_i,
+    output logic                                                      sp_win_luma_en_o,
+    output logic        [           2:0][   SLOT_W-1:0]               sp_win_luma_slot_o,
+    output logic        [SLOT_ROW_W-1:0]                              sp_win_luma_row_o,
+    input  logic        [   ME_REFS-1:0][          2:0][ROW_BITS-1:0] win_sp_luma_data_i,
     // source rows, one cycle after the enable
-    output logic                                        sp_src_en_o,
-    output logic        [           5:0]                sp_src_row_o,
-    input  logic        [ STRIP_PIX-1:0][          7:0] src_sp_row_i,
+    output logic                                                      sp_src_en_o,
+    output logic        [           5:0]                              sp_src_row_o,
+    input  logic        [ STRIP_PIX-1:0][          7:0]               src_sp_row_i,
     // results
-    input  logic        [           1:0]                rd_ref_i,
-    input  logic        [           6:0]                rd_square_i,
-    output logic        [ ME_COST_W-1:0]                rd_cost_o,
-    output wv_me_qvec_t                                 rd_vec_o
+    input  logic        [           1:0]                              rd_ref_i,
+    input  logic        [           6:0]                              rd_square_i,
+    output logic        [ ME_COST_W-1:0]                              rd_cost_o,
+    output wv_me_qvec_t                                               rd_vec_o
 );
 
   localparam int unsigned LANE_W = 9;
@@ -76,8 +76,7 @@ module wv_me_subpel
     ST_FETCH,
     ST_SETUP,
     ST_PASS,
-    ST_ROWS,
-    ST_FINISH
+    ST_ROWS
   } state_e;
 
   typedef struct packed {
@@ -107,6 +106,8 @@ module wv_me_subpel
     wv_me_qvec_t                              best;
     logic [ME_COST_W-1:0]                     cost;
     logic                                     final_step;
+    logic [1:0]                               job_ref;
+    wv_me_vec_t                               p0;
   } stream_t;
 
   // ===========================================================================
@@ -116,10 +117,11 @@ module wv_me_subpel
   // quarter-pel step, so consecutive streams never wait for each other and
   // the decision of one overlaps the rows of the next.
   logic        [   ME_REFS-1:0]             pending_q;
+  logic        [   ME_REFS-1:0]             refined_q;
   logic        [   ME_REFS-1:0][SLOT_W-1:0] snap_slot_q;
   wv_me_vec_t  [   ME_REFS-1:0]             snap_p0_q;
-  wv_me_vec_t                               snap_vec_q   [SQUARES];
-  logic        [ ME_COST_W-1:0]             snap_cost_q  [SQUARES];
+  wv_me_vec_t                               snap_vec_q    [SQUARES];
+  logic        [ ME_COST_W-1:0]             snap_cost_q   [SQUARES];
   logic                                     job_start;
   logic        [           1:0]             job_ref;
   state_e                                   state_q;
@@ -140,6 +142,10 @@ module wv_me_subpel
   logic        [ ME_COST_W-1:0]             start_cost_q;
   stream_t     [           1:0]             stream_q;
   logic                                     final_done;
+  logic        [           1:0]             req_ref_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the vector and decision fields only
+  stream_t                                  decide_stream;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic        [           6:0]             size;
   logic        [           5:0]             block_x;
@@ -147,6 +153,7 @@ module wv_me_subpel
   logic                                     level_end;
   logic                                     sequence_end;
   logic                                     row_issue;
+  logic                                     stream_setup;
   logic                                     rows_end;
 
   assign size         = 7'd64 >> level_q;
@@ -161,8 +168,9 @@ module wv_me_subpel
 
   // Rows reach the luma RAMs in the next cycle, which must not be mode
   // decision's cycle of the port schedule
-  assign row_issue  = (state_q == ST_ROWS) && (phase_i != PHASE_MD - 2'd1);
-  assign rows_end   = row_issue && (t_q == PASS_ROW_W'(size + 7'd7));
+  assign stream_setup = state_q == ST_PASS;
+  assign row_issue = (state_q == ST_ROWS) && (phase_i != PHASE_MD - 2'd1);
+  assign rows_end = row_issue && (t_q == PASS_ROW_W'(size + 7'd7));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,13 +230,8 @@ module wv_me_subpel
               pos_q     <= '0;
               square_q  <= '0;
             end else begin
-              state_q <= ST_FINISH;
+              state_q <= ST_IDLE;
             end
-          end
-        end
-        ST_FINISH: begin
-          if (final_done) begin
-            state_q <= ST_IDLE;
           end
         end
         default: state_q <= ST_IDLE;
@@ -241,16 +244,23 @@ module wv_me_subpel
   // ===========================================================================
   assign job_start = (state_q == ST_IDLE) && (pending_q != '0);
   assign job_ref   = pending_q[0] ? 2'd0 : pending_q[1] ? 2'd1 : 2'd2;
-  assign busy_o    = (state_q != ST_IDLE) || (pending_q != '0);
-  assign sp_ref_o  = job_ref_q;
+  assign refined_o = refined_q;
+  assign sp_ref_o  = req_ref_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
+      refined_q <= '0;
     end else if (clear_i) begin
       pending_q <= '0;
+      refined_q <= '0;
     end else begin
       for (int ref_idx = 0; ref_idx < ME_REFS; ref_idx++) begin
+        if (snap_i && snap_ref_i == 2'(ref_idx)) begin
+          refined_q[ref_idx] <= 1'b0;
+        end else if (final_done && decide_stream.job_ref == 2'(ref_idx)) begin
+          refined_q[ref_idx] <= 1'b1;
+        end
         if (snap_i && snap_ref_i == 2'(ref_idx)) begin
           pending_q[ref_idx] <= 1'b1;
         end else if (job_start && job_ref == 2'(ref_idx)) begin
@@ -370,7 +380,7 @@ module wv_me_subpel
   // An offset below zero takes the integer pixel to its left, so its window
   // starts one pixel, or one row, earlier.
   always_ff @(posedge clk_i) begin
-    if (state_q == ST_PASS) begin
+    if (stream_setup) begin
       stream_t                    stream;
       logic signed [OFFSET_W-1:0] center_row;
       logic signed [OFFSET_W-1:0] center_col;
@@ -402,6 +412,8 @@ module wv_me_subpel
       stream.best       = start_best_q;
       stream.cost       = start_cost_q;
       stream.final_step = sequence_end && (quarter_q || !last_q);
+      stream.job_ref    = job_ref_q;
+      stream.p0         = p0_q;
       stream_q[parity_q] <= stream;
     end
   end
@@ -436,6 +448,7 @@ module wv_me_subpel
       top = $signed(COORD_W'({r_q, 6'b0})) -
           (last_q ? COORD_W'(LAST_MARGIN) : COORD_W'(ALT_MARGIN));
       req_parity_q <= parity_q;
+      req_ref_q    <= job_ref_q;
       req_t_q      <= t_q;
       req_row_q    <= SLOT_ROW_W'(y - top);
       req_span_q   <= span_ctl_q;
@@ -450,6 +463,7 @@ module wv_me_subpel
 
   logic                             c_valid_q;
   logic                             c_parity_q;
+  logic      [            1:0]      c_ref_q;
   logic      [ PASS_ROW_W-1:0]      c_t_q;
   span_ctl_t                        c_span_q;
   logic      [3*STRIP_PIX-1:0][7:0] c_luma_q;
@@ -481,6 +495,7 @@ module wv_me_subpel
   always_ff @(posedge clk_i) begin
     if (req_valid_q) begin
       c_parity_q <= req_parity_q;
+      c_ref_q    <= req_ref_q;
       c_t_q      <= req_t_q;
       c_span_q   <= req_span_q;
     end
@@ -488,7 +503,7 @@ module wv_me_subpel
       d_parity_q <= c_parity_q;
       d_t_q      <= c_t_q;
       d_span_q   <= c_span_q;
-      c_luma_q   <= win_sp_luma_data_i;
+      c_luma_q   <= win_sp_luma_data_i[c_ref_q];
     end
     if (d_valid_q) begin
       e_parity_q <= d_parity_q;
@@ -744,9 +759,6 @@ module wv_me_subpel
   logic                        decide_busy_q;
   logic                        decide_parity_q;
   logic        [          3:0] decide_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the vector and decision fields only
-  stream_t                     decide_stream;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                        cost_valid_q;
   logic        [          2:0] cost_cand_q;
   wv_me_qvec_t                 cost_vec_q;
@@ -801,8 +813,8 @@ module wv_me_subpel
                      int'(step) * STEP_ROW[decide_q[2:0]]);
       q_col = QMV_W'($signed(QMV_W'(decide_stream.vec.col)) * 4 + int'(decide_stream.center_col) +
                      int'(step) * STEP_COL[decide_q[2:0]]);
-      d_row = DIFF_W'(q_row) - $signed(DIFF_W'(p0_q.row)) * 4;
-      d_col = DIFF_W'(q_col) - $signed(DIFF_W'(p0_q.col)) * 4;
+      d_row = DIFF_W'(q_row) - $signed(DIFF_W'(decide_stream.p0.row)) * 4;
+      d_col = DIFF_W'(q_col) - $signed(DIFF_W'(decide_stream.p0.col)) * 4;
       cost_cand_q    <= decide_q[2:0];
       cost_vec_q.row <= q_row;
       cost_vec_q.col <= q_col;

@@ -3,6 +3,8 @@
 dv/sva/wv_fifo_chk.sv
 dv/sva/wv_bank_ctrl_chk.sv
 -f dv/sva/me_sva.f
+dv/units/me/wv_me_subpel_chk.sv
+dv/units/me/wv_me_sp_port_chk.sv
 dv/tb/wv_axi_mem_model.sv
 +incdir+dv/units/me
 dv/units/me/tb_me.sv
