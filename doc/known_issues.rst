@@ -22,9 +22,11 @@ The following table lists the failing tests and the targets that the block misse
      - Reason
    * - Sub-pel engine of motion estimation not synthesized
      - The unit with its sub-pel engine (wv_me_subpel, 5,632 filter products a cycle and their
-       registers) has not been synthesized, so its timing at 600 MHz and its area are not known. The
-       unit takes a mean of 7,973 busy cycles per SB in ``me_model_smooth`` (largest 8,024), within the
-       stage's 8,000 by only 27 cycles (motion estimation unit document, section 10).
+       registers) has not been synthesized, so its timing at 600 MHz and its area are not known. Its
+       filter stages form a 9-bit by 9-bit product with a tap taken from a stream register and add four
+       of them in one cycle, which is the likeliest path to miss 1,667 ps. The unit takes a mean of
+       7,973 busy cycles per SB in ``me_model_smooth`` (largest 8,024), within the stage's 8,000 by only
+       27 cycles (motion estimation unit document, section 10).
    * - Top-level partition search tests (``top_search_*``)
      - The RTL codes the fixed partition only, so the streams of these tests differ from the model's,
        which searches. The model side runs and its streams decode.
@@ -85,9 +87,9 @@ The following features of the requirements are not built yet.
      - The motion estimation unit (wv_me) holds the windows with their fills and span reads, the
        integer search, the sub-pel refinement and the candidate table, and is tested as a unit
        (dv/units/me). It is not instantiated in the top, so the memory engine's window and MV field
-       clients stay tied off there, and it misses the stage's cycle budget (see above). The unit takes
-       the source bank as a second stage E consumer, which the memory engine's bank controller does not
-       offer yet.
+       clients stay tied off there, and its sub-pel engine has not been synthesized (see above). The
+       unit takes the source bank as a second stage E consumer, which the memory engine's bank
+       controller does not offer yet.
    * - References of the layer pattern
      - Layers, phases, per-layer buckets and forced error resilience reach the top level through
        intra-only frames (``top_seq_vbr_layers_64``). Inter frames are not built, so the references
