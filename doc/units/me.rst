@@ -587,8 +587,9 @@ been written so, and it is written again only after md_me_cand_done_i.
 
 Every slot RAM has one port, shared by a fixed schedule of four cycles,
 counted from reset by a free-running counter. The search and the sub-pel
-engine of stage E own cycles 0, 1 and 2, and mode decision's span reads own
-cycle 3. The fill writes only the slot that is being filled, which no
+engine of stage E own cycles 0, 1 and 2, each on the reference it works
+on, which is never the same for both (section 7.4), and mode decision's
+span reads own cycle 3. The fill writes only the slot that is being filled, which no
 reader uses. Its luma rows go in any cycle, and a chroma row waits while
 the cycle is 3 or a luma row is written in the same cycle. The decimated
 RAMs are 1R1W and serve the coarse level alone.
