@@ -366,11 +366,11 @@ module wv_me_fsel
     end
   end
 
-  always_comb begin
-    for (int square = 0; square < ME_SQUARES; square++) begin
-      square_cost_o[square] = best_cost_q[square_index(7'(square))];
-      square_vec_o[square]  = best_vec_q[square_index(7'(square))];
-    end
+  for (genvar square = 0; square < ME_SQUARES; square++) begin : g_square
+    localparam int unsigned INDEX = (square == 0) ? 0 : (square < 5) ? square + 4
+                                  : (square < 21) ? square + 20 : square + 84;
+    assign square_cost_o[square] = best_cost_q[INDEX];
+    assign square_vec_o[square]  = best_vec_q[INDEX];
   end
 
 endmodule : wv_me_fsel
