@@ -738,7 +738,9 @@ int me_ref_subpel_dpi(enable)                                       0 keeps ever
 ==================================================================  =========================================
 
 The tests are listed in the following table. Each passes in the simulator
-with the seed that dv/units/me/me.mk gives it.
+with the seed that dv/units/me/me.mk gives it, and me_pan, me_model_random,
+me_model_smooth, me_model_slow, me_model_subpel and me_stop also pass in
+Verilator.
 
 ================  =========  ===============================================================
 Test              Bench      Checks
