@@ -639,16 +639,19 @@ GOLDEN and ALTREF, so an SB takes the steps below in sequence.
 Step                                         Cycles
 ===========================================  ==========
 Source copy                                  260
-LAST search, drains and table writes         about 2,440
+LAST search and drains                       about 2,270
 LAST sub-pel, beside the other searches      about 4,700
 GOLDEN and ALTREF sub-pel                    about 600
 ALTREF's last decision and refined writes    about 30
-Total                                        about 8,030
+Total                                        about 7,860
 ===========================================  ==========
 
 The sub-pel figures count each row at 4/3 cycles, because the three
 cycles that set up a stream mostly fall on the port's fourth cycle. The
-refined writes of LAST take place while GOLDEN and ALTREF are refined. The
+integer table writes of LAST take place while LAST is refined, and its
+refined writes while GOLDEN and ALTREF are refined. The measured figures
+below are about 110 cycles above the total, which the hand-overs between
+the steps take. The
 stage's budget is 8,000 cycles per SB, and intra estimation runs beside
 the unit on its own data. The sub-pel engine reads the window a row of one
 block in three cycles of four, so the 3,450 rows of LAST's two steps take
