@@ -22,12 +22,14 @@ The unit contains the following parts:
   with a decimated copy of every slot in a 1R1W RAM;
 * the MV field reader, which fetches the co-located entry of the previous
   frame for each SB;
-* a local source store of the SB's luma, in full resolution and decimated;
+* a local source store of the SB's luma, in full resolution and decimated,
+  with a second copy of the full rows for the sub-pel engine;
 * the integer search: a span reader with the clamp of section 3.5, an array
   of 1,024 absolute differences, the sums per 8x8 block, the shape sums and
   the best-vector selection;
-* the sub-pel engine of 128 samples a cycle with the VP9 regular 8-tap
-  filters;
+* the sub-pel engine, which filters one reference row of 64 lanes a
+  cycle for three column positions and eight neighbouring vectors with the
+  VP9 regular 8-tap filters;
 * the candidate table of two banks.
 
 All pixel rules below are exact, and the C++ reference of the unit test
@@ -50,12 +52,12 @@ fctl_me_stop_i                  in   logic               drop the frame, return 
 fctl_me_pipe_start_i            in   logic               start the fills and the first SB of a frame
 fctl_me_enc_cfg_i               in   wv_frame_cfg_t      frame configuration
 me_fctl_done_o                  out  logic               pulse after the last SB of the frame
-win<r>_mem_rd_cmd_valid_o       out  logic               window fill command of reference r
-mem_win<r>_rd_cmd_ready_i       in   logic               command accepted
-win<r>_mem_rd_cmd_o             out  wv_dma_cmd_t        address and beats
-mem_win<r>_rd_valid_i           in   logic               fill beat valid
-win<r>_mem_rd_ready_o           out  logic               fill beat accepted, always high
-mem_win<r>_rd_data_i            in   wv_dma_rdata_t      fill beat
+win_mem_rd_cmd_valid_o          out  [2:0]               window fill command, one bit per reference
+mem_win_rd_cmd_ready_i          in   [2:0]               command accepted
+win_mem_rd_cmd_o                out  [2:0] wv_dma_cmd_t  address and beats
+mem_win_rd_valid_i              in   [2:0]               fill beat valid
+win_mem_rd_ready_o              out  [2:0]               fill beat accepted (section 4.2)
+mem_win_rd_data_i               in   [2:0] wv_dma_rdata_t fill beat
 mvf_mem_rd_cmd_valid_o          out  logic               MV field command
 mem_mvf_rd_cmd_ready_i          in   logic               command accepted
 mvf_mem_rd_cmd_o                out  wv_dma_cmd_t        address, one beat
@@ -76,15 +78,15 @@ md_me_cand_addr_i               in   [10:0]              {bank, reference, entry
 md_me_cand_en_i                 in   logic               read enable
 me_md_cand_data_o               out  wv_me_cand_t        entry
 md_me_win_rd_valid_i            in   logic               window span read of mode decision
-me_md_win_rd_ready_o            out  logic               span read accepted
+me_md_win_rd_ready_o            out  logic               span read accepted, high in cycle 0 (section 9)
 md_me_win_rd_i                  in   wv_me_span_req_t    reference, plane, x and y of the span
-me_md_win_rd_valid_o            out  logic               span data valid, three cycles after accept
+me_md_win_rd_valid_o            out  logic               span data valid, six cycles after accept
 me_md_win_rd_data_o             out  [71:0][7:0]         span, clamped as in section 3.5
 ==============================  ===  ==================  ==============================================
 
-``<r>`` is ``last``, ``golden`` or ``altref``, and these ports connect to
-the memory engine's clients 1 to 3 of the same names. The MV field port
-connects to read client 4. The unit reads frame_type, ref_enable, ref_buf,
+Index 0 of the window ports is LAST, 1 GOLDEN and 2 ALTREF, and they connect
+to the memory engine's clients 1 to 3 (``winlast``, ``wingolden`` and
+``winaltref``). The MV field port connects to read client 4. The unit reads frame_type, ref_enable, ref_buf,
 ref_width, ref_height, base_qindex, width, height, sb_cols, sb_rows,
 recon_base, recon_buf_size, mvf_base, mvf_buf_size, mvf_rd_buf and
 use_prev_mvs of the configuration, and holds them from
@@ -145,17 +147,19 @@ strip ``r * C + min(C - 1, k + REACH)``.
 3.3 Memory layout
 -----------------
 
-The window of a reference is held in three kinds of RAM, listed below. A
-word of 512 bits holds 64 bytes, byte i in bits 8i + 7 to 8i.
+The window of a reference is held in two kinds of RAM, listed below. A
+word of 512 bits holds 64 bytes, byte i in bits 8i + 7 to 8i. Luma and
+chroma of a slot share one RAM, so that a span of three strips is read from
+three RAMs in one cycle in either plane.
 
-======================  ======================  =================  ========================================
-RAM                     Instances               Words x bits       Word
-======================  ======================  =================  ========================================
-luma slot               one per slot, 1 port    rows x 512         row j, byte i is column x0 + i
-chroma                  one per reference       slots x rows x 512 slot s row j at s * rows + j, interleaved
-                                                                   U and V pairs, byte i is byte x0 + i
-decimated slot          one per slot, 1R1W      rows / 4 x 128     row v, byte u is decimated column u
-======================  ======================  =================  ========================================
+======================  ======================  ====================  ========================================
+RAM                     Instances               Words x bits          Word
+======================  ======================  ====================  ========================================
+slot                    one per slot, 1 port    3 x rows / 2 x 512    luma row j at j, byte i is column x0 + i,
+                                                                      chroma row j at rows + j, interleaved U
+                                                                      and V pairs, byte i is byte x0 + i
+decimated slot          one per slot, 1R1W      rows / 4 x 128        row v, byte u is decimated column u
+======================  ======================  ====================  ========================================
 
 3.4 Edge replication and decimation
 -----------------------------------
@@ -193,7 +197,24 @@ pixel outside the frame is ever fetched or read.
 A span read of mode decision names the reference, the plane (0 luma, 1
 chroma) and the signed x and y of its first byte, and returns 72 bytes of
 one row. Luma bytes follow the luma clamp. Chroma bytes are U and V pairs,
-so byte 2i + p is component p of pair ``x / 2 + i``, clamped as above.
+x is even, and byte 2i + p is component p of pair ``x / 2 + i``, clamped as
+above. The read uses the strips of the SB that mode decision holds, which
+is the SB after the last one released by md_me_win_done_i, and every
+pixel that the clamp does not replace must lie in that SB's strips and slot
+rows. The request is taken in cycle 0 of the port schedule (section 9), the
+RAMs are read in cycle 3, and the data follow six cycles after the request
+was taken.
+
+The request is a wv_me_span_req_t of 31 bits, laid out as shown below.
+
+========  ========  ============================================
+Bits      Field     Meaning
+========  ========  ============================================
+[13:0]    y         signed row, in the plane's rows
+[27:14]   x         signed first byte, even for chroma
+[28]      plane     0 luma, 1 chroma
+[30:29]   ref_idx   0 LAST, 1 GOLDEN, 2 ALTREF, 3 not allowed
+========  ========  ============================================
 
 4. Fill
 =======
@@ -217,18 +238,24 @@ chroma   max(0, y0 / 2) to min(ceil(         B + stride * 64 * R + y * stride + 
 =======  ==================================  ========================================  ======================================
 
 R is ``ceil(ref_height / 64)``. A strip never holds more than 176 luma and
-88 chroma commands, and the fill keeps at most 16 rows of beats in flight,
-which is the read buffer of its client.
+88 chroma commands. Each command issued leaves a row record in a FIFO of 32
+entries, which the arriving beats consume in order, so at most 32 rows are
+in flight for each reference.
 
 4.2 Flow
 --------
 
-The three fill engines run independently. Each starts at
-fctl_me_pipe_start_i with strip 0 and continues while the ring allows
-(section 3.2). A strip is written row by row as the beats arrive. Missing
-beats of a row at the right edge are filled by the replication of section
-3.4 before the row is written. The slot is tagged when its last chroma row
-has been written.
+The three fill engines run independently. Each starts seven cycles after
+fctl_me_pipe_start_i, once the buffer bases are formed, with strip 0 and
+continues while the ring allows (section 3.2). A strip is written row by
+row as the beats arrive. Missing beats of a row at the right edge are
+filled by the replication of section 3.4 before the row is written. The
+slot is tagged when its last chroma row has been written.
+
+A completed chroma row is written in the cycle after its last beat, and
+waits while the cycle belongs to mode decision or a luma row of the same
+slot is written (section 9). The fill beat ready is low while a chroma row
+waits, and high otherwise.
 
 4.3 MV field
 ------------
@@ -248,8 +275,9 @@ Bytes    Field        Meaning
 5 to 7   reserved     zero
 =======  ===========  ==============================================
 
-The beat of SB n + 1 is requested when SB n starts. No beat is requested
-when use_prev_mvs is 0.
+The beat of an SB is requested when its source copy starts, and the
+predictors are formed after the copy, which hides the memory latency. No
+beat is requested when use_prev_mvs is 0 or no reference is searched.
 
 5. Predictors
 =============
@@ -424,6 +452,92 @@ evaluates ``qh + (a, b)`` around the best half-pel vector qh, each for
 its cost is strictly lower. The result is the best vector and its cost
 after the last step of the block.
 
+7.4 Engine
+----------
+
+The engine (wv_me_subpel) refines one reference at a time, in the order
+LAST, GOLDEN, ALTREF. When the search of a reference ends, the engine takes
+a copy of its square blocks' integer results (85 on LAST, five on the
+others), its P0 and its slot, and the reference becomes a pending job. The
+search then goes on with the next reference while the engine refines the
+pending one, so the refinement of LAST runs beside the searches of GOLDEN
+and ALTREF. The two never read the same reference at once, and each
+reference's window port serves whichever of them reads it. The engine
+reads the source rows from its own copy in the local source store, which
+is written together with the search's rows.
+
+Within a job, the engine takes the half-pel step of every block in index
+order, then on LAST the quarter-pel step of every block in index order, so
+no step waits for the one before it, and each block and step is one stream
+of rows. Every vector of both steps lies within three quarter pels of 4v
+for the block's integer vector v, so both steps of an N x N
+block read the same region: the N + 8 reference rows from y - 4 to
+y + N + 3, and in each the N + 8 pixels from x - 4 to x + N + 3, where x and
+y are the block's position moved by v. A step streams these rows once. Each
+row is one clamped span of 72 pixels, read from the reference's window
+RAMs in cycles 0 to 2 of the schedule (section 9), so a step issues its
+N + 8 rows in about (N + 8) x 4/3 cycles.
+
+A step has three column positions, ``c - s``, ``c`` and ``c + s`` quarter
+pels from 4v (c is 0 for the half-pel step and ``qh - 4v`` for the quarter-pel
+step, s is 2 and 1), and likewise three row positions. Each column position
+has its own horizontal filter of 64 lanes, and the eight neighbours of
+section 7.3 each have a vertical filter of 64 lanes over the history of the
+column position they lie on. A position whose offset is below zero takes
+the integer pixel to its left, so its filter window starts one pixel or one
+row earlier. Phase 0 uses the taps (0, 0, 0, 128, 0, 0, 0, 0), which return
+the pixel, so every position takes the same two passes. Lanes at N and
+above are masked out of the SADs. The pipeline of a row is given in the
+following table.
+
+=====  ==========================================================================
+Stage  Work
+=====  ==========================================================================
+1      row request, clamped to the frame, with the three slots of its strips
+2      slot RAM read
+3      three strips registered
+4      clamped span of 72 pixels
+5      horizontal half sums of taps 0 to 3 and 4 to 7, three positions x 64 lanes
+6      round, clip, shift into a history of nine filtered rows per position
+7      vertical half sums, eight neighbours x 64 lanes, and the source row read
+8      round and clip of the predictions, source row aligned to the block
+9      absolute differences, summed in groups of eight lanes
+10     SAD of every neighbour accumulated
+=====  ==========================================================================
+
+Output row m of the block is formed when stream row m + 8 reaches the
+history. The last SAD of a stream is complete ten cycles after its last row
+request. Each stream's filters, lane mask, source position and starting
+best are held in one of two stream registers, chosen by the stream's
+parity, which every row carries down the pipeline, and the SAD sums are
+kept per parity as well. The next stream therefore starts three cycles
+after the last row of the one before, which is the time to read its
+starting result and set up its region. The costs of the eight neighbours
+are formed and compared in the order of section 7.3, one a cycle through
+three stages, in eleven cycles, while the next stream's rows are already
+being read. A half-pel step starts from the block's integer result and a
+quarter-pel step from its half-pel result. The refined vectors and costs
+of the 95 square blocks of an SB (85 on LAST, five each on GOLDEN and
+ALTREF) are held in registers, and the table writes of section 8 write
+them over the integer result of each square block.
+
+The cycles of the engine's jobs in an SB are given in the following
+table.
+
+================================  ===========  ==========
+Streams                           Rows         Cycles
+================================  ===========  ==========
+LAST half pel, 85 blocks          1,725        about 2,330
+LAST quarter pel, 85 blocks       1,725        about 2,330
+GOLDEN and ALTREF, 5 blocks each  2 x 232      about 620
+Last decision of ALTREF                        21
+Total                                          about 5,300
+================================  ===========  ==========
+
+Each row counts 4/3 cycles, and the three cycles that set up a stream
+mostly fall on the fourth cycle of the port schedule, when no row can be
+read.
+
 8. Candidate table
 ==================
 
@@ -459,20 +573,26 @@ Bits      Field     Meaning
 ========  ========  ============================================
 
 Entries of a reference that is not searched read as zero. Indices 169 to
-255 are never written. A bank is handed to mode decision
-(me_md_cand_valid_o) when every searched reference has written its 169
-entries, and it is written again only after md_me_cand_done_i.
+255 are never written. Each searched reference writes its 169 entries
+with the integer results right after its search. After the last of these
+writes, the square blocks of LAST, GOLDEN and ALTREF are written again with
+their refined results, in that order, each reference as soon as its last
+decision is made, and each reference counts as written after its last
+refined entry. A bank is handed
+to mode decision (me_md_cand_valid_o) when every searched reference has
+been written so, and it is written again only after md_me_cand_done_i.
 
 9. Window port schedule
 =======================
 
-Every luma slot RAM and every chroma RAM has one port, shared by a fixed
-schedule of four cycles, counted from reset by a free-running counter. The
-search and the sub-pel engine of stage E own cycles 0, 1 and 2, and mode
-decision's span reads own cycle 3. The fill writes a luma slot in any
-cycle, because no reader uses the slot that is being filled, and writes the
-chroma RAM in cycles 0 to 2, where stage E never reads chroma. The
-decimated RAMs are 1R1W and serve the coarse level alone.
+Every slot RAM has one port, shared by a fixed schedule of four cycles,
+counted from reset by a free-running counter. The search and the sub-pel
+engine of stage E own cycles 0, 1 and 2, each on the reference it works
+on, which is never the same for both (section 7.4), and mode decision's
+span reads own cycle 3. The fill writes only the slot that is being filled, which no
+reader uses. Its luma rows go in any cycle, and a chroma row waits while
+the cycle is 3 or a luma row is written in the same cycle. The decimated
+RAMs are 1R1W and serve the coarse level alone.
 
 The worst-case waits are listed in the following table.
 
@@ -480,9 +600,9 @@ The worst-case waits are listed in the following table.
 Requester                Worst-case wait for its port
 =======================  =============================================
 stage E search           1 cycle (cycle 3)
-mode decision span read  3 cycles
+mode decision span read  3 cycles until cycle 0 takes the request
 fill, luma               none
-fill, chroma             1 cycle
+fill, chroma             2 cycles
 =======================  =============================================
 
 10. Cycle accounting
@@ -493,27 +613,82 @@ refinement, which feeds 16 positions (8 columns by 2 rows of offsets) of
 64 absolute differences each, and one span of 47 decimated pixels a cycle
 for the coarse level, which feeds 64 positions (32 columns by 2 rows) of 16
 each. A refinement pass covers two offset rows in 65 span reads, and a
-coarse pass covers two offset rows in 17 reads. The budget of an SB with
-all three references searched and three distinct LAST predictors is given
-below.
+coarse pass covers two offset rows in 17 reads. Each pass takes two cycles
+of setup, each level ends with a drain of about 20 cycles, and the 169
+entries of a reference are written to the table after its search. The
+integer steps of an SB with all three references searched and three
+distinct LAST predictors are given below.
 
 ===========================================  ========================  ==========
 Step                                         Count                     Cycles
 ===========================================  ========================  ==========
 Source copy and decimation                   256 words                 260
-Coarse, LAST                                 3 x 8 passes x 17         408
-Coarse, GOLDEN and ALTREF                    2 x 4 passes x 17         136
-Refinement, LAST                             5 x 4 passes x 65         1,300
-Refinement, GOLDEN and ALTREF                2 x 5 x 2 passes x 65     1,300
-Refinement at three cycles of four           2,600 x 4 / 3             867 more
-Table writes of the last reference           169                       169
-Sub-pel, LAST and half pel on the others     plan figure               about 2,300
-Total                                                                  about 6,740
+Coarse, LAST                                 3 x 8 passes x (17 + 2)   456
+Coarse, GOLDEN and ALTREF                    2 x 4 passes x (17 + 2)   152
+Refinement, LAST, three cycles of four       20 passes x (65 x 4/3+2)  1,773
+Refinement, GOLDEN and ALTREF                20 passes x (65 x 4/3+2)  1,773
+Table writes                                 3 x 169                   507
+Level drains                                 6 x about 20              120
+Integer search                                                         about 5,040
 ===========================================  ========================  ==========
 
-The stage's budget is 8,000 cycles per SB, and intra estimation runs beside
-the unit on its own data. The sub-pel figure is the plan's estimate for an
-engine of 128 samples a cycle and has not been measured.
+The sub-pel refinement of LAST (section 7.4) runs beside the search of
+GOLDEN and ALTREF, so an SB takes the steps below in sequence.
+
+===========================================  ==========
+Step                                         Cycles
+===========================================  ==========
+Source copy                                  260
+LAST search and drains                       about 2,270
+LAST sub-pel, beside the other searches      about 4,700
+GOLDEN and ALTREF sub-pel                    about 600
+ALTREF's last decision and refined writes    about 30
+Total                                        about 7,860
+===========================================  ==========
+
+The sub-pel figures count each row at 4/3 cycles, because the three
+cycles that set up a stream mostly fall on the port's fourth cycle. The
+integer table writes of LAST take place while LAST is refined, and its
+refined writes while GOLDEN and ALTREF are refined. The measured figures
+below are about 110 cycles above the total, which the hand-overs between
+the steps take. The
+stage's budget is 8,000 cycles per SB, and intra estimation runs beside
+the unit on its own data. The sub-pel engine reads the window a row of one
+block in three cycles of four, so the 3,450 rows of LAST's two steps take
+about 4,600 cycles however the engine is built, and they set the SB's pace
+together with LAST's own search.
+
+The measured figures of the unit with sub-pel refinement are listed below.
+A busy cycle counts from the start of the SB's source copy to the hand-over
+of its candidate bank, so waits for a source bank, a free candidate bank or
+the window fill are left out. Every test searches all three references. The
+integer search alone measured a mean of 4,965 and a largest of 5,016 busy
+cycles per SB on me_model_smooth before the engine was added.
+
+=============================================  ==========  =========  =======
+Test (``make build/test/NAME.result``)         Frame       Mean busy  Largest
+=============================================  ==========  =========  =======
+me_model_smooth                                256x192     7,973      8,024
+me_model_random                                192x128     7,922      8,024
+me_model_subpel                                192x128     7,922      8,024
+me_model_slow                                  200x136     7,948      8,024
+me_pan                                         192x128     7,821      7,872
+=============================================  ==========  =========  =======
+
+Synthesis of wv_me on its own, before the sub-pel engine was added, with
+the command ``make build/syn/wv_me/run.json SYNTH_FILES=rtl/me/me_unit.f``
+(the unit is not in the list of ``make synth``), gave the figures below at
+the slow corner. The unit with the engine has not been synthesized. The timing is the synthesis tool's estimate of the layout, and no
+layout has been made.
+
+=============================  =================================================
+Figure                         Value
+=============================  =================================================
+Clock of 1,667 ps              met with 207 ps to spare
+Cells                          321,828, of them 48,013 registers
+Macros                         96 single-port 256x128, 66 register files
+Area                           192,468 square micrometres, 147,960 of it macros
+=============================  =================================================
 
 11. Stop and reset
 ==================
@@ -527,37 +702,125 @@ in reset no command is valid and no port is ready.
 12. Verification
 ================
 
-The unit testbench dv/units/me drives fctl_me_pipe_start_i with frames of a
-few SBs, serves the fill and MV field clients from a memory model holding
-three reference frames in the recon layout of the interface specification,
-models the source bank, releases the windows and candidate banks after
-random delays, and reads every candidate entry. The checks that need no
-reference are the fill addresses and beat counts of section 4.1, the slot
-tags, and the ring wrap at an SB row change. The contents of every window
-row and decimated row are compared with the memory model.
+The testbenches are in dv/units/me. tb_me_win connects the three window
+references (wv_me_ref) to the memory engine and its AXI memory model,
+emulates the reads of stage E and the releases of mode decision, and checks
+what needs no reference model: every fill command against the addresses
+and beat counts of section 4.1, the slot tags, every window row and
+decimated row against the memory contents with the clamp and replication
+of section 3.4, the ring wrap at each SB row change, and that the first
+strip of the next SB row is fetched while the last SB of the row is still
+in stage E.
 
-The C++ reference (dv/units/me/me_ref.cc) is written from this document by
-the verifier and is reached through DPI. The DPI functions are listed
-below.
+tb_me runs the whole unit with the memory engine, whose source fetch fills
+the source banks. In its own mode the source is one reference moved by a
+known vector, and every entry must hold the SAD of its own vector plus the
+MV cost against the testbench's own predictor, and on the moved reference
+no more than the cost of the true motion in every SB that lies wholly
+inside the frame. In model mode the frame, the
+references and the MV field come from the C++ reference
+(dv/units/me/me_ref.cc with dv/model/wv_model_me.cc), which the verifier
+wrote from this document, and every entry is compared with it. The DPI
+functions are listed below.
 
 ==================================================================  =========================================
 Function                                                            Use
 ==================================================================  =========================================
-me_ref_frame_dpi(width, height, kind, seed, qindex, ref_enable,     builds the source, three references and
-use_prev_mvs)                                                       the MV field of one frame
+int me_ref_frame_dpi(width, height, kind, seed, qindex,             builds the source, three references and
+ref_enable, use_prev_mvs)                                           the MV field, 0 when accepted
 me_ref_ref_word_dpi(ref, plane, x16, y, output bit [127:0])         16 bytes of a reference at byte 16 * x16
                                                                     of row y, in the recon layout
 me_ref_src_word_dpi(sb_col, sb_row, word, output bit [127:0])       source bank word
 me_ref_mvf_entry_dpi(mi_col, mi_row, output bit [63:0])             MV field entry
-me_ref_sb_dpi(sb_col, sb_row)                                       runs the model on one SB, raster order
-me_ref_entry_dpi(ref, index, output int mv_row, output int          expected entry, returns valid
+int me_ref_sb_dpi(sb_col, sb_row)                                   runs the model on one SB, raster order,
+                                                                    0 when it succeeds
+int me_ref_entry_dpi(ref, index, output int mv_row, output int      expected entry, returns valid
 mv_col, output int cost)
+me_ref_span_dpi(ref, plane, x, y, output bit [575:0])               72 clamped bytes of a span read
+int me_ref_subpel_dpi(enable)                                       0 keeps every block's integer result
 ==================================================================  =========================================
+
+The tests are listed in the following table. Each passes in the simulator
+with the seed that dv/units/me/me.mk gives it, and me_pan, me_model_random,
+me_model_smooth, me_model_slow, me_model_subpel and me_stop also pass in
+Verilator.
+
+================  =========  ===============================================================
+Test              Bench      Checks
+================  =========  ===============================================================
+me_win            tb_me_win  200x136, four strips with an 8-pixel last one, three SB rows
+me_win_slow       tb_me_win  330x198 with 40 to 120 cycles of read latency, 30 % stalls on
+                             AR and R, and slow releases
+me_win_narrow     tb_me_win  48x82, one strip per SB row, height 2 modulo 4
+me_pan            tb_me      192x128, the source LAST moved by (5, -11)
+me_pan_edge       tb_me      200x136 at qindex 255, partial SBs on the right and at the
+                             bottom
+me_pan_golden     tb_me      256x128 at qindex 0, LAST and GOLDEN searched, the source
+                             GOLDEN moved
+me_pan_altref     tb_me      48x82, ALTREF alone
+me_model_random   tb_me      192x128 random pixels and MV field, compared with the model
+me_model_smooth   tb_me      256x192 smooth picture panned per reference, compared
+me_model_edge     tb_me      202x134 smooth picture without MV field, compared
+me_stop           tb_me      a stop in mid-frame, every port quiet until the memory engine
+                             is idle, then the frame again, compared with the model
+me_reset          tb_me      a reset in mid-frame, every port quiet in reset, a frame
+                             started in the first cycle after it
+me_refs_none      tb_me      136x72 inter frame with no reference enabled, every entry zero
+me_model_refs     tb_me      322x136 with LAST and ALTREF only, compared with the model
+me_model_slow     tb_me      200x136 with 40 to 120 cycles of read latency and 30 % stalls
+                             on every AXI channel, compared with the model
+me_model_subpel   tb_me      192x128 smooth picture, qindex 100, compared with the model
+================  =========  ===============================================================
+
+The model-mode tests compare all 507 entries of every SB with the
+refinement of section 7 on. The option ``+subpel=0`` turns it off in the
+model, which the RTL does not follow, and no test uses it. In its own mode
+the testbench forms the prediction of each refined entry with the filters
+of section 7.2 and checks its cost. The own mode's P0 is the left SB's
+integer 64x64 vector, which the refined entry gives only to within three
+quarter pels, so every integer vector that close is accepted as P0 for the
+next SB. In model mode the testbench also makes 40 span reads of random
+reference, plane and position for every SB, in the SB's reach and past the
+frame edges, and compares them with me_ref_span_dpi.
+
+The bound checkers (wv_me_chk, wv_me_fill_chk, wv_me_win_chk,
+wv_me_srch_chk, wv_me_sel_chk, wv_me_mdrd_chk, and in dv/units/me
+wv_me_subpel_chk and wv_me_sp_port_chk) check the fill and MV field command
+handshakes, that a strip is fetched only into a released slot and a beat
+only for an issued row, that chroma writes and luma search reads keep out
+of mode decision's cycle, that span reads use that cycle alone and return
+after six cycles, that the slot being filled is never read, that
+every read stays inside the slot's rows, that a closed block row never
+overruns a selection buffer, and the source bank and candidate bank
+handshakes. For the sub-pel engine they check that its reads keep out of
+mode decision's cycle and inside the slots and rows, that the search and
+the engine never read the same reference in one cycle, that a stream's
+setup never overwrites the stream being decided, and that refined entries
+are written only from finished jobs. The unit is linted with Verilator -Wall and slang, and
+elaborated by synthesis, on its own file list (rtl/me/me_unit.f) by
+``make lint`` and ``make elab``.
 
 13. Status
 ==========
 
-What the RTL of the unit holds today is listed in this section, and
-everything else in it is specified but not built.
+The RTL holds the three windows with their fill engines and rings, the
+decimation, the span reads of mode decision, the MV field reader, the
+predictors, the coarse and refined integer search with its array of 1,024
+absolute differences, the shape sums and best-vector selection, the sub-pel
+engine and the candidate table. The unit takes a mean of up to 7,973 busy
+cycles per SB in its tests, within the stage's 8,000 by 27 cycles (section
+10), and the sub-pel engine has not been synthesized.
 
-The unit is being built and has no RTL yet.
+wv_me is not instantiated in the top level, and the memory engine's window
+and MV field clients stay tied off there. Connecting it takes the following
+steps: the window ports to the memory engine's clients 1 to 3 and the MV
+field port to client 4; a source bank controller of three consumers
+(intra estimation, wv_me, mode decision) in place of today's two;
+md_me_win_done_i, the candidate table and the span port to mode decision;
+and the frame controller's start, stop and done, with the fill of a frame
+started only after the recon writes of its references have their B
+responses (Memory Engine Unit, section 4). Synthesis elaboration
+(``make elab-unit-me``) reports 21 array reads whose index could pass the
+end of an array (reference index, slot, MV class, and the results and
+copies of integer results in the sub-pel engine), which the sequencing never drives out of range but
+which are not guarded in the logic.

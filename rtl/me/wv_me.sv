@@ -6,49 +6,54 @@ module wv_me
   import wv_pkg::*;
   import wv_me_pkg::*;
 (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
     // frame control
-    input  logic                                  fctl_me_stop_i,
-    input  logic                                  fctl_me_pipe_start_i,
+    input  logic                                              fctl_me_stop_i,
+    input  logic                                              fctl_me_pipe_start_i,
     /* verilator lint_off UNUSEDSIGNAL */  // geometry, reference and MV field fields only
-    input  wv_frame_cfg_t                         fctl_me_enc_cfg_i,
+    input  wv_frame_cfg_t                                     fctl_me_enc_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                  me_fctl_done_o,
+    output logic                                              me_fctl_done_o,
     // window fills, LAST, GOLDEN and ALTREF
-    output logic          [ME_REFS-1:0]           win_mem_rd_cmd_valid_o,
-    input  logic          [ME_REFS-1:0]           mem_win_rd_cmd_ready_i,
-    output wv_dma_cmd_t   [ME_REFS-1:0]           win_mem_rd_cmd_o,
-    input  logic          [ME_REFS-1:0]           mem_win_rd_valid_i,
-    output logic          [ME_REFS-1:0]           win_mem_rd_ready_o,
-    input  wv_dma_rdata_t [ME_REFS-1:0]           mem_win_rd_data_i,
+    output logic            [               ME_REFS-1:0]      win_mem_rd_cmd_valid_o,
+    input  logic            [               ME_REFS-1:0]      mem_win_rd_cmd_ready_i,
+    output wv_dma_cmd_t     [               ME_REFS-1:0]      win_mem_rd_cmd_o,
+    input  logic            [               ME_REFS-1:0]      mem_win_rd_valid_i,
+    output logic            [               ME_REFS-1:0]      win_mem_rd_ready_o,
+    input  wv_dma_rdata_t   [               ME_REFS-1:0]      mem_win_rd_data_i,
     // previous-frame MV field
-    output logic                                  mvf_mem_rd_cmd_valid_o,
-    input  logic                                  mem_mvf_rd_cmd_ready_i,
-    output wv_dma_cmd_t                           mvf_mem_rd_cmd_o,
-    input  logic                                  mem_mvf_rd_valid_i,
-    output logic                                  mvf_mem_rd_ready_o,
+    output logic                                              mvf_mem_rd_cmd_valid_o,
+    input  logic                                              mem_mvf_rd_cmd_ready_i,
+    output wv_dma_cmd_t                                       mvf_mem_rd_cmd_o,
+    input  logic                                              mem_mvf_rd_valid_i,
+    output logic                                              mvf_mem_rd_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */  // one beat, whose low eight bytes are the entry
-    input  wv_dma_rdata_t                         mem_mvf_rd_data_i,
+    input  wv_dma_rdata_t                                     mem_mvf_rd_data_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // source bank
-    input  logic                                  mem_me_src_valid_i,
-    input  logic          [SRC_BANK_W-1:0]        mem_me_src_bank_i,
-    output logic                                  me_mem_src_done_o,
-    output logic          [SRC_BANK_W+SRC_WADDR_W-1:0] me_mem_src_addr_o,
-    output logic                                  me_mem_src_en_o,
-    input  axi_data_t                             mem_me_src_data_i,
+    input  logic                                              mem_me_src_valid_i,
+    input  logic            [            SRC_BANK_W-1:0]      mem_me_src_bank_i,
+    output logic                                              me_mem_src_done_o,
+    output logic            [SRC_BANK_W+SRC_WADDR_W-1:0]      me_mem_src_addr_o,
+    output logic                                              me_mem_src_en_o,
+    input  axi_data_t                                         mem_me_src_data_i,
     // mode decision
-    input  logic                                  md_me_win_done_i,
-    output logic                                  me_md_cand_valid_o,
-    output logic                                  me_md_cand_bank_o,
-    input  logic                                  md_me_cand_done_i,
-    input  logic          [ME_CAND_ADDR_W-1:0]    md_me_cand_addr_i,
-    input  logic                                  md_me_cand_en_i,
-    output wv_me_cand_t                           me_md_cand_data_o
+    input  logic                                              md_me_win_done_i,
+    output logic                                              me_md_cand_valid_o,
+    output logic                                              me_md_cand_bank_o,
+    input  logic                                              md_me_cand_done_i,
+    input  logic            [        ME_CAND_ADDR_W-1:0]      md_me_cand_addr_i,
+    input  logic                                              md_me_cand_en_i,
+    output wv_me_cand_t                                       me_md_cand_data_o,
+    input  logic                                              md_me_win_rd_valid_i,
+    output logic                                              me_md_win_rd_ready_o,
+    input  wv_me_span_req_t                                   md_me_win_rd_i,
+    output logic                                              me_md_win_rd_valid_o,
+    output logic            [         MD_SPAN_BYTES-1:0][7:0] me_md_win_rd_data_o
 );
 
-  localparam int unsigned SETUP_CYCLES = 5;
+  localparam int unsigned SETUP_CYCLES = 6;
   localparam int unsigned RATE_CLASSES = 11;
   localparam int unsigned RATE[RATE_CLASSES] = '{4, 12, 16, 20, 24, 32, 40, 48, 56, 64, 72};
 
@@ -62,6 +67,8 @@ module wv_me
     ST_PRED,
     ST_SEARCH,
     ST_WRITE,
+    ST_SUBPEL_REF,
+    ST_SUBPEL_WRITE,
     ST_NEXT
   } state_e;
 
@@ -73,18 +80,21 @@ module wv_me
   // ===========================================================================
   // Frame configuration
   // ===========================================================================
-  logic [ME_REFS-1:0]                enable_q;
-  logic [ME_REFS-1:0][DIM_W-1:0]     ref_width_q;
-  logic [ME_REFS-1:0][DIM_W-1:0]     ref_height_q;
-  logic [ME_REFS-1:0][RECON_IDX_W-1:0] ref_buf_q;
-  logic [SB_COL_W:0]                 sb_cols_q;
-  logic [SB_ROW_W:0]                 sb_rows_q;
-  axi_addr_t                         recon_base_q;
-  logic [31:0]                       recon_buf_size_q;
-  axi_addr_t                         mvf_base_q;
-  logic                              use_prev_q;
-  logic [QINDEX_W-1:0]               qindex_q;
-  logic [2:0]                        setup_q;
+  logic      [  ME_REFS-1:0]                  enable_q;
+  logic      [  ME_REFS-1:0][      DIM_W-1:0] ref_width_q;
+  logic      [  ME_REFS-1:0][      DIM_W-1:0] ref_height_q;
+  logic      [  ME_REFS-1:0][RECON_IDX_W-1:0] ref_buf_q;
+  logic      [   SB_COL_W:0]                  sb_cols_q;
+  logic      [   SB_ROW_W:0]                  sb_rows_q;
+  axi_addr_t                                  recon_base_q;
+  logic      [         31:0]                  recon_buf_size_q;
+  axi_addr_t                                  mvf_base_q;
+  axi_addr_t                                  mvf_pool_q;
+  logic      [MVF_IDX_W-1:0]                  mvf_buf_q;
+  logic      [         31:0]                  mvf_buf_size_q;
+  logic                                       use_prev_q;
+  logic      [ QINDEX_W-1:0]                  qindex_q;
+  logic      [          2:0]                  setup_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -96,7 +106,9 @@ module wv_me
       sb_rows_q        <= '0;
       recon_base_q     <= '0;
       recon_buf_size_q <= '0;
-      mvf_base_q       <= '0;
+      mvf_pool_q       <= '0;
+      mvf_buf_q        <= '0;
+      mvf_buf_size_q   <= '0;
       use_prev_q       <= 1'b0;
       qindex_q         <= '0;
     end else if (fctl_me_pipe_start_i) begin
@@ -111,36 +123,56 @@ module wv_me
       sb_rows_q        <= fctl_me_enc_cfg_i.sb_rows;
       recon_base_q     <= fctl_me_enc_cfg_i.recon_base;
       recon_buf_size_q <= fctl_me_enc_cfg_i.recon_buf_size;
-      mvf_base_q       <= fctl_me_enc_cfg_i.mvf_base
-                        + (fctl_me_enc_cfg_i.mvf_rd_buf[0] ? axi_addr_t'(fctl_me_enc_cfg_i.mvf_buf_size) : '0)
-                        + (fctl_me_enc_cfg_i.mvf_rd_buf[1] ? axi_addr_t'({fctl_me_enc_cfg_i.mvf_buf_size, 1'b0}) : '0);
+      mvf_pool_q       <= fctl_me_enc_cfg_i.mvf_base;
+      mvf_buf_q        <= fctl_me_enc_cfg_i.mvf_rd_buf;
+      mvf_buf_size_q   <= fctl_me_enc_cfg_i.mvf_buf_size;
       use_prev_q       <= fctl_me_enc_cfg_i.use_prev_mvs;
       qindex_q         <= fctl_me_enc_cfg_i.base_qindex;
     end
   end
 
   // ===========================================================================
-  // Setup: buffer bases by shift and add, chroma offset, MV rate table
+  // Setup: buffer bases by shift and add, chroma bases, MV rate table
   // ===========================================================================
-  axi_addr_t [ME_REFS-1:0]            base_q;
+  // Cycles 0 to 4 add the bits of each buffer index, cycle 5 adds the chroma
+  // offset, and the fills start from registers in the cycle after.
+  axi_addr_t [     ME_REFS-1:0]       base_q;
+  axi_addr_t [     ME_REFS-1:0]       chroma_base_q;
+  axi_addr_t                          size_step_q;
   axi_addr_t                          chroma_offset_q;
   logic      [RATE_CLASSES-1:0][10:0] rate_q;
-  logic      [4:0]                    lambda;
+  logic      [             4:0]       lambda;
+  logic                               setup_last;
   logic                               fill_start;
 
   assign lambda     = 5'(2 + ((12'(qindex_q) * 12'd5) >> 6));
-  assign fill_start = (state_q == ST_SETUP) && (setup_q == 3'(SETUP_CYCLES - 1));
+  assign setup_last = (state_q == ST_SETUP) && (setup_q == 3'(SETUP_CYCLES - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_start <= 1'b0;
+    end else begin
+      fill_start <= setup_last && !clear;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (state_q == ST_SETUP) begin
+      size_step_q <= (setup_q == '0) ? axi_addr_t'(recon_buf_size_q) : size_step_q << 1;
       for (int ref_idx = 0; ref_idx < ME_REFS; ref_idx++) begin
         if (setup_q == '0) begin
           base_q[ref_idx] <= recon_base_q;
-        end else if (setup_q <= 3'd4 && ref_buf_q[ref_idx][setup_q-1]) begin
-          base_q[ref_idx] <= base_q[ref_idx] + (axi_addr_t'(recon_buf_size_q) << (setup_q - 1));
+        end else if (setup_q <= 3'd4 && ref_buf_q[ref_idx][2'(setup_q-1'b1)]) begin
+          base_q[ref_idx] <= base_q[ref_idx] + size_step_q;
         end
+        chroma_base_q[ref_idx] <= base_q[ref_idx] + chroma_offset_q;
       end
       chroma_offset_q <= axi_addr_t'(12'(sb_cols_q) * 12'(sb_rows_q)) << 12;
+      if (setup_q == '0) begin
+        mvf_base_q <= mvf_pool_q + (mvf_buf_q[0] ? axi_addr_t'(mvf_buf_size_q) : '0);
+      end else if (setup_q == 3'd1 && mvf_buf_q[1]) begin
+        mvf_base_q <= mvf_base_q + (axi_addr_t'(mvf_buf_size_q) << 1);
+      end
       for (int cls = 0; cls < RATE_CLASSES; cls++) begin
         rate_q[cls] <= 11'(lambda) * 11'(RATE[cls]);
       end
@@ -163,24 +195,40 @@ module wv_me
   // ===========================================================================
   // References
   // ===========================================================================
-  logic      [ME_REFS-1:0][STRIP_IDX_W-1:0] filled;
-  logic      [ME_REFS-1:0]                  luma_en;
-  logic      [ME_REFS-1:0]                  dec_en;
-  logic      [ME_REFS-1:0][2:0][ROW_BITS-1:0] luma_data;
-  logic      [ME_REFS-1:0][3:0][DEC_BITS-1:0] dec_data;
-  logic      [2:0][SLOT_W-1:0]              srch_luma_slot;
-  logic      [SLOT_ROW_W-1:0]               srch_luma_row;
-  logic      [3:0][SLOT_W-1:0]              srch_dec_slot;
-  logic      [SLOT_ROW_W-3:0]               srch_dec_row;
-  logic                                     srch_luma_en;
-  logic                                     srch_dec_en;
-  logic      [1:0]                          ref_q;
+  logic [   ME_REFS-1:0][STRIP_IDX_W-1:0]               filled;
+  logic [   ME_REFS-1:0]                                luma_en;
+  logic [   ME_REFS-1:0]                                dec_en;
+  logic [   ME_REFS-1:0][            2:0][ROW_BITS-1:0] luma_data;
+  logic [   ME_REFS-1:0][            3:0][DEC_BITS-1:0] dec_data;
+  logic [           2:0][     SLOT_W-1:0]               srch_luma_slot;
+  logic [SLOT_ROW_W-1:0]                                srch_luma_row;
+  logic [           3:0][     SLOT_W-1:0]               srch_dec_slot;
+  logic [SLOT_ROW_W-3:0]                                srch_dec_row;
+  logic                                                 srch_luma_en;
+  logic                                                 srch_dec_en;
+  logic [           1:0]                                ref_q;
+  logic [           1:0]                                sp_ref;
+  logic                                                 sp_luma_en;
+  logic [           2:0][     SLOT_W-1:0]               sp_luma_slot;
+  logic [SLOT_ROW_W-1:0]                                sp_luma_row;
+  logic [   ME_REFS-1:0][   SB_COL_W-1:0]               md_col;
+  logic [   ME_REFS-1:0][   SB_ROW_W-1:0]               md_row;
+  logic [   ME_REFS-1:0][     SLOT_W-1:0]               md_slot;
+  logic [   ME_REFS-1:0]                                md_en;
+  logic                                                 md_chroma;
+  logic [           2:0][     SLOT_W-1:0]               md_win_slot;
+  logic [SLOT_ROW_W-1:0]                                md_win_row;
+  logic [   ME_REFS-1:0][            2:0][ROW_BITS-1:0] md_data;
 
   for (genvar ref_idx = 0; ref_idx < ME_REFS; ref_idx++) begin : g_ref
     localparam bit IS_LAST = (ref_idx == 0);
     localparam int unsigned SLOTS = IS_LAST ? LAST_SLOTS : ALT_SLOTS;
 
-    assign luma_en[ref_idx] = srch_luma_en && (ref_q == 2'(ref_idx));
+    // The sub-pel engine refines one reference while the search runs on a
+    // later one, so each reference's port follows whichever of them it serves
+    logic sp_port;
+    assign sp_port          = sp_luma_en && (sp_ref == 2'(ref_idx));
+    assign luma_en[ref_idx] = (srch_luma_en && (ref_q == 2'(ref_idx))) || sp_port;
     assign dec_en[ref_idx]  = srch_dec_en && (ref_q == 2'(ref_idx));
 
     wv_me_ref #(
@@ -195,7 +243,7 @@ module wv_me
         .start_i               (fill_start),
         .enable_i              (enable_q[ref_idx]),
         .base_i                (base_q[ref_idx]),
-        .chroma_offset_i       (chroma_offset_q),
+        .chroma_base_i         (chroma_base_q[ref_idx]),
         .ref_width_i           (ref_width_q[ref_idx]),
         .ref_height_i          (ref_height_q[ref_idx]),
         .strips_i              (sb_cols_q),
@@ -207,6 +255,9 @@ module wv_me
         .released_o            (),
         .tag_o                 (),
         /* verilator lint_on PINCONNECTEMPTY */
+        .md_col_o              (md_col[ref_idx]),
+        .md_row_o              (md_row[ref_idx]),
+        .md_slot_o             (md_slot[ref_idx]),
         .win_mem_rd_cmd_valid_o(win_mem_rd_cmd_valid_o[ref_idx]),
         .mem_win_rd_cmd_ready_i(mem_win_rd_cmd_ready_i[ref_idx]),
         .win_mem_rd_cmd_o      (win_mem_rd_cmd_o[ref_idx]),
@@ -214,26 +265,57 @@ module wv_me
         .win_mem_rd_ready_o    (win_mem_rd_ready_o[ref_idx]),
         .mem_win_rd_data_i     (mem_win_rd_data_i[ref_idx]),
         .srch_win_luma_en_i    (luma_en[ref_idx]),
-        .srch_win_luma_slot_i  (srch_luma_slot),
-        .srch_win_luma_row_i   (srch_luma_row),
+        .srch_win_luma_slot_i  (sp_port ? sp_luma_slot : srch_luma_slot),
+        .srch_win_luma_row_i   (sp_port ? sp_luma_row : srch_luma_row),
         .win_srch_luma_data_o  (luma_data[ref_idx]),
         .srch_win_dec_en_i     (dec_en[ref_idx]),
         .srch_win_dec_slot_i   (srch_dec_slot),
         .srch_win_dec_row_i    (srch_dec_row),
-        .win_srch_dec_data_o   (dec_data[ref_idx])
+        .win_srch_dec_data_o   (dec_data[ref_idx]),
+        .md_win_en_i           (md_en[ref_idx]),
+        .md_win_chroma_i       (md_chroma),
+        .md_win_slot_i         (md_win_slot),
+        .md_win_row_i          (md_win_row),
+        .win_md_data_o         (md_data[ref_idx])
     );
   end
 
   // ===========================================================================
+  // Span reads of mode decision
+  // ===========================================================================
+  wv_me_mdrd u_mdrd (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .clear_i             (clear),
+      .phase_i             (phase_q),
+      .ref_width_i         (ref_width_q),
+      .ref_height_i        (ref_height_q),
+      .strips_i            (sb_cols_q),
+      .md_col_i            (md_col),
+      .md_row_i            (md_row),
+      .md_slot_i           (md_slot),
+      .md_me_win_rd_valid_i(md_me_win_rd_valid_i),
+      .me_md_win_rd_ready_o(me_md_win_rd_ready_o),
+      .md_me_win_rd_i      (md_me_win_rd_i),
+      .me_md_win_rd_valid_o(me_md_win_rd_valid_o),
+      .me_md_win_rd_data_o (me_md_win_rd_data_o),
+      .md_win_en_o         (md_en),
+      .md_win_chroma_o     (md_chroma),
+      .md_win_slot_o       (md_win_slot),
+      .md_win_row_o        (md_win_row),
+      .win_md_data_i       (md_data)
+  );
+
+  // ===========================================================================
   // SB position and window readiness
   // ===========================================================================
-  logic [SB_COL_W-1:0]                 k_q;
-  logic [SB_ROW_W-1:0]                 r_q;
-  logic [STRIP_IDX_W-1:0]              row_strip_q;
-  logic [ME_REFS-1:0][SLOT_W-1:0]      slot_k_q;
-  logic [ME_REFS-1:0]                  ready;
-  logic                                last_col;
-  logic                                last_sb;
+  logic [   SB_COL_W-1:0]             k_q;
+  logic [   SB_ROW_W-1:0]             r_q;
+  logic [STRIP_IDX_W-1:0]             row_strip_q;
+  logic [    ME_REFS-1:0][SLOT_W-1:0] slot_k_q;
+  logic [    ME_REFS-1:0]             ready;
+  logic                               last_col;
+  logic                               last_sb;
 
   assign last_col = ({1'b0, k_q} + 1'b1) == sb_cols_q;
   assign last_sb  = last_col && (({1'b0, r_q} + 1'b1) == sb_rows_q);
@@ -250,15 +332,18 @@ module wv_me
   // ===========================================================================
   // Source copy
   // ===========================================================================
-  logic                   copy_start;
-  logic                   copy_done;
-  logic [SRC_BANK_W-1:0]  copy_bank_q;
-  logic                   src_en;
-  logic                   src_coarse;
-  logic [PASS_ROW_W-1:0]  src_row;
-  logic [STRIP_PIX-1:0][7:0] src_a;
-  logic [STRIP_PIX-1:0][7:0] src_b;
-  logic                   bank_free;
+  logic                       copy_start;
+  logic                       copy_done;
+  logic [SRC_BANK_W-1:0]      copy_bank_q;
+  logic                       src_en;
+  logic                       src_coarse;
+  logic [PASS_ROW_W-1:0]      src_row;
+  logic [ STRIP_PIX-1:0][7:0] src_a;
+  logic [ STRIP_PIX-1:0][7:0] src_b;
+  logic                       bank_free;
+  logic                       sp_src_en;
+  logic [           5:0]      sp_src_row;
+  logic [ STRIP_PIX-1:0][7:0] sp_src_data;
 
   assign copy_start = (state_q == ST_WAIT) && mem_me_src_valid_i && bank_free && (ready == '1);
 
@@ -269,20 +354,23 @@ module wv_me
   end
 
   wv_me_src u_src (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .clear_i           (clear),
-      .copy_start_i      (copy_start),
-      .copy_bank_i       (copy_start ? mem_me_src_bank_i : copy_bank_q),
-      .copy_done_o       (copy_done),
-      .me_mem_src_addr_o (me_mem_src_addr_o),
-      .me_mem_src_en_o   (me_mem_src_en_o),
-      .mem_me_src_data_i (mem_me_src_data_i),
-      .srch_src_en_i     (src_en),
-      .srch_src_coarse_i (src_coarse),
-      .srch_src_row_i    (src_row),
-      .src_srch_a_o      (src_a),
-      .src_srch_b_o      (src_b)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear),
+      .copy_start_i     (copy_start),
+      .copy_bank_i      (copy_bank_q),
+      .copy_done_o      (copy_done),
+      .me_mem_src_addr_o(me_mem_src_addr_o),
+      .me_mem_src_en_o  (me_mem_src_en_o),
+      .mem_me_src_data_i(mem_me_src_data_i),
+      .srch_src_en_i    (src_en),
+      .srch_src_coarse_i(src_coarse),
+      .srch_src_row_i   (src_row),
+      .src_srch_a_o     (src_a),
+      .src_srch_b_o     (src_b),
+      .sp_src_en_i      (sp_src_en),
+      .sp_src_row_i     (sp_src_row),
+      .src_sp_row_o     (sp_src_data)
   );
 
   assign me_mem_src_done_o = (state_q == ST_COPY) && copy_done;
@@ -290,18 +378,18 @@ module wv_me
   // ===========================================================================
   // Co-located vector
   // ===========================================================================
-  axi_addr_t         mvf_row_q;
-  logic              mvf_pending_q;
-  logic              mvf_cmd_q;
-  logic              col_valid_q;
-  wv_me_vec_t        col_vec_q;
+  axi_addr_t  mvf_row_q;
+  logic       mvf_pending_q;
+  logic       mvf_cmd_q;
+  logic       col_valid_q;
+  wv_me_vec_t col_vec_q;
 
   assign mvf_mem_rd_cmd_valid_o = mvf_cmd_q;
-  assign mvf_mem_rd_cmd_o       = '{addr: mvf_row_q + axi_addr_t'({k_q, 6'b0}), beats: DMA_BEATS_W'(1)};
-  assign mvf_mem_rd_ready_o     = 1'b1;
+  assign mvf_mem_rd_cmd_o = '{addr: mvf_row_q + axi_addr_t'({k_q, 6'b0}), beats: DMA_BEATS_W'(1)};
+  assign mvf_mem_rd_ready_o = 1'b1;
 
   function automatic logic signed [7:0] full_pel(input logic [15:0] eighth,
-                                                  input logic signed [15:0] limit);
+                                                 input logic signed [15:0] limit);
     logic signed [15:0] value;
     value = ($signed(eighth) + 16'sd4) >>> 3;
     if (value > limit) value = limit;
@@ -343,8 +431,8 @@ module wv_me
   // ===========================================================================
   wv_me_vec_t [ME_REFS-1:0] left_vec_q;
   logic       [ME_REFS-1:0] left_valid_q;
-  wv_me_vec_t [2:0]         pred_q;
-  logic       [1:0]         preds_q;
+  wv_me_vec_t [        2:0] pred_q;
+  logic       [        1:0] preds_q;
 
   function automatic wv_me_vec_t clamp_vec(input wv_me_vec_t vec, input logic is_last);
     wv_me_vec_t out;
@@ -391,28 +479,50 @@ module wv_me
   // ===========================================================================
   // Search and table writes
   // ===========================================================================
-  logic              srch_start;
-  logic              srch_done;
-  logic [ME_IDX_W-1:0] write_idx_q;
-  logic              best_valid;
-  logic [ME_COST_W-1:0] best_cost;
-  wv_me_vec_t        best_vec;
-  wv_me_cand_t       entry;
-  logic              table_write;
-  logic              ref_written;
+  logic                                        srch_start;
+  logic                                        srch_done;
+  logic        [  ME_IDX_W-1:0]                write_idx_q;
+  logic                                        best_valid;
+  logic        [ ME_COST_W-1:0]                best_cost;
+  wv_me_vec_t                                  best_vec;
+  wv_me_cand_t                                 entry;
+  logic                                        table_write;
+  logic                                        ref_written;
 
-  logic srch_busy_q;
+  logic                                        srch_busy_q;
+  logic        [   ME_REFS-1:0]                sp_refined;
+  logic                                        snap;
+  logic        [ME_SQUARES-1:0][ME_COST_W-1:0] square_cost;
+  wv_me_vec_t  [ME_SQUARES-1:0]                square_vec;
+  logic        [           1:0]                sp_write_ref_q;
+  logic        [           6:0]                sp_square_q;
+  logic                                        sp_write;
+  logic                                        sp_ref_written;
+  logic        [ ME_COST_W-1:0]                sp_cost;
+  wv_me_qvec_t                                 sp_vec;
 
-  assign srch_start  = (state_q == ST_SEARCH) && !srch_busy_q;
-  assign table_write = (state_q == ST_WRITE);
-  assign ref_written = table_write && (write_idx_q == ME_IDX_W'(ME_SHAPES - 1));
+  // Every reference's 169 entries are written with the integer results after
+  // its search, and its square blocks again once the sub-pel engine is done
+  assign srch_start = (state_q == ST_SEARCH) && !srch_busy_q;
+  assign snap = (state_q == ST_WRITE) && (write_idx_q == '0);
+  assign sp_write = (state_q == ST_SUBPEL_WRITE);
+  assign table_write = (state_q == ST_WRITE) || sp_write;
+  assign sp_ref_written = sp_write && (sp_square_q == ((sp_write_ref_q == 2'd0) ? 7'(ME_SQUARES - 1)
+                                                                                : 7'd4));
+  assign ref_written = sp_ref_written;
 
   always_comb begin
-    entry        = '0;
-    entry.valid  = best_valid;
-    entry.cost   = best_cost;
-    entry.mv.row = MV_COMP_W'($signed(best_vec.row) * 8);
-    entry.mv.col = MV_COMP_W'($signed(best_vec.col) * 8);
+    entry       = '0;
+    entry.valid = best_valid;
+    if (sp_write) begin
+      entry.cost   = sp_cost;
+      entry.mv.row = MV_COMP_W'($signed(sp_vec.row) * 2);
+      entry.mv.col = MV_COMP_W'($signed(sp_vec.col) * 2);
+    end else begin
+      entry.cost   = best_cost;
+      entry.mv.row = MV_COMP_W'($signed(best_vec.row) * 8);
+      entry.mv.col = MV_COMP_W'($signed(best_vec.col) * 8);
+    end
   end
 
   wv_me_srch u_srch (
@@ -445,10 +555,44 @@ module wv_me
       .srch_src_row_o      (src_row),
       .src_srch_a_i        (src_a),
       .src_srch_b_i        (src_b),
-      .rd_idx_i            (write_idx_q),
+      .rd_idx_i            (sp_write ? square_index(sp_square_q) : write_idx_q),
       .rd_valid_o          (best_valid),
       .rd_cost_o           (best_cost),
-      .rd_vec_o            (best_vec)
+      .rd_vec_o            (best_vec),
+      .square_cost_o       (square_cost),
+      .square_vec_o        (square_vec)
+  );
+
+  wv_me_subpel u_subpel (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear),
+      .phase_i           (phase_q),
+      .width_i           (ref_width_q),
+      .height_i          (ref_height_q),
+      .strips_i          (sb_cols_q),
+      .rate_i            (rate_q),
+      .sb_col_i          (k_q),
+      .sb_row_i          (r_q),
+      .snap_i            (snap),
+      .snap_ref_i        (ref_q),
+      .snap_slot_i       (slot_k_q[ref_q]),
+      .snap_p0_i         (pred_q[0]),
+      .snap_cost_i       (square_cost),
+      .snap_vec_i        (square_vec),
+      .refined_o         (sp_refined),
+      .sp_ref_o          (sp_ref),
+      .sp_win_luma_en_o  (sp_luma_en),
+      .sp_win_luma_slot_o(sp_luma_slot),
+      .sp_win_luma_row_o (sp_luma_row),
+      .win_sp_luma_data_i(luma_data),
+      .sp_src_en_o       (sp_src_en),
+      .sp_src_row_o      (sp_src_row),
+      .src_sp_row_i      (sp_src_data),
+      .rd_ref_i          (sp_write_ref_q),
+      .rd_square_i       (sp_square_q),
+      .rd_cost_o         (sp_cost),
+      .rd_vec_o          (sp_vec)
   );
 
   wv_me_cand u_cand (
@@ -457,11 +601,11 @@ module wv_me
       .clear_i           (clear),
       .bank_free_o       (bank_free),
       .write_i           (table_write),
-      .write_ref_i       (ref_q),
-      .write_idx_i       (write_idx_q),
+      .write_ref_i       (sp_write ? sp_write_ref_q : ref_q),
+      .write_idx_i       (sp_write ? square_index(sp_square_q) : write_idx_q),
       .write_data_i      (entry),
       .ref_done_i        (ref_written),
-      .ref_done_ref_i    (ref_q),
+      .ref_done_ref_i    (sp_write_ref_q),
       .bank_done_i       (state_q == ST_NEXT),
       .me_md_cand_valid_o(me_md_cand_valid_o),
       .me_md_cand_bank_o (me_md_cand_bank_o),
@@ -485,6 +629,8 @@ module wv_me
       mvf_row_q      <= '0;
       ref_q          <= '0;
       write_idx_q    <= '0;
+      sp_write_ref_q <= '0;
+      sp_square_q    <= '0;
       left_vec_q     <= '0;
       left_valid_q   <= '0;
       srch_busy_q    <= 1'b0;
@@ -503,7 +649,9 @@ module wv_me
           end
         end
         ST_SETUP: begin
-          setup_q <= setup_q + 1'b1;
+          if (!setup_last) begin
+            setup_q <= setup_q + 1'b1;
+          end
           if (fill_start) begin
             state_q      <= ST_WAIT;
             k_q          <= '0;
@@ -532,7 +680,8 @@ module wv_me
         end
         ST_REF: begin
           if (ref_q == 2'd3) begin
-            state_q <= ST_NEXT;
+            state_q        <= ST_SUBPEL_REF;
+            sp_write_ref_q <= '0;
           end else if (enable_q[ref_q]) begin
             state_q <= ST_PRED;
           end else begin
@@ -557,9 +706,26 @@ module wv_me
             left_vec_q[ref_q]   <= best_vec;
             left_valid_q[ref_q] <= 1'b1;
           end
-          if (ref_written) begin
+          if (write_idx_q == ME_IDX_W'(ME_SHAPES - 1)) begin
             state_q <= ST_REF;
             ref_q   <= ref_q + 1'b1;
+          end
+        end
+        ST_SUBPEL_REF: begin
+          sp_square_q <= '0;
+          if (sp_write_ref_q == 2'd3) begin
+            state_q <= ST_NEXT;
+          end else if (!enable_q[sp_write_ref_q]) begin
+            sp_write_ref_q <= sp_write_ref_q + 1'b1;
+          end else if (sp_refined[sp_write_ref_q]) begin
+            state_q <= ST_SUBPEL_WRITE;
+          end
+        end
+        ST_SUBPEL_WRITE: begin
+          sp_square_q <= sp_square_q + 1'b1;
+          if (sp_ref_written) begin
+            state_q        <= ST_SUBPEL_REF;
+            sp_write_ref_q <= sp_write_ref_q + 1'b1;
           end
         end
         ST_NEXT: begin

@@ -42,17 +42,27 @@ package wv_me_pkg;
     logic [SB_COL_W-1:0] strip;
   } wv_me_tag_t;
 
+  // Rows of the strips of one SB row
+  typedef struct packed {
+    logic [DIM_W-1:0] luma_top;
+    logic [DIM_W-1:0] chroma_top;
+    logic [DIM_W-1:0] luma_first;
+    logic [DIM_W-1:0] luma_last;
+    logic [DIM_W-1:0] chroma_first;
+    logic [DIM_W-1:0] chroma_last;
+  } wv_me_row_geom_t;
+
   // Per-row bookkeeping from command issue to beat arrival
   typedef struct packed {
-    wv_me_plane_e         plane;
-    logic [SLOT_W-1:0]    slot;
+    wv_me_plane_e          plane;
+    logic [SLOT_W-1:0]     slot;
     logic [SLOT_ROW_W-1:0] row;
-    logic [DIM_W-1:0]     y;
-    logic [2:0]           beats;
-    logic [5:0]           edge_byte;  // last byte inside the frame
-    logic                 strip_last;
-    logic [SB_COL_W-1:0]  strip;
-    logic [SB_ROW_W-1:0]  sb_row;
+    logic [DIM_W-1:0]      y;
+    logic [2:0]            beats;
+    logic [5:0]            edge_byte;   // last byte inside the frame
+    logic                  strip_last;
+    logic [SB_COL_W-1:0]   strip;
+    logic [SB_ROW_W-1:0]   sb_row;
   } wv_me_row_meta_t;
 
   // ===========================================================================
@@ -90,5 +100,33 @@ package wv_me_pkg;
     logic [ME_COST_W-1:0] cost;
     wv_mv_t               mv;
   } wv_me_cand_t;
+
+  // Sub-pel vector in quarter pels
+  localparam int unsigned QMV_W = 12;
+  localparam int unsigned ME_SQUARES = 85;
+
+  // Entry index of square block s: the 64x64, four 32x32, 16 16x16, 64 8x8
+  function automatic logic [ME_IDX_W-1:0] square_index(input logic [6:0] square);
+    if (square == '0) return '0;
+    if (square < 7'd5) return ME_IDX_W'(square) + ME_IDX_W'(4);
+    if (square < 7'd21) return ME_IDX_W'(square) + ME_IDX_W'(20);
+    return ME_IDX_W'(square) + ME_IDX_W'(84);
+  endfunction
+
+  typedef struct packed {
+    logic signed [QMV_W-1:0] row;
+    logic signed [QMV_W-1:0] col;
+  } wv_me_qvec_t;
+
+  // Span read of mode decision: 72 bytes of one row from x, plane 0 luma
+  // and 1 chroma, whose x is an even byte
+  localparam int unsigned MD_SPAN_BYTES = 72;
+
+  typedef struct packed {
+    logic [1:0]                ref_idx;
+    logic                      plane;
+    logic signed [COORD_W-1:0] x;
+    logic signed [COORD_W-1:0] y;
+  } wv_me_span_req_t;
 
 endpackage : wv_me_pkg

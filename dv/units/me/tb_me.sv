@@ -33,13 +33,21 @@ module tb_me;
     input int mi_row,
     output bit [63:0] entry
   );
+  import "DPI-C" function int me_ref_subpel_dpi(input int enable);
   import "DPI-C" function int me_ref_sb_dpi(
     input int sb_col,
     input int sb_row
   );
-  import "DPI-C" function int me_ref_entry_dpi(
+  import "DPI-C" function void me_ref_span_dpi(
     input int ref_idx,
-    input int index,
+    input int plane,
+    input int x,
+    input int y,
+    output bit [575:0] data
+  );
+  import "DPI-C" function int me_ref_entry_dpi(
+    input  int ref_idx,
+    input  int index,
     output int mv_row,
     output int mv_col,
     output int cost
@@ -80,22 +88,27 @@ module tb_me;
   // ===========================================================================
   // DUT
   // ===========================================================================
-  logic                              me_stop;
-  logic                              me_start;
-  logic                              me_done;
-  logic          [ME_REFS-1:0]       win_cmd_valid;
-  logic          [ME_REFS-1:0]       win_cmd_ready;
-  wv_dma_cmd_t   [ME_REFS-1:0]       win_cmd;
-  logic          [ME_REFS-1:0]       win_valid;
-  logic          [ME_REFS-1:0]       win_ready;
-  wv_dma_rdata_t [ME_REFS-1:0]       win_data;
-  logic                              win_done;
-  logic                              cand_valid;
-  logic                              cand_bank;
-  logic                              cand_done;
-  logic          [ME_CAND_ADDR_W-1:0] cand_addr;
-  logic                              cand_en;
-  wv_me_cand_t                       cand_data;
+  logic                                      me_stop;
+  logic                                      me_start;
+  logic                                      me_done;
+  logic            [       ME_REFS-1:0]      win_cmd_valid;
+  logic            [       ME_REFS-1:0]      win_cmd_ready;
+  wv_dma_cmd_t     [       ME_REFS-1:0]      win_cmd;
+  logic            [       ME_REFS-1:0]      win_valid;
+  logic            [       ME_REFS-1:0]      win_ready;
+  wv_dma_rdata_t   [       ME_REFS-1:0]      win_data;
+  logic                                      win_done;
+  logic                                      cand_valid;
+  logic                                      cand_bank;
+  logic                                      cand_done;
+  logic            [ME_CAND_ADDR_W-1:0]      cand_addr;
+  logic                                      cand_en;
+  wv_me_cand_t                               cand_data;
+  logic                                      span_req_valid;
+  logic                                      span_req_ready;
+  wv_me_span_req_t                           span_req;
+  logic                                      span_valid;
+  logic            [ MD_SPAN_BYTES-1:0][7:0] span_data;
 
   wv_me u_dut (
       .clk_i                 (clk),
@@ -128,7 +141,12 @@ module tb_me;
       .md_me_cand_done_i     (cand_done),
       .md_me_cand_addr_i     (cand_addr),
       .md_me_cand_en_i       (cand_en),
-      .me_md_cand_data_o     (cand_data)
+      .me_md_cand_data_o     (cand_data),
+      .md_me_win_rd_valid_i  (span_req_valid),
+      .me_md_win_rd_ready_o  (span_req_ready),
+      .md_me_win_rd_i        (span_req),
+      .me_md_win_rd_valid_o  (span_valid),
+      .me_md_win_rd_data_o   (span_data)
   );
 
   for (genvar ref_idx = 0; ref_idx < ME_REFS; ref_idx++) begin : g_win
@@ -140,7 +158,7 @@ module tb_me;
     assign win_data[ref_idx]                  = rd_data[RID_WIN_LAST+ref_idx];
   end
 
-  assign mem_stop = me_stop;
+  assign mem_stop   = me_stop;
   assign m_src_addr = '0;
   assign m_src_en   = 1'b0;
 
@@ -152,22 +170,22 @@ module tb_me;
   localparam longint unsigned SRC_UV = 64'h00_1100_0000;
   localparam longint unsigned RECON_BASE = 64'h00_2000_0000;
   localparam longint unsigned MVF_BASE = 64'h00_3000_0000;
-  localparam int unsigned REF_BUF[3] = '{2, 5, 7};
+  localparam int unsigned REF_BUF[3] = '{2, 9, 7};
 
-  int unsigned width = 192;
-  int unsigned height = 128;
-  int unsigned qindex = 100;
-  int          pan_row[3] = '{5, 4, -4};
-  int          pan_col[3] = '{-11, 8, -4};
-  int unsigned ref_enable = 7;
-  int          src_ref = 0;
+  int unsigned     width = 192;
+  int unsigned     height = 128;
+  int unsigned     qindex = 100;
+  int              pan_row        [3] = '{5, 4, -4};
+  int              pan_col        [3] = '{-11, 8, -4};
+  int unsigned     ref_enable = 7;
+  int              src_ref = 0;
   longint unsigned stride;
   longint unsigned buf_size;
-  int unsigned sb_cols;
-  int unsigned sb_rows;
-  int          left_row[3];
-  int          left_col[3];
-  bit          left_valid[3];
+  int unsigned     sb_cols;
+  int unsigned     sb_rows;
+  int              left_rows      [3][$];
+  int              left_cols      [3][$];
+  bit              left_valid     [3];
 
   function automatic longint unsigned ref_base(int ref_idx);
     return RECON_BASE + longint'(REF_BUF[ref_idx]) * buf_size;
@@ -190,8 +208,8 @@ module tb_me;
     end
     for (int y = 0; y < int'(height); y++) begin
       for (int x = 0; x < int'(width); x++) begin
-        u_memory.write_byte(SRC_Y + longint'(y) * stride + longint'(x),
-                            8'(ref_pixel(src_ref, x + pan_col[src_ref], y + pan_row[src_ref])));
+        u_memory.write_byte(SRC_Y + longint'(y) * stride + longint'(x), 8'(ref_pixel(
+                            src_ref, x + pan_col[src_ref], y + pan_row[src_ref])));
       end
     end
     for (int y = 0; y < int'(height) / 2; y++) begin
@@ -209,20 +227,31 @@ module tb_me;
   int unsigned model_seed = 1;
   int unsigned use_prev = 0;
   int unsigned compared = 0;
+  int unsigned subpel = 1;
 
   task automatic load_model_frame();
     bit [127:0] word;
-    bit [63:0]  entry;
-    if (me_ref_frame_dpi(int'(width), int'(height), int'(kind), int'(model_seed), int'(qindex),
-                         int'(ref_enable), int'(use_prev)) != 0) begin
+    bit [ 63:0] entry;
+    if (me_ref_subpel_dpi(int'(subpel)) != 0) fail("the reference refused the sub-pel setting");
+    if (me_ref_frame_dpi(
+            int'(width),
+            int'(height),
+            int'(kind),
+            int'(model_seed),
+            int'(qindex),
+            int'(ref_enable),
+            int'(use_prev)
+        ) != 0) begin
       fail("the reference refused the frame");
     end
     for (int ref_idx = 0; ref_idx < 3; ref_idx++) begin
       for (int plane = 0; plane < 2; plane++) begin
         for (int y = 0; y < int'(sb_rows) * (plane == 0 ? 64 : 32); y++) begin
           for (int x16 = 0; x16 < int'(stride) / 16; x16++) begin
-            longint unsigned addr = ref_base(ref_idx) + (plane == 0 ? 0 : stride * 64 * sb_rows)
-                                  + longint'(y) * stride + longint'(16 * x16);
+            longint unsigned addr = ref_base(
+                ref_idx
+            ) + (plane == 0 ? 0 : stride * 64 * sb_rows) + longint'(y) * stride +
+                longint'(16 * x16);
             me_ref_ref_word_dpi(ref_idx, plane, x16, y, word);
             for (int i = 0; i < 16; i++) u_memory.write_byte(addr + longint'(i), word[8*i+:8]);
           end
@@ -234,8 +263,10 @@ module tb_me;
         for (int w = 0; w < 384; w++) begin
           longint unsigned addr;
           me_ref_src_word_dpi(k, r, w, word);
-          if (w < 256) addr = SRC_Y + longint'(64 * r + w / 4) * stride + longint'(64 * k + 16 * (w % 4));
-          else addr = SRC_UV + longint'(32 * r + (w - 256) / 4) * stride + longint'(64 * k + 16 * (w % 4));
+          if (w < 256)
+            addr = SRC_Y + longint'(64 * r + w / 4) * stride + longint'(64 * k + 16 * (w % 4));
+          else
+            addr = SRC_UV + longint'(32 * r + (w - 256) / 4) * stride + longint'(64 * k + 16 * (w % 4));
           for (int i = 0; i < 16; i++) u_memory.write_byte(addr + longint'(i), word[8*i+:8]);
         end
       end
@@ -249,17 +280,58 @@ module tb_me;
     end
   endtask
 
-  // Square blocks pass the sub-pel refinement in the model, which the RTL
-  // does not have, so only the entries that keep their integer result are
-  // compared: every rectangle, and the 16x16 and 8x8 blocks of GOLDEN and ALTREF
-  function automatic bit integer_entry(int ref_idx, int idx);
-    bit square64 = (idx == 0);
-    bit square32 = (idx >= 5 && idx < 9);
-    bit square16 = (idx >= 25 && idx < 41);
-    bit square8 = (idx >= 105);
-    if (ref_idx == 0) return !(square64 || square32 || square16 || square8);
-    return !(square64 || square32);
-  endfunction
+
+  // Span reads of the SB that mode decision holds, inside each reference's
+  // reach or clamped past the frame edge
+  int unsigned spans_checked = 0;
+
+  task automatic compare_spans(int sb, int count);
+    int k = sb % int'(sb_cols);
+    int r = sb / int'(sb_cols);
+    bit [575:0] expect_data;
+    for (int n = 0; n < count; n++) begin
+      int ref_idx = $urandom_range(0, 2);
+      int plane = $urandom_range(0, 1);
+      int reach = (ref_idx == 0) ? 2 : 1;
+      int margin = (ref_idx == 0) ? 56 : 40;
+      int rows = (ref_idx == 0) ? 176 : 144;
+      int lo_x = (k - reach <= 0) ? -80 : 64 * (k - reach);
+      int hi_x = (k + reach >= int'(sb_cols) - 1) ? int'(width) + 8 : 64 * (k + reach + 1) - 72;
+      int top = (plane == 0) ? 64 * r - margin : 32 * r - margin / 2;
+      int depth = (plane == 0) ? rows : rows / 2;
+      int x = $urandom_range(0, hi_x - lo_x) + lo_x;
+      int y = $urandom_range(0, depth - 1) + top;
+      int wait_cycles = 0;
+      if (!ref_enable[ref_idx]) continue;
+      if (plane == 1) x = x & ~1;
+      span_req.ref_idx <= 2'(ref_idx);
+      span_req.plane   <= 1'(plane);
+      span_req.x       <= COORD_W'(x);
+      span_req.y       <= COORD_W'(y);
+      span_req_valid   <= 1'b1;
+      do @(posedge clk); while (!span_req_ready);
+      span_req_valid <= 1'b0;
+      do begin
+        @(negedge clk);
+        wait_cycles++;
+      end while (!span_valid && wait_cycles < 20);
+      me_ref_span_dpi(ref_idx, plane, x, y, expect_data);
+      spans_checked++;
+      if (!span_valid || span_data != expect_data) begin
+        note_error($sformatf(
+                   "SB %0d span ref %0d plane %0d at %0d,%0d: valid %0d, data %h, model %h",
+                   sb,
+                   ref_idx,
+                   plane,
+                   x,
+                   y,
+                   span_valid,
+                   span_data,
+                   expect_data
+                   ));
+      end
+    end
+  endtask
 
   task automatic compare_sb(int sb);
     int k = sb % int'(sb_cols);
@@ -267,17 +339,35 @@ module tb_me;
     wv_me_cand_t data;
     int valid, mv_row, mv_col, cost;
     if (me_ref_sb_dpi(k, r) != 0) fail("the reference failed on an SB");
+    compare_spans(sb, 40);
     for (int ref_idx = 0; ref_idx < 3; ref_idx++) begin
       for (int idx = 0; idx < int'(ME_SHAPES); idx++) begin
-        if (!integer_entry(ref_idx, idx)) continue;
         read_entry(ref_idx, idx, data);
         valid = me_ref_entry_dpi(ref_idx, idx, mv_row, mv_col, cost);
         compared++;
-        if (int'(data.valid) != valid || int'($signed(data.mv.row)) != mv_row
-            || int'($signed(data.mv.col)) != mv_col || int'(data.cost) != cost) begin
-          note_error($sformatf("SB %0d ref %0d entry %0d: valid %0d mv %0d,%0d cost %0d, model %0d mv %0d,%0d cost %0d",
-                               sb, ref_idx, idx, data.valid, $signed(data.mv.row), $signed(data.mv.col),
-                               data.cost, valid, mv_row, mv_col, cost));
+        if (int'(data.valid) != valid || int'($signed(
+                data.mv.row
+            )) != mv_row || int'($signed(
+                data.mv.col
+            )) != mv_col || int'(data.cost) != cost) begin
+          note_error($sformatf(
+                     "SB %0d ref %0d entry %0d: valid %0d mv %0d,%0d cost %0d, model %0d mv %0d,%0d cost %0d",
+                     sb,
+                     ref_idx,
+                     idx,
+                     data.valid,
+                     $signed(
+                         data.mv.row
+                     ),
+                     $signed(
+                         data.mv.col
+                     ),
+                     data.cost,
+                     valid,
+                     mv_row,
+                     mv_col,
+                     cost
+                     ));
         end
       end
     end
@@ -334,69 +424,150 @@ module tb_me;
     return int'(u_memory.read_byte(SRC_Y + longint'(cy) * stride + longint'(cx)));
   endfunction
 
+  // ===========================================================================
+  // Sub-pel prediction of a square block, from the filter taps alone
+  // ===========================================================================
+  localparam int FILTER[4][8] = '{
+      '{0, 0, 0, 128, 0, 0, 0, 0},
+      '{-1, 4, -16, 112, 37, -11, 4, -1},
+      '{-1, 6, -19, 78, 78, -19, 6, -1},
+      '{-1, 4, -11, 37, 112, -16, 4, -1}
+  };
+
+  function automatic int clip_round(int sum);
+    int value = (sum + 64) >>> 7;
+    return (value < 0) ? 0 : (value > 255) ? 255 : value;
+  endfunction
+
+  function automatic bit refined_entry(int ref_idx, int idx);
+    if (idx == 0 || (idx >= 5 && idx <= 8)) return 1'b1;
+    return ref_idx == 0 && ((idx >= 25 && idx <= 40) || idx >= 105);
+  endfunction
+
+  function automatic int subpel_sad(int ref_idx, int x0, int y0, int size, int q_row, int q_col);
+    int x = x0 + (q_col >>> 2);
+    int y = y0 + (q_row >>> 2);
+    int col_phase = q_col & 3;
+    int row_phase = q_row & 3;
+    int horizontal[][];
+    int sad = 0;
+    horizontal = new[size + 7];
+    for (int i = 0; i < size + 7; i++) begin
+      horizontal[i] = new[size];
+      for (int j = 0; j < size; j++) begin
+        int sum = 0;
+        for (int t = 0; t < 8; t++) sum += FILTER[col_phase][t] * ref_pixel(ref_idx, x + j + t - 3, y + i - 3);
+        horizontal[i][j] = clip_round(sum);
+      end
+    end
+    for (int i = 0; i < size; i++) begin
+      for (int j = 0; j < size; j++) begin
+        int sum = 0;
+        int pred;
+        for (int t = 0; t < 8; t++) sum += FILTER[row_phase][t] * horizontal[i+t][j];
+        pred = clip_round(sum);
+        sad += (source_pixel(x0 + j, y0 + i) > pred) ? source_pixel(x0 + j, y0 + i) - pred
+                                                      : pred - source_pixel(x0 + j, y0 + i);
+      end
+    end
+    return sad;
+  endfunction
+
   // Every entry must hold the SAD of its own vector plus its MV cost, and the
-  // reference the source was made from must reach the cost of the true motion
+  // reference the source was made from must reach the cost of the true motion.
+  // The first predictor is the left SB's integer 64x64 vector, which a
+  // refined 64x64 entry gives only to within one pel when it is not a whole
+  // pel, so each of its candidates is allowed as P0.
   task automatic check_sb(int sb);
     int k = sb % int'(sb_cols);
     int r = sb / int'(sb_cols);
     wv_me_cand_t data;
     for (int ref_idx = 0; ref_idx < 3; ref_idx++) begin
-      int p0_row = 0;
-      int p0_col = 0;
       int limit_col = (ref_idx == 0) ? 32 : 16;
-      int next_row = 0;
-      int next_col = 0;
+      int p0_rows[$];
+      int p0_cols[$];
+      int next_rows[$];
+      int next_cols[$];
       if (k > 0 && left_valid[ref_idx]) begin
-        p0_row = (left_row[ref_idx] > 16) ? 16 : (left_row[ref_idx] < -16) ? -16 : left_row[ref_idx];
-        p0_col = (left_col[ref_idx] > limit_col) ? limit_col
-               : (left_col[ref_idx] < -limit_col) ? -limit_col : left_col[ref_idx];
+        for (int i = 0; i < left_rows[ref_idx].size(); i++) begin
+          int value = left_rows[ref_idx][i];
+          p0_rows.push_back((value > 16) ? 16 : (value < -16) ? -16 : value);
+        end
+        for (int i = 0; i < left_cols[ref_idx].size(); i++) begin
+          int value = left_cols[ref_idx][i];
+          p0_cols.push_back((value > limit_col) ? limit_col : (value < -limit_col) ? -limit_col
+                                                                                  : value);
+        end
+      end else begin
+        p0_rows.push_back(0);
+        p0_cols.push_back(0);
       end
       for (int idx = 0; idx < int'(ME_SHAPES); idx++) begin
         int bx, by, bw, bh;
-        int mv_row, mv_col;
+        int q_row, q_col;
         int sad;
-        int expect_cost;
+        bit matched;
+        int bound;
         read_entry(ref_idx, idx, data);
         checked++;
         if (!ref_enable[ref_idx]) begin
-          if (data != '0) note_error($sformatf("SB %0d ref %0d entry %0d not zero", sb, ref_idx, idx));
+          if (data != '0)
+            note_error($sformatf("SB %0d ref %0d entry %0d not zero", sb, ref_idx, idx));
           continue;
         end
-        mv_row = int'($signed(data.mv.row)) / 8;
-        mv_col = int'($signed(data.mv.col)) / 8;
         entry_block(idx, bx, by, bw, bh);
-        sad = 0;
-        for (int y = 0; y < bh; y++) begin
-          for (int x = 0; x < bw; x++) begin
-            int a = source_pixel(64 * k + bx + x, 64 * r + by + y);
-            int b = ref_pixel(ref_idx, 64 * k + bx + x + mv_col, 64 * r + by + y + mv_row);
-            sad += (a > b) ? a - b : b - a;
+        q_row = int'($signed(data.mv.row)) / 2;
+        q_col = int'($signed(data.mv.col)) / 2;
+        if (refined_entry(ref_idx, idx)) begin
+          sad = subpel_sad(ref_idx, 64 * k + bx, 64 * r + by, bw, q_row, q_col);
+        end else begin
+          sad = 0;
+          for (int y = 0; y < bh; y++) begin
+            for (int x = 0; x < bw; x++) begin
+              int a = source_pixel(64 * k + bx + x, 64 * r + by + y);
+              int b = ref_pixel(ref_idx, 64 * k + bx + x + q_col / 4, 64 * r + by + y + q_row / 4);
+              sad += (a > b) ? a - b : b - a;
+            end
           end
         end
-        expect_cost = sad + mv_cost(4 * (mv_row - p0_row), 4 * (mv_col - p0_col));
-        if (!data.valid || int'(data.cost) != expect_cost || (int'($signed(data.mv.row)) % 8) != 0
-            || (int'($signed(data.mv.col)) % 8) != 0) begin
-          note_error($sformatf("SB %0d ref %0d entry %0d: valid %0d mv %0d,%0d cost %0d, its SAD and MV cost give %0d",
-                               sb, ref_idx, idx, data.valid, $signed(data.mv.row), $signed(data.mv.col),
-                               data.cost, expect_cost));
+        matched = 1'b0;
+        bound   = 0;
+        foreach (p0_rows[i]) begin
+          foreach (p0_cols[j]) begin
+            int true_cost = mv_cost(4 * (pan_row[ref_idx] - p0_rows[i]),
+                                    4 * (pan_col[ref_idx] - p0_cols[j]));
+            if (int'(data.cost) == sad + mv_cost(q_row - 4 * p0_rows[i], q_col - 4 * p0_cols[j]))
+              matched = 1'b1;
+            if (true_cost > bound) bound = true_cost;
+          end
+        end
+        if (!data.valid || !matched || (data.mv.row % 2) != 0 || (data.mv.col % 2) != 0
+            || (!refined_entry(ref_idx, idx) && ((q_row % 4) != 0 || (q_col % 4) != 0))) begin
+          note_error($sformatf(
+                     "SB %0d ref %0d entry %0d: valid %0d mv %0d,%0d cost %0d, its SAD is %0d",
+                     sb, ref_idx, idx, data.valid, $signed(data.mv.row), $signed(data.mv.col),
+                     data.cost, sad));
         end
         // Past the frame edge the source repeats its last column, which the
         // moved reference does not, and the coarse vectors of an SB that
         // crosses the edge need not lie near the motion, so only whole SBs
         // inside the frame qualify
         if (ref_idx == src_ref && 64 * k + 64 <= int'(width) && 64 * r + 64 <= int'(height)
-            && int'(data.cost)
-            > mv_cost(4 * (pan_row[ref_idx] - p0_row), 4 * (pan_col[ref_idx] - p0_col))) begin
-          note_error($sformatf("SB %0d ref %0d entry %0d: cost %0d above that of the true motion %0d,%0d",
-                               sb, ref_idx, idx, data.cost, pan_row[ref_idx], pan_col[ref_idx]));
+            && int'(data.cost) > bound) begin
+          note_error($sformatf(
+                     "SB %0d ref %0d entry %0d: cost %0d above that of the true motion %0d,%0d",
+                     sb, ref_idx, idx, data.cost, pan_row[ref_idx], pan_col[ref_idx]));
         end
+        // Integer vectors within three quarter pels of the refined 64x64
         if (idx == 0) begin
-          next_row = mv_row;
-          next_col = mv_col;
+          for (int v = (q_row - 3) >>> 2; v <= (q_row + 3) >>> 2; v++)
+            if (q_row - 4 * v >= -3 && q_row - 4 * v <= 3) next_rows.push_back(v);
+          for (int v = (q_col - 3) >>> 2; v <= (q_col + 3) >>> 2; v++)
+            if (q_col - 4 * v >= -3 && q_col - 4 * v <= 3) next_cols.push_back(v);
         end
       end
-      left_row[ref_idx] = next_row;
-      left_col[ref_idx] = next_col;
+      left_rows[ref_idx]  = next_rows;
+      left_cols[ref_idx]  = next_cols;
       // The 64x64 vector is the next SB's first predictor
       left_valid[ref_idx] = (k != int'(sb_cols) - 1);
     end
@@ -439,9 +610,87 @@ module tb_me;
   end
 
   // ===========================================================================
-  // Sequence
+  // Frame runs, whole or interrupted by a stop or a reset
   // ===========================================================================
   int unsigned frame_cycles;
+  string       test_case = "run";
+  bit          quiet_watch = 1'b0;
+
+  task automatic start_frame();
+    me_start  <= 1'b1;
+    mem_start <= 1'b1;
+    @(posedge clk);
+    me_start  <= 1'b0;
+    mem_start <= 1'b0;
+  endtask
+
+  task automatic run_frame();
+    for (int ref_idx = 0; ref_idx < 3; ref_idx++) left_valid[ref_idx] = 1'b0;
+    sb_busy_sum = 0;
+    sb_busy_max = 0;
+    sb_count    = 0;
+    checked     = 0;
+    compared    = 0;
+    start_frame();
+    frame_cycles = cycles;
+    fork
+      run_md();
+      begin
+        while (!me_done) @(posedge clk);
+        frame_cycles = cycles - frame_cycles;
+      end
+    join
+  endtask
+
+  // No port may start a transfer or hand anything over while the unit is in
+  // reset or after a stop
+  always @(negedge clk) begin
+    if (quiet_watch && (win_cmd_valid != '0 || rd_cmd_valid[RID_MVF] || e_src_en || e_src_done
+                        || cand_valid)) begin
+      note_error("a port is active after a stop or in reset");
+    end
+  end
+
+  task automatic interrupt_frame(bit by_reset);
+    int unsigned wait_cycles = $urandom_range(3000, 9000);
+    start_frame();
+    fork
+      run_md();
+      repeat (wait_cycles) @(posedge clk);
+    join_any
+    disable fork;
+    cand_done <= 1'b0;
+    win_done  <= 1'b0;
+    cand_en   <= 1'b0;
+    if (by_reset) begin
+      rst_n <= 1'b0;
+      @(posedge clk);
+      @(negedge clk);
+      quiet_watch = 1'b1;
+      repeat (20) @(posedge clk);
+      @(negedge clk);
+      quiet_watch = 1'b0;
+      rst_n <= 1'b1;
+      @(posedge clk);
+      $display("reset after %0d cycles of the frame, new frame in the first cycle after it",
+               wait_cycles);
+    end else begin
+      me_stop <= 1'b1;
+      @(posedge clk);
+      me_stop <= 1'b0;
+      @(negedge clk);
+      quiet_watch = 1'b1;
+      while (!mem_idle) @(negedge clk);
+      repeat (50) @(negedge clk);
+      quiet_watch = 1'b0;
+      @(posedge clk);
+      $display("stop after %0d cycles of the frame", wait_cycles);
+    end
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
 
   initial begin
     void'($value$plusargs("width=%d", width));
@@ -452,21 +701,25 @@ module tb_me;
     void'($value$plusargs("kind=%d", kind));
     void'($value$plusargs("model_seed=%d", model_seed));
     void'($value$plusargs("use_prev=%d", use_prev));
+    void'($value$plusargs("subpel=%d", subpel));
     use_model = $test$plusargs("model");
-    sb_cols  = (width + 63) / 64;
-    sb_rows  = (height + 63) / 64;
-    stride   = 64 * sb_cols;
-    buf_size = stride * 64 * sb_rows * 3 / 2;
+    void'($value$plusargs("case=%s", test_case));
+    sb_cols            = (width + 63) / 64;
+    sb_rows            = (height + 63) / 64;
+    stride             = 64 * sb_cols;
+    buf_size           = stride * 64 * sb_rows * 3 / 2;
 
-    rst_n      = 1'b0;
-    me_stop    = 1'b0;
-    me_start   = 1'b0;
-    mem_start  = 1'b0;
-    win_done   = 1'b0;
-    cand_done  = 1'b0;
-    cand_en    = 1'b0;
-    cand_addr  = '0;
-    m_src_done = 1'b0;
+    rst_n              = 1'b0;
+    me_stop            = 1'b0;
+    me_start           = 1'b0;
+    mem_start          = 1'b0;
+    win_done           = 1'b0;
+    cand_done          = 1'b0;
+    cand_en            = 1'b0;
+    cand_addr          = '0;
+    span_req_valid     = 1'b0;
+    span_req           = '0;
+    m_src_done         = 1'b0;
 
     cfg                = '0;
     cfg.frame_type     = FRAME_INTER;
@@ -497,24 +750,17 @@ module tb_me;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
-    me_start  <= 1'b1;
-    mem_start <= 1'b1;
-    @(posedge clk);
-    me_start  <= 1'b0;
-    mem_start <= 1'b0;
-    frame_cycles = cycles;
-    fork
-      run_md();
-      begin
-        while (!me_done) @(posedge clk);
-        frame_cycles = cycles - frame_cycles;
-      end
-    join
+    if (test_case == "stop" || test_case == "reset") begin
+      interrupt_frame(test_case == "reset");
+      if (use_model) load_model_frame();
+    end
+    run_frame();
     repeat (20) @(posedge clk);
     if (u_memory.protocol_errors != 0) note_error("memory protocol errors");
-    if (use_model) $display("%0d entries compared with the reference", compared);
-    $display("%0dx%0d: %0d entries checked, %0d cycles per SB in the frame", width, height, checked,
-             frame_cycles / (sb_cols * sb_rows));
+    if (use_model)
+      $display("%0d entries and %0d spans compared with the reference", compared, spans_checked);
+    $display("%0dx%0d: %0d entries checked, %0d cycles per SB in the frame", width, height,
+             checked, frame_cycles / (sb_cols * sb_rows));
     if (sb_count != sb_cols * sb_rows) note_error("bank hand-overs do not match the SBs");
     $display("busy cycles per SB: mean %0d, largest %0d", sb_busy_sum / sb_count, sb_busy_max);
     if (errors == 0) $display("TEST PASSED");
