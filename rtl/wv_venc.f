@@ -62,6 +62,7 @@ rtl/md/wv_md_rd.sv
 rtl/md/wv_md_item.sv
 rtl/md/wv_md_seq.sv
 rtl/md/wv_md_walk.sv
+rtl/md/wv_md_seg.sv
 rtl/md/wv_md_ctrl.sv
 rtl/md/wv_md_sctx.sv
 rtl/md/wv_md_tier.sv
@@ -103,6 +104,7 @@ rtl/tok/wv_tok.sv
 rtl/prob/wv_prob_default_rom.sv
 rtl/prob/wv_prob_ctx_rule.sv
 rtl/prob/wv_prob_div.sv
+rtl/prob/wv_prob_seg.sv
 rtl/prob/wv_prob_end_calc.sv
 rtl/prob/wv_prob_end.sv
 rtl/prob/wv_prob_cost_tree.sv

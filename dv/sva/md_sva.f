@@ -5,3 +5,4 @@ dv/sva/wv_md_txb_chk.sv
 dv/sva/wv_md_obank_chk.sv
 dv/sva/wv_md_srch_chk.sv
 dv/sva/wv_md_chain_chk.sv
+dv/sva/wv_md_seg_chk.sv

@@ -13,6 +13,7 @@ module wv_bsw_uhdr
     input  wv_frame_cfg_t        cfg_i,         // header fields of the whole configuration
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [15:0] chdr_bytes_i,
+    input  logic [SEGMENTS-2:0][7:0] seg_tree_i,
     // Header bytes
     output logic                 byte_valid_o,
     input  logic                 byte_ready_i,
@@ -50,7 +51,6 @@ module wv_bsw_uhdr
   } field_e;
 
   localparam logic [23:0] SYNC_CODE = 24'h498342;
-  localparam logic [7:0] SEG_TREE_PROB = 8'd128;
 
   field_e        field_q;
   logic   [ 2:0] index_q;
@@ -190,8 +190,9 @@ module wv_bsw_uhdr
         next_field = cfg_i.seg_enable ? F_SEG_TREE : F_TILE_INC;
       end
       F_SEG_TREE: begin
-        value      = 24'({1'b1, SEG_TREE_PROB});
-        width      = 5'd9;
+        // 255 is sent as prob_coded 0
+        value      = (seg_tree_i[index_q] == 8'd255) ? 24'(1'b0) : 24'({1'b1, seg_tree_i[index_q]});
+        width      = (seg_tree_i[index_q] == 8'd255) ? 5'd1 : 5'd9;
         next_index = (index_q != 3'd6);
         next_field = (index_q == 3'd6) ? F_SEG_FLAGS : F_SEG_TREE;
       end

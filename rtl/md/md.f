@@ -10,6 +10,7 @@ rtl/md/wv_md_rd.sv
 rtl/md/wv_md_item.sv
 rtl/md/wv_md_seq.sv
 rtl/md/wv_md_walk.sv
+rtl/md/wv_md_seg.sv
 rtl/md/wv_md_ctrl.sv
 rtl/md/wv_md_sctx.sv
 rtl/md/wv_md_tier.sv

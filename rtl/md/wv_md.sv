@@ -6,7 +6,9 @@ module wv_md
   import wv_pkg::*;
   import wv_md_pkg::*;
   import wv_prob_cost_pkg::BAND_W;
-(
+#(
+    parameter bit ROI_EN = 1'b1
+) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
     // frame control
@@ -55,7 +57,9 @@ module wv_md
     // cost tables, read by the transform unit
     output logic                                        tq_prob_cost_en_o,
     output logic          [                        6:0] tq_prob_cost_addr_o,
-    input  logic          [                 BAND_W-1:0] prob_tq_cost_i
+    input  logic          [                 BAND_W-1:0] prob_tq_cost_i,
+    // segment counts of the frame
+    output logic          [SEGMENTS-1:0][SEG_COUNT_W-1:0] md_prob_seg_count_o
 );
 
   // ===========================================================================
@@ -119,7 +123,31 @@ module wv_md
   logic           [               MI_COL_W-1:0]       mi_cols;
   logic           [               MI_ROW_W-1:0]       mi_rows;
   logic           [                        2:0]       fixed_level;
-  logic           [               QINDEX_W-1:0]       qindex;
+  logic                                               seg_ready;
+  logic           [                        2:0]       srch_node_level;
+  logic           [                        5:0]       srch_node_z;
+  logic           [                        2:0]       srch_node_r;
+  logic           [                        2:0]       srch_node_c;
+  logic           [                        2:0]       srch_block_r;
+  logic           [                        2:0]       srch_block_c;
+  logic           [                        2:0]       fixed_node_level;
+  logic           [                        5:0]       fixed_node_z;
+  logic           [                        2:0]       fixed_node_r;
+  logic           [                        2:0]       fixed_node_c;
+  logic           [                        2:0]       seg_node_level;
+  logic           [                        5:0]       seg_node_z;
+  logic           [                        2:0]       seg_node_r;
+  logic           [                        2:0]       seg_node_c;
+  logic           [                        2:0]       seg_block_r;
+  logic           [                        2:0]       seg_block_c;
+  logic                                               none_ok;
+  logic                                               horz_ok;
+  logic                                               vert_ok;
+  logic           [               RDMULT_W-1:0]       node_rdmult;
+  logic           [               QINDEX_W-1:0]       block_qindex;
+  logic           [               RDMULT_W-1:0]       block_rdmult;
+  logic           [                        4:0]       block_satd_lambda;
+  logic           [                 ITEM_W-1:0]       walk_item_data;
   logic           [             LF_LEVEL_W-1:0]       lf_level;
   logic           [                        6:0]       luma_w;
   logic           [                        6:0]       luma_h;
@@ -238,6 +266,7 @@ module wv_md
       .lb_ctx_we_o   (lb_ctx_we),
       .lb_ctx_addr_o (lb_ctx_addr),
       .ctx_capture_o (ctx_capture),
+      .seg_ready_i   (seg_ready),
       .sb_start_o    (sb_start),
       .walk_done_i   (walk_done),
       .sb_col_o      (sb_col),
@@ -249,7 +278,6 @@ module wv_md
       .prune_en_o    (prune_en),
       .guard_en_o    (guard_en),
       .guard_limit_o (guard_limit),
-      .qindex_o      (qindex),
       .lf_level_o    (lf_level),
       .luma_w_o      (luma_w),
       .luma_h_o      (luma_h),
@@ -276,7 +304,13 @@ module wv_md
       .mi_cols_i     (mi_cols),
       .mi_rows_i     (mi_rows),
       .fixed_level_i (fixed_level),
-      .qindex_i      (qindex),
+      .qindex_i      (block_qindex),
+      .rdmult_i      (block_rdmult),
+      .node_level_o  (fixed_node_level),
+      .node_z_o      (fixed_node_z),
+      .node_r_o      (fixed_node_r),
+      .node_c_o      (fixed_node_c),
+      .none_ok_i     (none_ok),
       .lf_level_i    (lf_level),
       .luma_w_i      (luma_w),
       .luma_h_i      (luma_h),
@@ -321,7 +355,7 @@ module wv_md
       .sb_row_i      (sb_row),
       .mi_cols_i     (mi_cols),
       .mi_rows_i     (mi_rows),
-      .qindex_i      (qindex),
+      .qindex_i      (block_qindex),
       .lf_level_i    (lf_level),
       .luma_w_i      (luma_w),
       .luma_h_i      (luma_h),
@@ -330,6 +364,18 @@ module wv_md
       .prune_en_i    (prune_en),
       .guard_en_i    (guard_en),
       .guard_limit_i (guard_limit),
+      .node_level_o  (srch_node_level),
+      .node_z_o      (srch_node_z),
+      .node_r_o      (srch_node_r),
+      .node_c_o      (srch_node_c),
+      .block_r_o     (srch_block_r),
+      .block_c_o     (srch_block_c),
+      .none_ok_i     (none_ok),
+      .horz_ok_i     (horz_ok),
+      .vert_ok_i     (vert_ok),
+      .node_rdmult_i (node_rdmult),
+      .block_rdmult_i(block_rdmult),
+      .block_satd_lambda_i(block_satd_lambda),
       .cand_bank_i   (cand_bank),
       .cand_en_o     (srch_cand_en),
       .cand_addr_o   (srch_cand_addr),
@@ -366,7 +412,7 @@ module wv_md
   assign md_ie_cand_addr_o   = search ? srch_cand_addr : fixed_cand_addr;
   assign item_wr             = search ? srch_item_wr : fixed_item_wr;
   assign item_addr           = search ? srch_item_addr : fixed_item_addr;
-  assign item_data           = search ? srch_item_data : fixed_item_data;
+  assign walk_item_data      = search ? srch_item_data : fixed_item_data;
   assign lfi_wr              = search ? srch_lfi_wr : fixed_lfi_wr;
   assign lfi_row             = search ? srch_lfi_row : fixed_lfi_row;
   assign lfi_col             = search ? srch_lfi_col : fixed_lfi_col;
@@ -380,6 +426,48 @@ module wv_md
   assign commit              = search ? srch_commit : fixed_commit;
   assign md_prob_cost_en_o   = search ? srch_cost_en : fixed_cost_en;
   assign md_prob_cost_addr_o = search ? srch_cost_addr : fixed_cost_addr;
+
+  // ===========================================================================
+  // Segments
+  // ===========================================================================
+  // The fixed-partition walker codes each block at its node's origin.
+  assign seg_node_level = search ? srch_node_level : fixed_node_level;
+  assign seg_node_z     = search ? srch_node_z : fixed_node_z;
+  assign seg_node_r     = search ? srch_node_r : fixed_node_r;
+  assign seg_node_c     = search ? srch_node_c : fixed_node_c;
+  assign seg_block_r    = search ? srch_block_r : fixed_node_r;
+  assign seg_block_c    = search ? srch_block_c : fixed_node_c;
+
+  wv_md_seg #(
+      .ROI_EN(ROI_EN)
+  ) u_seg (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .pipe_start_i       (fctl_md_pipe_start_i),
+      .cfg_i              (fctl_md_enc_cfg_i),
+      .sb_col_i           (sb_col),
+      .sb_row_i           (sb_row),
+      .mi_cols_i          (mi_cols),
+      .mi_rows_i          (mi_rows),
+      .ready_o            (seg_ready),
+      .node_level_i       (seg_node_level),
+      .node_z_i           (seg_node_z),
+      .none_ok_o          (none_ok),
+      .horz_ok_o          (horz_ok),
+      .vert_ok_o          (vert_ok),
+      .node_r_i           (seg_node_r),
+      .node_c_i           (seg_node_c),
+      .block_r_i          (seg_block_r),
+      .block_c_i          (seg_block_c),
+      .node_rdmult_o      (node_rdmult),
+      .block_qindex_o     (block_qindex),
+      .block_rdmult_o     (block_rdmult),
+      .block_satd_lambda_o(block_satd_lambda),
+      .item_wr_i          (item_wr),
+      .item_data_i        (walk_item_data),
+      .item_data_o        (item_data),
+      .seg_count_o        (md_prob_seg_count_o)
+  );
 
   // ===========================================================================
   // Transform block engine

@@ -18,6 +18,13 @@ module wv_md_ctrl
     input  logic           [               MI_ROW_W-1:0] mi_rows_i,
     input  logic           [                        2:0] fixed_level_i,
     input  logic           [               QINDEX_W-1:0] qindex_i,
+    input  logic           [               RDMULT_W-1:0] rdmult_i,
+    // segments of the node
+    output logic           [                        2:0] node_level_o,
+    output logic           [                        5:0] node_z_o,
+    output logic           [                        2:0] node_r_o,
+    output logic           [                        2:0] node_c_o,
+    input  logic                                         none_ok_i,
     input  logic           [             LF_LEVEL_W-1:0] lf_level_i,
     input  logic           [                        6:0] luma_w_i,
     input  logic           [                        6:0] luma_h_i,
@@ -112,8 +119,13 @@ module wv_md_ctrl
       .next_level_o (next_level)
   );
 
-  assign node_none   = (level_q >= fixed_level_i) && has_rows && has_cols;
+  assign node_none   = (level_q >= fixed_level_i) && has_rows && has_cols && none_ok_i;
   assign node_split4 = (level_q == 3'd3) && !node_none;
+
+  assign node_level_o = level_q;
+  assign node_z_o     = z_q;
+  assign node_r_o     = node_r;
+  assign node_c_o     = node_c;
 
   // ===========================================================================
   // Block state
@@ -391,7 +403,7 @@ module wv_md_ctrl
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (stop_i),
-      .qindex_i       (qindex_i),
+      .rdmult_i       (rdmult_i),
       .fetch_i        (fetch),
       .fetch_ybase_i  (ymode_base),
       .fetch_ymodes_i (ycand_q[sub_q][2:0]),

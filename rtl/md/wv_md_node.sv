@@ -14,6 +14,10 @@ module wv_md_node
     input  logic                            has_cols_i,
     input  logic          [            6:0] luma_w_i,
     input  logic          [            6:0] luma_h_i,
+    // segments allow the option's blocks
+    input  logic                            none_ok_i,
+    input  logic                            horz_ok_i,
+    input  logic                            vert_ok_i,
     // option at a step of the order
     input  logic          [            1:0] step_i,
     input  logic                            code_i,
@@ -32,19 +36,25 @@ module wv_md_node
 );
 
   logic          full;
+  logic          none_legal;
+  logic          horz_legal;
+  logic          vert_legal;
   wv_partition_e first;
 
-  assign full = has_rows_i && has_cols_i;
+  assign full       = has_rows_i && has_cols_i;
+  assign none_legal = full && none_ok_i;
+  assign horz_legal = has_cols_i && horz_ok_i;
+  assign vert_legal = has_rows_i && vert_ok_i;
 
   // ===========================================================================
   // Order: the cheapest legal partition, then SPLIT, HORZ and VERT
   // ===========================================================================
   always_comb begin
-    if (full) begin
+    if (none_legal) begin
       first = PARTITION_NONE;
-    end else if (has_cols_i) begin
+    end else if (horz_legal) begin
       first = PARTITION_HORZ;
-    end else if (has_rows_i) begin
+    end else if (vert_legal) begin
       first = PARTITION_VERT;
     end else begin
       first = PARTITION_SPLIT;
@@ -62,9 +72,9 @@ module wv_md_node
       option_o = decided_i;
     end
     unique case (option_o)
-      PARTITION_NONE: legal_o = full;
-      PARTITION_HORZ: legal_o = has_cols_i;
-      PARTITION_VERT: legal_o = has_rows_i;
+      PARTITION_NONE: legal_o = none_legal;
+      PARTITION_HORZ: legal_o = horz_legal;
+      PARTITION_VERT: legal_o = vert_legal;
       default:        legal_o = 1'b1;
     endcase
     if (code_i) begin

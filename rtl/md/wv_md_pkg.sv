@@ -85,6 +85,7 @@ package wv_md_pkg;
   localparam int unsigned RATE_W = 24;
   localparam int unsigned DIST_W = SSE_W + 2;
   localparam int unsigned RDMULT_W = 23;
+  localparam int unsigned SEG_COUNT_W = 18;  // blocks of one segment in a frame
   localparam int unsigned COST_J_W = 48;
 
   // One transform block as the engine sees it

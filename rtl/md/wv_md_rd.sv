@@ -10,7 +10,7 @@ module wv_md_rd
     input  logic                               clk_i,
     input  logic                               rst_ni,
     input  logic                               clear_i,
-    input  logic [   QINDEX_W-1:0]             qindex_i,
+    input  logic [   RDMULT_W-1:0]             rdmult_i,
     // mode cost fetch
     input  logic                               fetch_i,
     input  logic [COST_ADDR_W-1:0]             fetch_ybase_i,
@@ -31,27 +31,6 @@ module wv_md_rd
     output logic                               done_o,
     output logic [            1:0]             best_o
 );
-
-  // ===========================================================================
-  // Multiplier of the frame
-  // ===========================================================================
-  // These settle within three cycles of a qindex change, long before the
-  // first decision of a frame.
-  logic [  QSTEP_W-1:0] dcq_q;
-  logic [2*QSTEP_W-1:0] dcq_square_q;
-  logic [ RDMULT_W-1:0] rdmult_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dcq_q        <= '0;
-      dcq_square_q <= '0;
-      rdmult_q     <= '0;
-    end else begin
-      dcq_q        <= dc_q(qindex_i);
-      dcq_square_q <= dcq_q * dcq_q;
-      rdmult_q     <= RDMULT_W'(((2 * QSTEP_W + 6)'(dcq_square_q) * (2 * QSTEP_W + 6)'(59)) >> 4);
-    end
-  end
 
   // ===========================================================================
   // Cost fetch
@@ -186,8 +165,8 @@ module wv_md_rd
     end
     if (valid_q[0]) begin
       for (int k = 0; k < 3; k++) begin
-        product_lo_q[k] <= rate_q[k] * rdmult_q[RDMULT_LO_W-1:0];
-        product_hi_q[k] <= rate_q[k] * rdmult_q[RDMULT_W-1:RDMULT_LO_W];
+        product_lo_q[k] <= rate_q[k] * rdmult_i[RDMULT_LO_W-1:0];
+        product_hi_q[k] <= rate_q[k] * rdmult_i[RDMULT_W-1:RDMULT_LO_W];
         dist_s1_q[k]    <= dist_s0_q[k];
       end
     end

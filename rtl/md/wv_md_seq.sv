@@ -39,6 +39,7 @@ module wv_md_seq
     output logic          [     SB_COL_W-1:0]      lb_ctx_addr_o,
     output logic                                   ctx_capture_o,
     // walk of the SB's tree
+    input  logic                                   seg_ready_i,
     output logic                                   sb_start_o,
     input  logic                                   walk_done_i,
     output logic          [     SB_COL_W-1:0]      sb_col_o,
@@ -50,7 +51,6 @@ module wv_md_seq
     output logic                                   prune_en_o,
     output logic                                   guard_en_o,
     output logic          [             15:0]      guard_limit_o,
-    output logic          [     QINDEX_W-1:0]      qindex_o,
     output logic          [   LF_LEVEL_W-1:0]      lf_level_o,
     output logic          [              6:0]      luma_w_o,
     output logic          [              6:0]      luma_h_o,
@@ -95,7 +95,6 @@ module wv_md_seq
   logic                                             prune_en_q;
   logic                                             guard_en_q;
   logic             [             15:0]             guard_limit_q;
-  logic             [     QINDEX_W-1:0]             qindex_q;
   logic             [   LF_LEVEL_W-1:0]             lf_level_q;
   logic             [MAX_TILE_COLS-1:0]             tile_start_hit;
   logic             [MAX_TILE_COLS-1:0][SB_COL_W:0] tile_start_q;
@@ -108,7 +107,6 @@ module wv_md_seq
       sb_cols_q     <= cfg_i.sb_cols;
       sb_rows_q     <= cfg_i.sb_rows;
       tile_log2_q   <= cfg_i.tile_cols_log2;
-      qindex_q      <= cfg_i.seg_enable ? cfg_i.seg_qindex[0] : cfg_i.base_qindex;
       lf_level_q    <= cfg_i.lf_level;
       search_q      <= (cfg_i.fixed_part == FIXED_PART_OFF);
       prune_en_q    <= cfg_i.search_ctrl.prune_en;
@@ -134,7 +132,6 @@ module wv_md_seq
   assign prune_en_o    = prune_en_q;
   assign guard_en_o    = guard_en_q;
   assign guard_limit_o = guard_limit_q;
-  assign qindex_o      = qindex_q;
   assign lf_level_o    = lf_level_q;
 
   // ===========================================================================
@@ -264,7 +261,7 @@ module wv_md_seq
         end
 
         ST_WAIT_SB: begin
-          if (src_valid_i && cand_valid_i && prod_ready_i) begin
+          if (src_valid_i && cand_valid_i && prod_ready_i && seg_ready_i) begin
             src_bank_q  <= src_bank_i;
             cand_bank_q <= cand_bank_i;
             ld_cnt_q    <= '0;

@@ -26,6 +26,19 @@ module wv_md_srch
     input  logic                                         prune_en_i,
     input  logic                                         guard_en_i,
     input  logic           [                       15:0] guard_limit_i,
+    // segments of the node and the block
+    output logic           [                        2:0] node_level_o,
+    output logic           [                        5:0] node_z_o,
+    output logic           [                        2:0] node_r_o,
+    output logic           [                        2:0] node_c_o,
+    output logic           [                        2:0] block_r_o,
+    output logic           [                        2:0] block_c_o,
+    input  logic                                         none_ok_i,
+    input  logic                                         horz_ok_i,
+    input  logic                                         vert_ok_i,
+    input  logic           [               RDMULT_W-1:0] node_rdmult_i,
+    input  logic           [               RDMULT_W-1:0] block_rdmult_i,
+    input  logic           [                        4:0] block_satd_lambda_i,
     // candidate bank
     input  logic           [            CAND_BANK_W-1:0] cand_bank_i,
     output logic                                         cand_en_o,
@@ -82,30 +95,6 @@ module wv_md_srch
 
   wv_md_srch_state_e                 state_q;
   logic                              code_q;  // coding walk of the chosen tree
-
-  // ===========================================================================
-  // Multipliers of the frame
-  // ===========================================================================
-  // These settle within three cycles of a qindex change, long before the
-  // first decision of a frame.
-  logic              [  QSTEP_W-1:0] dcq_q;
-  logic              [2*QSTEP_W-1:0] dcq_square_q;
-  logic              [ RDMULT_W-1:0] rdmult_q;
-  logic              [          4:0] satd_lambda_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dcq_q         <= '0;
-      dcq_square_q  <= '0;
-      rdmult_q      <= '0;
-      satd_lambda_q <= '0;
-    end else begin
-      dcq_q         <= dc_q(qindex_i);
-      dcq_square_q  <= dcq_q * dcq_q;
-      rdmult_q      <= RDMULT_W'(((2 * QSTEP_W + 6)'(dcq_square_q) * (2 * QSTEP_W + 6)'(59)) >> 4);
-      satd_lambda_q <= 5'(((QSTEP_W + 4)'(dcq_q) * (QSTEP_W + 4)'(11)) >> 10) + 5'd2;
-    end
-  end
 
   // ===========================================================================
   // Node stack, one entry a level
@@ -198,6 +187,9 @@ module wv_md_srch
       .has_cols_i    (has_cols),
       .luma_w_i      (luma_w_i),
       .luma_h_i      (luma_h_i),
+      .none_ok_i     (none_ok_i),
+      .horz_ok_i     (horz_ok_i),
+      .vert_ok_i     (vert_ok_i),
       .step_i        (step_q[level]),
       .code_i        (code_q),
       .decided_i     (decision_q[decision_index]),
@@ -213,6 +205,13 @@ module wv_md_srch
       .shape_units_o (block_units)
   );
 
+  assign node_level_o = level_q;
+  assign node_z_o     = z_q;
+  assign node_r_o     = node_r;
+  assign node_c_o     = node_c;
+  assign block_r_o    = shape.row;
+  assign block_c_o    = shape.col;
+
   // Pruning and guard at the option of the current step
   logic                full;
   logic                prune;
@@ -226,7 +225,7 @@ module wv_md_srch
   logic                run_option;
 
   assign full = has_rows && has_cols;
-  assign prune = prune_en_i && full && !closed_q[level] && !code_q;
+  assign prune = prune_en_i && full && none_ok_i && !closed_q[level] && !code_q;
   assign guard_open = guard_en_i && !closed_q[level] && !code_q;
   assign none_scaled = (COST_J_W + 4)'(none_cost_q[level]) << 4;
   assign split_scaled = ((COST_J_W + 4)'(split_cost_q[level]) << 4) - ((COST_J_W + 4)'(split_cost_q[level]) << 1);
@@ -275,7 +274,7 @@ module wv_md_srch
     endcase
   end
 
-  assign part_product = COST_J_W'(part_rate_q) * COST_J_W'(rdmult_q);
+  assign part_product = COST_J_W'(part_rate_q) * COST_J_W'(node_rdmult_i);
 
   // The partition rate of an option is read as the option starts and its
   // cost is added three cycles later, long before its first block ends.
@@ -327,8 +326,8 @@ module wv_md_srch
       .luma_w_i        (luma_w_i),
       .luma_h_i        (luma_h_i),
       .qindex_i        (qindex_i),
-      .rdmult_i        (rdmult_q),
-      .satd_lambda_i   (satd_lambda_q),
+      .rdmult_i        (block_rdmult_i),
+      .satd_lambda_i   (block_satd_lambda_i),
       .lf_level_i      (lf_level_i),
       .cand_bank_i     (cand_bank_i),
       .cand_en_o       (cand_en_o),

@@ -8,7 +8,9 @@ module wv_prob
   import wv_tok_pkg::CNT_ADDR_W;
   import wv_tok_pkg::CNT_WORD_W;
   import wv_prob_cost_pkg::BAND_W;
-(
+#(
+    parameter bit ROI_EN = 1'b1
+) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
     input  logic                                             fctl_prob_stop_i,
@@ -44,7 +46,10 @@ module wv_prob
     output logic          [           15:0]                  prob_ie_cost_o,
     input  logic                                             tq_prob_cost_en_i,
     input  logic          [            6:0]                  tq_prob_cost_addr_i,
-    output logic          [     BAND_W-1:0]                  prob_tq_cost_o
+    output logic          [     BAND_W-1:0]                  prob_tq_cost_o,
+    // segment tree
+    input  logic          [   SEGMENTS-1:0][SEG_COUNT_W-1:0] md_prob_seg_count_i,
+    output logic          [ SEGMENTS-2:0][            7:0]   prob_bsw_seg_tree_o
 );
 
   localparam int unsigned WORK_ADDR_W = CTX_WADDR_W + 1;
@@ -425,6 +430,21 @@ module wv_prob
       .tq_cost_en_i  (tq_prob_cost_en_i),
       .tq_cost_addr_i(tq_prob_cost_addr_i),
       .tq_cost_o     (prob_tq_cost_o)
+  );
+
+  // ===========================================================================
+  // Segment tree probabilities
+  // ===========================================================================
+  wv_prob_seg #(
+      .ROI_EN (ROI_EN),
+      .COUNT_W(SEG_COUNT_W)
+  ) u_seg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .stop_i     (fctl_prob_stop_i),
+      .end_i      ((state_q == ST_IDLE) && fctl_prob_end_i && !fctl_prob_setup_i),
+      .count_i    (md_prob_seg_count_i),
+      .tree_prob_o(prob_bsw_seg_tree_o)
   );
 
 endmodule : wv_prob

@@ -4,6 +4,7 @@
 
 package wv_prob_pkg;
 
+  localparam int unsigned SEG_COUNT_W = 18;  // blocks of one segment in a frame
   localparam int unsigned CTX_WORDS = 128;  // 16 probabilities a word
   localparam int unsigned CTX_WADDR_W = 7;
   localparam int unsigned POOL_SLOTS = 5;  // four saved and one pending

@@ -326,6 +326,8 @@ module wv_venc_top
   logic                   [           PROB_ADDR_W-1:0]                  bsw_prob_upd_addr;
   logic                   [    wv_prob_pkg::UPD_W-1:0]                  prob_bsw_upd_data;
   logic                   [ wv_prob_pkg::TX_SIZES-1:0]                  prob_bsw_upd_tx;
+  logic                   [               SEGMENTS-1:0][wv_md_pkg::SEG_COUNT_W-1:0] md_prob_seg_count;
+  logic                   [               SEGMENTS-2:0][                 7:0] prob_bsw_seg_tree;
 
   // cost tables
   logic                                                                 md_prob_cost_en;
@@ -502,7 +504,9 @@ module wv_venc_top
   // ===========================================================================
   // Stage M: mode decision with transform and reconstruction
   // ===========================================================================
-  wv_md u_md (
+  wv_md #(
+      .ROI_EN(ROI_EN)
+  ) u_md (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
       .fctl_md_stop_i      (fctl_stop),
@@ -544,7 +548,8 @@ module wv_venc_top
       .md_lf_rec_data_o    (md_lf_rec_data),
       .tq_prob_cost_en_o   (tq_prob_cost_en),
       .tq_prob_cost_addr_o (tq_prob_cost_addr),
-      .prob_tq_cost_i      (prob_tq_cost)
+      .prob_tq_cost_i      (prob_tq_cost),
+      .md_prob_seg_count_o (md_prob_seg_count)
   );
 
   // ===========================================================================
@@ -603,7 +608,9 @@ module wv_venc_top
   // ===========================================================================
   // Probability engine
   // ===========================================================================
-  wv_prob u_prob (
+  wv_prob #(
+      .ROI_EN(ROI_EN)
+  ) u_prob (
       .clk_i                 (clk_i),
       .rst_ni                (rst_n),
       .fctl_prob_stop_i      (fctl_stop),
@@ -633,7 +640,9 @@ module wv_venc_top
       .prob_ie_cost_o        (prob_ie_cost),
       .tq_prob_cost_en_i     (tq_prob_cost_en),
       .tq_prob_cost_addr_i   (tq_prob_cost_addr),
-      .prob_tq_cost_o        (prob_tq_cost)
+      .prob_tq_cost_o        (prob_tq_cost),
+      .md_prob_seg_count_i   (md_prob_seg_count),
+      .prob_bsw_seg_tree_o   (prob_bsw_seg_tree)
   );
   // ===========================================================================
   // Bitstream writer
@@ -655,6 +664,7 @@ module wv_venc_top
       .bsw_prob_upd_addr_o       (bsw_prob_upd_addr),
       .prob_bsw_upd_data_i       (prob_bsw_upd_data),
       .prob_bsw_upd_tx_i         (prob_bsw_upd_tx),
+      .prob_bsw_seg_tree_i       (prob_bsw_seg_tree),
       .bsw_mem_sym_rd_cmd_valid_o(bsw_mem_sym_rd_cmd_valid),
       .mem_bsw_sym_rd_cmd_ready_i(mem_bsw_sym_rd_cmd_ready),
       .bsw_mem_sym_rd_cmd_o      (bsw_mem_sym_rd_cmd),

@@ -121,6 +121,8 @@ module tb_bsw_frame;
     if (cnt_en) cnt_data <= count_mem[cnt_addr];
   end
 
+  logic [SEGMENTS-2:0][7:0] seg_tree;
+
   wv_prob u_prob (
       .clk_i                 (clk),
       .rst_ni                (rst_n),
@@ -151,7 +153,9 @@ module tb_bsw_frame;
       .prob_ie_cost_o        (),
       .tq_prob_cost_en_i     (1'b0),
       .tq_prob_cost_addr_i   ('0),
-      .prob_tq_cost_o        ()
+      .prob_tq_cost_o        (),
+      .md_prob_seg_count_i   ('0),
+      .prob_bsw_seg_tree_o   (seg_tree)
   );
 
   wv_bsw u_bsw (
@@ -171,6 +175,7 @@ module tb_bsw_frame;
       .bsw_prob_upd_addr_o       (prob_upd_addr),
       .prob_bsw_upd_data_i       (prob_upd_data),
       .prob_bsw_upd_tx_i         (prob_upd_tx),
+      .prob_bsw_seg_tree_i       (seg_tree),
       .bsw_mem_sym_rd_cmd_valid_o(sym_cmd_valid),
       .mem_bsw_sym_rd_cmd_ready_i(sym_cmd_ready),
       .bsw_mem_sym_rd_cmd_o      (sym_cmd),

@@ -85,3 +85,21 @@ $(foreach size,$(MD_SIZES),$(eval $(call md_case,$(size),642x358,+width=642 +hei
 
 # 640x360, whose last SB row holds 5 of its 8 mi rows
 $(foreach size,$(MD_SIZES),$(eval $(call md_case,$(size),640x360,+width=640 +height=360 +seed=10,10)))
+
+# ============================================================================
+# ROI segments
+# ============================================================================
+# Three overlapping rectangles with qindex deltas of both signs: the fixed
+# sizes split where a block would span two segments, and every block takes
+# its segment's qindex and lambda. The segment counts are checked too.
+$(foreach size,$(MD_SIZES),$(eval $(call md_case,$(size),roi_128x128,+width=128 +height=128 +roi=1 +corner=1 +seed=41,41)))
+$(eval $(call md_case,64,roi_72x40,+width=72 +height=40 +roi=1 +seed=43,43))
+$(eval $(call md_tq_case,16,roi_128x128,+width=128 +height=128 +roi=1 +seed=45,45))
+
+# A search walk under the rectangles, stopped part way, then a fixed frame
+TESTS += md_roi_stop_search
+md_roi_stop_search_FILES := dv/units/md/tb_md.f
+md_roi_stop_search_TOP   := tb_md
+md_roi_stop_search_CSRC  := dv/units/md/md_ref.cc
+md_roi_stop_search_ARGS  := +fixed=2 +width=136 +height=72 +seed=47 +stop_at=20000 +stop_search=1 +roi=1
+md_roi_stop_search_SEED  := 47

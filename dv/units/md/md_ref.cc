@@ -95,6 +95,38 @@ std::vector<int> pass_nz_log;  // plane * 4 + nz_ctx of every 64x64 block reques
 bool smooth = false;  // gradients with rare noise, so that many blocks quantize to zero
 int tile_left_px = 0;  // luma x of the current tile's first column
 
+// ROI segments: rectangles in 8x8 units with exclusive ends, and the
+// qindex of every segment. The segment of a block sets its qindex.
+struct RoiRect {
+  int x0, y0, x1, y1;
+};
+int roi_count = 0;
+RoiRect roi_rect[7];
+int seg_qindex[8];
+int block_qindex = 0;
+int seg_blocks[8];
+
+int seg_of(int mi_row, int mi_col) {
+  int seg = 0;
+  for (int r = 0; r < roi_count; r++)
+    if (mi_col >= roi_rect[r].x0 && mi_col < roi_rect[r].x1 && mi_row >= roi_rect[r].y0 && mi_row < roi_rect[r].y1)
+      seg = r + 1;
+  return seg;
+}
+
+// True when the in-frame units of the square all lie in one segment
+bool one_segment(int mi_row, int mi_col, int span) {
+  int first = -1;
+  for (int r = mi_row; r < mi_row + span; r++)
+    for (int c = mi_col; c < mi_col + span; c++) {
+      if (r >= frame.mi_rows || c >= frame.mi_cols) continue;
+      int seg = seg_of(r, c);
+      if (first < 0) first = seg;
+      if (seg != first) return false;
+    }
+  return true;
+}
+
 uint32_t rng() {
   rng_state = rng_state * 1103515245u + 12345u;
   return (rng_state >> 8) & 0xffffff;
@@ -312,7 +344,7 @@ TxbResult run_txb(int plane, int size, int x, int y, int mode, bool above_right,
   if (use_tq_ref) {
     for (int i = 0; i < size * size; i++)
       tq_ref_set(i, f.src[plane][(y + i / size) * stride + x + i % size], pred[i]);
-    tq_ref_encode(size == 4 ? 0 : size == 8 ? 1 : size == 16 ? 2 : 3, tx_type, f.qindex);
+    tq_ref_encode(size == 4 ? 0 : size == 8 ? 1 : size == 16 ? 2 : 3, tx_type, block_qindex);
     for (int i = 0; i < size * size; i++) {
       result.levels[i] = tq_ref_level(i);
       f.rec[plane][(y + i / size) * stride + x + i % size] = (uint8_t)tq_ref_recon(i);
@@ -322,7 +354,7 @@ TxbResult run_txb(int plane, int size, int x, int y, int mode, bool above_right,
     result.rate = coef_rate_zero_costs(result.levels, size * size);
     return result;
   }
-  int shift = 1 + (f.qindex >> 6);
+  int shift = 1 + (block_qindex >> 6);
   for (int i = 0; i < size * size; i++) {
     int r = i / size, c = i % size;
     int source = f.src[plane][(y + r) * stride + x + c];
@@ -459,6 +491,9 @@ void code_block(SbCtx &sb, int level, bool split4, int mi_r, int mi_c) {
   std::vector<Item> txb_items;
   bool any_nz = false;
   int ywin[4] = {0, 0, 0, 0};
+  int seg = roi_count > 0 ? seg_of(by / 8, bx / 8) : 0;
+  block_qindex = roi_count > 0 ? seg_qindex[seg] : f.qindex;
+  seg_blocks[seg]++;
 
   // candidate words
   int cand_level = split4 ? 4 : level;
@@ -515,7 +550,7 @@ void code_block(SbCtx &sb, int level, bool split4, int mi_r, int mi_c) {
             emit_txb(sb, 0, luma_tx, x, y, luma_tx == 32 ? 0 : tx_type_of(mode), res, txb_items);
           }
         }
-      uint64_t cost = rd_cost(rate, sse, rdmult_of(f.qindex));
+      uint64_t cost = rd_cost(rate, sse, rdmult_of(block_qindex));
       if (k < 3 && (k == 0 || cost < best)) {
         best = cost;
         best_k = k;
@@ -551,7 +586,7 @@ void code_block(SbCtx &sb, int level, bool split4, int mi_r, int mi_c) {
         emit_txb(sb, plane, uv_tx, cx, cy, 0, res, txb_items);
       }
     }
-    uint64_t cost = rd_cost(rate, sse, rdmult_of(f.qindex));
+    uint64_t cost = rd_cost(rate, sse, rdmult_of(block_qindex));
     if (k < 3 && (k == 0 || cost < best)) {
       best = cost;
       best_k = k;
@@ -573,6 +608,7 @@ void code_block(SbCtx &sb, int level, bool split4, int mi_r, int mi_c) {
   put_bits(item, 15, 2, luma_tx == 4 ? 0 : luma_tx == 8 ? 1 : luma_tx == 16 ? 2 : 3);
   put_bits(item, 17, 4, uvwin);
   for (int i = 0; i < 4; i++) put_bits(item, 21 + 4 * i, 4, ywin[i]);
+  put_bits(item, 69, 3, seg);
   int above_modes[4] = {f.above_mode[c4], 0, 0, 0}, left_modes[4] = {f.left_mode[r4], 0, 0, 0};
   if (split4) {
     above_modes[1] = f.above_mode[c4 + 1];
@@ -619,7 +655,7 @@ void walk(SbCtx &sb, int level, int mi_r, int mi_c) {
   if (mi_row >= f.mi_rows || mi_col >= f.mi_cols) return;
   int span = 8 >> level, hbs = span / 2;
   bool has_rows = mi_row + hbs < f.mi_rows, has_cols = mi_col + hbs < f.mi_cols;
-  bool none = level >= f.fixed_level && has_rows && has_cols;
+  bool none = level >= f.fixed_level && has_rows && has_cols && one_segment(mi_row, mi_col, span);
   int above = (f.above_part[mi_col] >> (3 - level)) & 1;
   int left = (f.left_part[mi_r & 7] >> (3 - level)) & 1;
   Item item = blank();
@@ -650,6 +686,12 @@ void walk(SbCtx &sb, int level, int mi_r, int mi_c) {
 // DPI entry points
 // ============================================================================
 extern "C" void md_ref_tiles(int log2) { tile_log2 = log2; }
+extern "C" void md_ref_roi(int index, int x0, int y0, int x1, int y1) {
+  roi_rect[index] = {x0, y0, x1, y1};
+  if (index + 1 > roi_count) roi_count = index + 1;
+}
+extern "C" void md_ref_seg_qindex(int seg, int qindex) { seg_qindex[seg] = qindex; }
+extern "C" int md_ref_seg_blocks(int seg) { return seg_blocks[seg]; }
 extern "C" void md_ref_smooth(int on) { smooth = on != 0; }
 extern "C" int md_ref_pass_nz_count() { return (int)pass_nz_log.size(); }
 extern "C" int md_ref_pass_nz(int index) { return pass_nz_log[index]; }

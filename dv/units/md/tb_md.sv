@@ -17,6 +17,15 @@ module tb_md;
     input int real_tq
   );
   import "DPI-C" function void md_ref_tiles(input int log2);
+  import "DPI-C" function void md_ref_roi(
+    input int index,
+    input int x0,
+    input int y0,
+    input int x1,
+    input int y1
+  );
+  import "DPI-C" function void md_ref_seg_qindex(input int seg, input int qindex);
+  import "DPI-C" function int md_ref_seg_blocks(input int seg);
   import "DPI-C" function void md_ref_smooth(input int on);
   import "DPI-C" function int md_ref_pass_nz_count();
   import "DPI-C" function int md_ref_pass_nz(input int index);
@@ -71,6 +80,18 @@ module tb_md;
   int   stop_search = 0;
   int   tiles = 0;
   int   smooth = 0;
+  int   roi = 0;
+  // Three overlapping rectangles {x0, y0, x1, y1} with qindex deltas of both
+  // signs, the last one only inside frames wider than one SB
+  int   roi_rect[3][4] = '{'{1, 1, 5, 4}, '{3, 2, 11, 9}, '{9, 0, 16, 16}};
+  int   roi_delta[4] = '{0, -20, 30, 60};
+
+  function automatic int roi_qindex(input int seg);
+    int q;
+    q = qindex + ((seg < 4) ? roi_delta[seg] : 0);
+    return (q < 0) ? 0 : (q > 255) ? 255 : q;
+  endfunction
+  logic [SEGMENTS-1:0][SEG_COUNT_W-1:0] seg_count;
   bit   consume = 1'b0;
   int   sb_count;
   int   errors = 0;
@@ -162,7 +183,8 @@ module tb_md;
       .md_lf_rec_data_o    (rec_data),
       .tq_prob_cost_en_o   (),
       .tq_prob_cost_addr_o (),
-      .prob_tq_cost_i      ('0)
+      .prob_tq_cost_i      ('0),
+      .md_prob_seg_count_o (seg_count)
   );
 
   // ===========================================================================
@@ -516,7 +538,16 @@ module tb_md;
     void'($value$plusargs("stop_search=%d", stop_search));
     void'($value$plusargs("tiles=%d", tiles));
     void'($value$plusargs("smooth=%d", smooth));
+    void'($value$plusargs("roi=%d", roi));
     md_ref_tiles(tiles);
+    if (roi != 0) begin
+      for (int r = 0; r < 3; r++) begin
+        md_ref_roi(r, roi_rect[r][0], roi_rect[r][1], roi_rect[r][2], roi_rect[r][3]);
+      end
+      for (int seg = 0; seg < SEGMENTS; seg++) begin
+        md_ref_seg_qindex(seg, roi_qindex(seg));
+      end
+    end
     md_ref_smooth(smooth);
     void'($urandom(seed));
     sb_count = md_ref_setup(width, height, fixed_level, qindex, lf_level, seed, corner, real_tq);
@@ -538,6 +569,17 @@ module tb_md;
     cfg.fixed_part     = wv_fixed_part_e'(fixed_level + 1);
     cfg.base_qindex    = QINDEX_W'(qindex);
     cfg.lf_level       = LF_LEVEL_W'(lf_level);
+    if (roi != 0) begin
+      cfg.seg_enable = 1'b1;
+      cfg.roi_count  = 3'd3;
+      for (int r = 0; r < 3; r++) begin
+        cfg.roi_rect[r] = {10'(roi_rect[r][3]), 10'(roi_rect[r][2]), 10'(roi_rect[r][1]),
+                           10'(roi_rect[r][0])};
+      end
+      for (int seg = 0; seg < SEGMENTS; seg++) begin
+        cfg.seg_qindex[seg] = QINDEX_W'(roi_qindex(seg));
+      end
+    end
     // The stopped frame may search instead, with the checked frame fixed
     if (stop_search != 0) begin
       cfg.fixed_part              = FIXED_PART_OFF;
@@ -604,6 +646,12 @@ module tb_md;
     if (pass_requests != md_ref_pass_nz_count()) begin
       fail($sformatf(
            "%0d requests of 64x64 blocks, expected %0d", pass_requests, md_ref_pass_nz_count()));
+    end
+    for (int seg = 0; seg < SEGMENTS; seg++) begin
+      if (int'(seg_count[seg]) != md_ref_seg_blocks(seg)) begin
+        fail($sformatf("segment %0d counts %0d blocks, expected %0d", seg, seg_count[seg],
+                       md_ref_seg_blocks(seg)));
+      end
     end
     $display("md: %0dx%0d fixed level %0d, %0d SBs, mean %0d cycles per SB, max %0d", width,
              height, fixed_level, sb_count, busy_cycles / sb_count, max_sb_cycles);
