@@ -27,6 +27,12 @@ The following table lists the failing tests and the targets that the block misse
        24,199 on testsrc2, and 15,446 and 25,554 on mandelbrot, against the stage's mean of 8,000 and
        bound of 12,000. The two tests fail the testbench's throughput check (9,000 cycles per SB over the
        frame, 12,000 between SB fetches) for this reason.
+   * - Top-level ROI tests (``top_roi_kf_64_q60``, ``top_roi_kf_128_q100``, ``top_roi_kf_128_p3_q100``,
+       ``top_roi_seq_64``)
+     - The top-level testbench does not yet accept the rectangle keys of their configuration files
+       (``roi<r>_x0``, ``_y0``, ``_x1``, ``_y1``, ``_delta``), and the encoder model does not yet model
+       the segments of the mode decision unit document (section 3.5) or the segment tree probabilities
+       of the probability engine document (section 4.8), so they cannot match yet.
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
        next, so the transform unit's short path sets the pace, and each sub-block adds its rate and
@@ -114,9 +120,6 @@ The following features of the requirements are not built yet.
      - An inter frame codes intra blocks only, so its inter mode, single_ref and motion vector counts
        are zero. The adaptation and compressed-header updates of these groups are exercised by the
        unit tests prob_adapt and prob_chdr only.
-   * - ROI segmentation
-     - The ROI_EN parameter removes registers only. Segment ids are always 0, and the segmentation tree
-       probabilities are not derived.
    * - Line and branch coverage, make synth and make pnr in CI
      - Coverage has not been measured. Synthesis figures are in the synthesis document where they were
        measured.
@@ -132,6 +135,15 @@ The following weaknesses were found by the unit designers, the verifiers or the 
 
    * - Weakness
      - Detail
+   * - ROI in the search walk
+     - The unit reference models segments in the fixed-partition mode only. In the search walk the
+       split rule, the first option and the pruning condition of the mode decision unit document
+       (section 3.5) are checked only by the assertions of wv_md_seg_chk (``md_roi_stop_search``) until
+       the top-level ROI tests pass against the model.
+   * - Split rule of ROI segments
+     - A node whose halves lie in different segments can still take HORZ or VERT, but a node whose
+       quadrants mix segments inside a half is only split, which costs rate at rectangle edges that do
+       not fall on 16x16, 32x32 or 64x64 boundaries.
    * - Transform unit area
      - wv_tq alone synthesizes to 2,461,348 cells, 391,881 of them registers, and 352,704 square
        micrometres (``make build/syn/wv_tq/run.json``). The transform unit was not run alone with the matrix

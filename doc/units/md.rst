@@ -36,6 +36,7 @@ wv_md             top level, line buffer RAMs, predictor and transform instances
 wv_md_seq         SB sequence, input banks, line buffer loads and stores
 wv_md_ctrl        fixed-partition walker and block decisions
 wv_md_walk        node position and frame edges, shared by both walkers
+wv_md_seg         ROI segment map, legal options, segment lambdas and counts
 wv_md_srch        search and coding walks, node stack and decisions
 wv_md_node        option order, pruning and guard of the current node
 wv_md_blk         one block of the search: both tiers, rates and cost
@@ -343,6 +344,18 @@ tier of a block uses satd_lambda[s], and its J (section 4.3) and the Jy and
 Juv of the fixed-partition mode use rdmult[s]. The partition term Jp of a
 node uses the rdmult of the segment of the node's first 8x8 unit. Every
 ITEM_BLOCK carries the block's segment in seg_id.
+
+wv_md_seg builds the segment map of each SB from the rectangles in three
+registered steps (the rows and columns of the SB inside each rectangle,
+the segment of each 8x8 unit, then the legal options of the 16x16, 32x32
+and 64x64 nodes), and the sequencer holds the SB's first fetch until the
+map is complete, five cycles after the SB position changes. The rdmult and
+satd_lambda of all eight segments are computed at pipe start, one segment
+a cycle through one quantizer lookup and multiplier. The qindex and lambda
+of the current block and the rdmult of the current node are registered
+from the map a cycle after the walker's position changes, before the
+block's first transform request or cost product. The seg_id of a block
+item is taken from the map at the item's position as it is written.
 
 At the frame's done pulse the unit holds, on md_prob_seg_count_o, the
 number of ITEM_BLOCK items written in the frame for each segment (18 bits
@@ -894,7 +907,7 @@ of the CAT tokens, which the reference computes. The
 testbench also checks the nz_ctx of every request of a 64x64 block against
 the reference, and that every final request carries the nz_ctx of its item.
 The reference was written by the unit's designer, and only the fixed
-partition mode is modelled by it.
+partition mode is modelled by it, segments included.
 
 ============================  =========================================================
 Test                          Checks
@@ -912,6 +925,10 @@ md_p16_24x200                 a frame one SB column wide
 md_p<size>_128x128_q200       smooth content at qindex 200, sizes 64, 16 and 4
 md_p<size>_642x358            both frame edges with odd mi counts, every fixed size
 md_p<size>_640x360            a partial last SB row, every fixed size
+md_p<size>_roi_128x128        three ROI rectangles, every fixed size, segment counts
+md_p64_roi_72x40              the rectangles over partial SBs
+md_tq_p16_roi_128x128         the rectangles through wv_tq
+md_roi_stop_search            a search walk under the rectangles, stopped, then a fixed frame
 ============================  =========================================================
 
 Assertions in wv_md_seq_chk, wv_md_ctrl_chk, wv_md_rd_chk, wv_md_txb_chk
@@ -921,6 +938,10 @@ choices. wv_md_srch_chk and wv_md_chain_chk cover the search walk: one
 block at a time, no copy of edges or contexts while a block runs, items
 only in the coding walk, one transform block in flight a plane, and
 results only for blocks in flight.
+wv_md_seg_chk checks that an SB starts only with its map complete, that
+every transform request carries the qindex of the segment of its own
+8x8 unit, and that every block item carries its segment and covers no
+second segment inside the frame.
 
 The search mode is checked at the top level only, because the unit
 reference does not model it. The top_search tests of the top-level test

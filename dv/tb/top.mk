@@ -115,3 +115,15 @@ test-search-long:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) TEST_TIMEOUT=$(or $(LONG_TIMEOUT),7200) \
 	  $(SEARCH_LONG_RESULTS) || true
 	@dv/summarize.sh "" $(SEARCH_LONG_RESULTS)
+
+# ============================================================================
+# ROI segmentation
+# ============================================================================
+# Keyframes at 64x64 and 128x128, searched and fixed, and a short inter
+# sequence, with two or three rectangles and deltas of both signs. The
+# rectangle keys are roi<r>_x0, _y0, _x1, _y1 and _delta (Interface
+# Specification, section 5.6).
+$(eval $(call top_test,roi_kf_64_q60,+test=encode +cfg=$(TOP_CFG)/roi_kf_64_q60.cfg +clip=testsrc2 +watchdog=5000000))
+$(eval $(call top_test,roi_kf_128_q100,+test=encode +cfg=$(TOP_CFG)/roi_kf_128_q100.cfg +clip=mandelbrot +watchdog=10000000))
+$(eval $(call top_test,roi_kf_128_p3_q100,+test=encode +cfg=$(TOP_CFG)/roi_kf_128_p3_q100.cfg +clip=smptebars))
+$(eval $(call top_test,roi_seq_64,+test=frames +cfg=$(TOP_CFG)/roi_seq_64.cfg +clip=testsrc2 +watchdog=10000000))
