@@ -880,6 +880,12 @@ the section. All four pass in the simulator (``make test``).
        unless coefficient, mode and motion vector updates and cleared headers
        occur, and unless an inter frame of intra blocks sends no motion
        vector update.
+   * - prob_seg
+     - wv_prob_seg alone over 404 frames of empty, small, medium and full
+       segment counts, with every fifteenth frame stopped part way. Each
+       probability is compared with the rule of section 4.8, computed in
+       the testbench with a divide, 40 cycles after the end request. The
+       counts change after the request to show that they are sampled then.
 
 wv_prob_chk asserts that the saved contexts change only in a commit cycle,
 that a commit has a pending context with the same rules, and that a frame
@@ -899,7 +905,8 @@ frame type included. The cost tables take part too, with their RAM data cut
 free. The proof passes on this version (``make formal-prob``), with
 inductive invariants found at depths 4 to 6.
 
-The reference of prob_adapt was written by the designer of the unit. The
+The reference of prob_adapt and the rule in prob_seg were written by the
+designers of the unit. The
 top-level tests compare the same frame end with the encoder model, which
 was written from this document by the verification team.
 

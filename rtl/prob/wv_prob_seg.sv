@@ -18,7 +18,7 @@ module wv_prob_seg
 );
 
   if (ROI_EN) begin : g_tree
-    localparam int unsigned SUM_W = COUNT_W + 1;
+    localparam int unsigned SUM_W = COUNT_W + 3;
     localparam int unsigned NUM_W = SUM_W + 8;
     localparam int unsigned DIV_TAG_W = 4;  // {empty, node}
 
