@@ -882,7 +882,7 @@ the section. All four pass in the simulator (``make test``).
        vector update.
    * - prob_seg
      - wv_prob_seg alone over 404 frames of empty, small, medium and full
-       segment counts, with every fifteenth frame stopped part way. Each
+       segment counts, with about one frame in sixteen stopped part way. Each
        probability is compared with the rule of section 4.8, computed in
        the testbench with a divide, 40 cycles after the end request. The
        counts change after the request to show that they are sampled then.

@@ -6,23 +6,23 @@ module wv_md_seg_chk
   import wv_pkg::*;
   import wv_md_pkg::*;
 (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input logic                                  stop_i,
-    input logic                                  pipe_start_i,
-    input wv_frame_cfg_t                         cfg_i,
-    input logic                                  seg_ready_i,
-    input logic                                  sb_start_i,
-    input logic          [      SB_COL_W-1:0]    sb_col_i,
-    input logic          [      SB_ROW_W-1:0]    sb_row_i,
-    input logic          [      MI_COL_W-1:0]    mi_cols_i,
-    input logic          [      MI_ROW_W-1:0]    mi_rows_i,
-    input logic          [63:0][SEG_W-1:0]     unit_seg_i,
-    input logic                                  txb_valid_i,
-    input logic                                  txb_ready_i,
-    input wv_md_txb_t                            txb_i,
-    input logic                                  item_wr_i,
-    input logic          [        ITEM_W-1:0]    item_data_i
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input logic                                    stop_i,
+    input logic                                    pipe_start_i,
+    input wv_frame_cfg_t                           cfg_i,
+    input logic                                    seg_ready_i,
+    input logic                                    sb_start_i,
+    input logic          [SB_COL_W-1:0]            sb_col_i,
+    input logic          [SB_ROW_W-1:0]            sb_row_i,
+    input logic          [MI_COL_W-1:0]            mi_cols_i,
+    input logic          [MI_ROW_W-1:0]            mi_rows_i,
+    input logic          [        63:0][SEG_W-1:0] unit_seg_i,
+    input logic                                    txb_valid_i,
+    input logic                                    txb_ready_i,
+    input wv_md_txb_t                              txb_i,
+    input logic                                    item_wr_i,
+    input logic          [  ITEM_W-1:0]            item_data_i
 );
 
   default clocking cb @(posedge clk_i);
@@ -48,8 +48,8 @@ module wv_md_seg_chk
   endfunction
 
   // Segment of the unit holding a transform block's origin
-  logic [2:0]       txb_row;
-  logic [2:0]       txb_col;
+  logic [      2:0] txb_row;
+  logic [      2:0] txb_col;
   logic [SEG_W-1:0] txb_seg;
 
   assign txb_row = (txb_i.plane == PLANE_Y) ? txb_i.y[5:3] : txb_i.y[4:2];
@@ -57,10 +57,10 @@ module wv_md_seg_chk
   assign txb_seg = unit_seg_i[morton(txb_row, txb_col)];
 
   // Every block's units inside the frame lie in its own segment
-  wv_item_block_t   block;
-  logic [3:0]       block_w;
-  logic [3:0]       block_h;
-  logic             block_mixed;
+  wv_item_block_t       block;
+  logic           [3:0] block_w;
+  logic           [3:0] block_h;
+  logic                 block_mixed;
 
   assign block = wv_item_block_t'(item_data_i);
 
@@ -84,7 +84,9 @@ module wv_md_seg_chk
             && (c >= int'(block.mi_col)) && (c < int'(block.mi_col) + int'(block_w))
             && ((int'(sb_row_i) * 8 + r) < int'(mi_rows_i))
             && ((int'(sb_col_i) * 8 + c) < int'(mi_cols_i))
-            && (unit_seg_i[morton(3'(r), 3'(c))] != block.seg_id)) begin
+            && (unit_seg_i[morton(
+                3'(r), 3'(c)
+            )] != block.seg_id)) begin
           block_mixed = 1'b1;
         end
       end
@@ -99,8 +101,9 @@ module wv_md_seg_chk
                    |-> txb_i.qindex == (seg_enable_q ? qindex_q[txb_seg] : qindex_q[0]));
 
   // Block items carry their segment and never span two
-  assert property (item_wr_i && block.kind == ITEM_BLOCK
-                   |-> block.seg_id == unit_seg_i[morton(block.mi_row, block.mi_col)]);
+  assert property (item_wr_i && block.kind == ITEM_BLOCK |-> block.seg_id == unit_seg_i[morton(
+      block.mi_row, block.mi_col
+  )]);
   assert property (item_wr_i && block.kind == ITEM_BLOCK |-> !block_mixed);
   assert property (item_wr_i && block.kind == ITEM_BLOCK && !seg_enable_q |-> block.seg_id == '0);
 

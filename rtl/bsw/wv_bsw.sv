@@ -24,7 +24,7 @@ module wv_bsw
     output logic          [  PROB_ADDR_W-1:0]                  bsw_prob_upd_addr_o,
     input  logic          [  UPD_ENTRY_W-1:0]                  prob_bsw_upd_data_i,
     input  logic          [COEF_TX_SIZES-1:0]                  prob_bsw_upd_tx_i,
-    input  logic          [   SEGMENTS-2:0][              7:0] prob_bsw_seg_tree_i,
+    input  logic          [     SEGMENTS-2:0][            7:0] prob_bsw_seg_tree_i,
     // Symbol read client
     output logic                                               bsw_mem_sym_rd_cmd_valid_o,
     input  logic                                               mem_bsw_sym_rd_cmd_ready_i,
@@ -114,7 +114,7 @@ module wv_bsw
         .prob_rd_en_o  (bsw_prob_rd_en_o[coder]),
         .prob_rd_addr_o(bsw_prob_rd_addr_o[coder]),
         .prob_rd_data_i(prob_bsw_rd_data_i[coder]),
-        .seg_tree_prob_i(prob_bsw_seg_tree_i),
+        .seg_prob_i    (prob_bsw_seg_tree_i),
         .cmd_valid_o   (exp_cmd_valid[coder]),
         .cmd_ready_i   (exp_cmd_ready[coder]),
         .cmd_o         (exp_cmd[coder])

@@ -7,27 +7,27 @@ module wv_bsw_sym_exp
   import wv_bsw_pkg::*;
   import wv_bsw_rom_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           clear_i,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                clear_i,
     // Frame type, selects the tree probabilities
-    input  logic                           inter_i,
+    input  logic                                inter_i,
     // Tile start, emits the marker bin
-    input  logic                           tile_start_i,
+    input  logic                                tile_start_i,
     // Record beats of the current tile
-    input  logic                           beat_valid_i,
-    output logic                           beat_ready_o,
-    input  logic         [ AXI_DATA_W-1:0] beat_i,
+    input  logic                                beat_valid_i,
+    output logic                                beat_ready_o,
+    input  logic         [ AXI_DATA_W-1:0]      beat_i,
     // Working probabilities, two-cycle read
-    output logic                           prob_rd_en_o,
-    output logic         [PROB_ADDR_W-1:0] prob_rd_addr_o,
-    input  logic         [            7:0] prob_rd_data_i,
+    output logic                                prob_rd_en_o,
+    output logic         [PROB_ADDR_W-1:0]      prob_rd_addr_o,
+    input  logic         [            7:0]      prob_rd_data_i,
     // Segment tree of the frame header
-    input  logic         [SEGMENTS-2:0][7:0] seg_tree_prob_i,
+    input  logic         [   SEGMENTS-2:0][7:0] seg_prob_i,
     // Bins to the coder
-    output logic                           cmd_valid_o,
-    input  logic                           cmd_ready_i,
-    output wv_bool_cmd_t                   cmd_o
+    output logic                                cmd_valid_o,
+    input  logic                                cmd_ready_i,
+    output wv_bool_cmd_t                        cmd_o
 );
 
   localparam int unsigned LANES = AXI_DATA_W / 32;
@@ -633,7 +633,7 @@ module wv_bsw_sym_exp
       SRC_KF_UV:   tree_prob = kf_uv_mode_prob(7'(32'(rec_ctx_q[3:0]) * 9 + 32'(node)));
       SRC_KF_PART: tree_prob = kf_partition_prob(6'(32'(rec_ctx_q[3:0]) * 3 + 32'(node)));
       SRC_CTX:     tree_prob = path_prob_q[tree_index_q];
-      SRC_SEG:     tree_prob = seg_tree_prob_i[node[2:0]];
+      SRC_SEG:     tree_prob = seg_prob_i[node[2:0]];
       default:     tree_prob = 8'd128;
     endcase
   end

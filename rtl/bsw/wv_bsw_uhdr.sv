@@ -5,20 +5,20 @@
 module wv_bsw_uhdr
   import wv_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 clear_i,
-    input  logic                 start_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+    input logic start_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wv_frame_cfg_t        cfg_i,         // header fields of the whole configuration
+    input wv_frame_cfg_t cfg_i,  // header fields of the whole configuration
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [15:0] chdr_bytes_i,
-    input  logic [SEGMENTS-2:0][7:0] seg_tree_i,
+    input logic [15:0] chdr_bytes_i,
+    input logic [SEGMENTS-2:0][7:0] seg_tree_i,
     // Header bytes
-    output logic                 byte_valid_o,
-    input  logic                 byte_ready_i,
-    output logic          [ 7:0] byte_o,
-    output logic                 done_o
+    output logic byte_valid_o,
+    input logic byte_ready_i,
+    output logic [7:0] byte_o,
+    output logic done_o
 );
 
   typedef enum logic [4:0] {

@@ -59,7 +59,7 @@ module wv_md
     output logic          [                        6:0] tq_prob_cost_addr_o,
     input  logic          [                 BAND_W-1:0] prob_tq_cost_i,
     // segment counts of the frame
-    output logic          [SEGMENTS-1:0][SEG_COUNT_W-1:0] md_prob_seg_count_o
+    output logic          [   SEGMENTS*SEG_COUNT_W-1:0] md_prob_seg_count_o
 );
 
   // ===========================================================================
@@ -373,9 +373,9 @@ module wv_md
       .none_ok_i     (none_ok),
       .horz_ok_i     (horz_ok),
       .vert_ok_i     (vert_ok),
-      .node_rdmult_i (node_rdmult),
-      .block_rdmult_i(block_rdmult),
-      .block_satd_lambda_i(block_satd_lambda),
+      .part_rdmult_i (node_rdmult),
+      .rdmult_i      (block_rdmult),
+      .satd_lambda_i (block_satd_lambda),
       .cand_bank_i   (cand_bank),
       .cand_en_o     (srch_cand_en),
       .cand_addr_o   (srch_cand_addr),
@@ -431,12 +431,12 @@ module wv_md
   // Segments
   // ===========================================================================
   // The fixed-partition walker codes each block at its node's origin.
-  assign seg_node_level = search ? srch_node_level : fixed_node_level;
-  assign seg_node_z     = search ? srch_node_z : fixed_node_z;
-  assign seg_node_r     = search ? srch_node_r : fixed_node_r;
-  assign seg_node_c     = search ? srch_node_c : fixed_node_c;
-  assign seg_block_r    = search ? srch_block_r : fixed_node_r;
-  assign seg_block_c    = search ? srch_block_c : fixed_node_c;
+  assign seg_node_level      = search ? srch_node_level : fixed_node_level;
+  assign seg_node_z          = search ? srch_node_z : fixed_node_z;
+  assign seg_node_r          = search ? srch_node_r : fixed_node_r;
+  assign seg_node_c          = search ? srch_node_c : fixed_node_c;
+  assign seg_block_r         = search ? srch_block_r : fixed_node_r;
+  assign seg_block_c         = search ? srch_block_c : fixed_node_c;
 
   wv_md_seg #(
       .ROI_EN(ROI_EN)

@@ -119,8 +119,8 @@ module wv_md_ctrl
       .next_level_o (next_level)
   );
 
-  assign node_none   = (level_q >= fixed_level_i) && has_rows && has_cols && none_ok_i;
-  assign node_split4 = (level_q == 3'd3) && !node_none;
+  assign node_none    = (level_q >= fixed_level_i) && has_rows && has_cols && none_ok_i;
+  assign node_split4  = (level_q == 3'd3) && !node_none;
 
   assign node_level_o = level_q;
   assign node_z_o     = z_q;

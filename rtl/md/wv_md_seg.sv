@@ -9,39 +9,39 @@ module wv_md_seg
 #(
     parameter bit ROI_EN = 1'b1
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     pipe_start_i,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          pipe_start_i,
     /* verilator lint_off UNUSEDSIGNAL */  // quantizer and rectangles only
-    input  wv_frame_cfg_t                            cfg_i,
+    input  wv_frame_cfg_t                                 cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [          SB_COL_W-1:0]   sb_col_i,
-    input  logic          [          SB_ROW_W-1:0]   sb_row_i,
-    input  logic          [          MI_COL_W-1:0]   mi_cols_i,
-    input  logic          [          MI_ROW_W-1:0]   mi_rows_i,
-    output logic                                     ready_o,
+    input  logic          [SB_COL_W-1:0]                  sb_col_i,
+    input  logic          [SB_ROW_W-1:0]                  sb_row_i,
+    input  logic          [MI_COL_W-1:0]                  mi_cols_i,
+    input  logic          [MI_ROW_W-1:0]                  mi_rows_i,
+    output logic                                          ready_o,
     // options of the walker's node
-    input  logic          [                   2:0]   node_level_i,
+    input  logic          [         2:0]                  node_level_i,
     /* verilator lint_off UNUSEDSIGNAL */  // a node's first 8x8 names it
-    input  logic          [                   5:0]   node_z_i,
+    input  logic          [         5:0]                  node_z_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                     none_ok_o,
-    output logic                                     horz_ok_o,
-    output logic                                     vert_ok_o,
+    output logic                                          none_ok_o,
+    output logic                                          horz_ok_o,
+    output logic                                          vert_ok_o,
     // lambda of the walker's node and block
-    input  logic          [                   2:0]   node_r_i,
-    input  logic          [                   2:0]   node_c_i,
-    input  logic          [                   2:0]   block_r_i,
-    input  logic          [                   2:0]   block_c_i,
-    output logic          [          RDMULT_W-1:0]   node_rdmult_o,
-    output logic          [          QINDEX_W-1:0]   block_qindex_o,
-    output logic          [          RDMULT_W-1:0]   block_rdmult_o,
-    output logic          [                   4:0]   block_satd_lambda_o,
+    input  logic          [         2:0]                  node_r_i,
+    input  logic          [         2:0]                  node_c_i,
+    input  logic          [         2:0]                  block_r_i,
+    input  logic          [         2:0]                  block_c_i,
+    output logic          [RDMULT_W-1:0]                  node_rdmult_o,
+    output logic          [QINDEX_W-1:0]                  block_qindex_o,
+    output logic          [RDMULT_W-1:0]                  block_rdmult_o,
+    output logic          [         4:0]                  block_satd_lambda_o,
     // items
-    input  logic                                     item_wr_i,
-    input  logic          [            ITEM_W-1:0]   item_data_i,
-    output logic          [            ITEM_W-1:0]   item_data_o,
-    output logic          [          SEGMENTS-1:0][SEG_COUNT_W-1:0] seg_count_o
+    input  logic                                          item_wr_i,
+    input  logic          [  ITEM_W-1:0]                  item_data_i,
+    output logic          [  ITEM_W-1:0]                  item_data_o,
+    output logic          [SEGMENTS-1:0][SEG_COUNT_W-1:0] seg_count_o
 );
 
   localparam int unsigned SB_MI = 8;
@@ -52,18 +52,18 @@ module wv_md_seg
   // Lambda of each segment
   // ===========================================================================
   // One segment a cycle through one lookup and multiplier at pipe start.
-  logic [TABLE_N-1:0][QINDEX_W-1:0] qindex_q;
-  logic [TABLE_N-1:0][RDMULT_W-1:0] rdmult_q;
-  logic [TABLE_N-1:0][         4:0] satd_lambda_q;
-  logic [ TABLE_W:0]                lambda_issue_q;
-  logic                             lambda_run_q;
-  logic [       1:0]                lambda_valid_q;
-  logic [       1:0][TABLE_W-1:0]   lambda_index_q;
-  logic [ QSTEP_W-1:0]              dcq_q;
-  logic [2*QSTEP_W-1:0]             dcq_square_q;
-  logic [       4:0]                satd_stage_q;
-  logic [       4:0]                satd_next;
-  logic                             lambda_ready;
+  logic [  TABLE_N-1:0][QINDEX_W-1:0] qindex_q;
+  logic [  TABLE_N-1:0][RDMULT_W-1:0] rdmult_q;
+  logic [  TABLE_N-1:0][         4:0] satd_lambda_q;
+  logic [    TABLE_W:0]               lambda_issue_q;
+  logic                               lambda_run_q;
+  logic [          1:0]               lambda_valid_q;
+  logic [          1:0][ TABLE_W-1:0] lambda_index_q;
+  logic [  QSTEP_W-1:0]               dcq_q;
+  logic [2*QSTEP_W-1:0]               dcq_square_q;
+  logic [          4:0]               satd_stage_q;
+  logic [          4:0]               satd_next;
+  logic                               lambda_ready;
 
   always_ff @(posedge clk_i) begin
     if (pipe_start_i) begin
@@ -138,9 +138,9 @@ module wv_md_seg
       end else if (!b.in_frame) begin
         m = a;
       end else begin
-        m.in_frame  = 1'b1;
-        m.uniform = a.uniform && b.uniform && (a.seg == b.seg);
-        m.seg     = a.seg;
+        m.in_frame = 1'b1;
+        m.uniform  = a.uniform && b.uniform && (a.seg == b.seg);
+        m.seg      = a.seg;
       end
       return m;
     endfunction
@@ -152,20 +152,20 @@ module wv_md_seg
 
     localparam int unsigned SETTLE = 5;
 
-    wv_roi_rect_t [ROI_MAX-1:0]              rect_q;
-    logic         [ROI_MAX-1:0]              rect_on_q;
-    logic         [ROI_MAX-1:0][SB_MI-1:0]   row_hit_q;
-    logic         [ROI_MAX-1:0][SB_MI-1:0]   col_hit_q;
-    logic         [  SB_MI-1:0]              row_inside_q;
-    logic         [  SB_MI-1:0]              col_inside_q;
-    region_t      [SB_MI*SB_MI-1:0]          unit_q;
-    region_t      [       15:0]              l2_q;
-    region_t      [        3:0]              l1_q;
-    logic         [       15:0][2:0]         l2_ok_q;
-    logic         [        3:0][2:0]         l1_ok_q;
-    logic         [        2:0]              l0_ok_q;
-    logic         [SB_ROW_W+SB_COL_W-1:0]    position_q;
-    logic         [        2:0]              settle_q;
+    wv_roi_rect_t [          ROI_MAX-1:0]            rect_q;
+    logic         [          ROI_MAX-1:0]            rect_on_q;
+    logic         [          ROI_MAX-1:0][SB_MI-1:0] row_hit_q;
+    logic         [          ROI_MAX-1:0][SB_MI-1:0] col_hit_q;
+    logic         [            SB_MI-1:0]            row_inside_q;
+    logic         [            SB_MI-1:0]            col_inside_q;
+    region_t      [      SB_MI*SB_MI-1:0]            unit_q;
+    region_t      [                 15:0]            l2_q;
+    region_t      [                  3:0]            l1_q;
+    logic         [                 15:0][      2:0] l2_ok_q;
+    logic         [                  3:0][      2:0] l1_ok_q;
+    logic         [                  2:0]            l0_ok_q;
+    logic         [SB_ROW_W+SB_COL_W-1:0]            position_q;
+    logic         [                  2:0]            settle_q;
 
     // Rectangles of the frame
     always_ff @(posedge clk_i) begin
@@ -198,9 +198,9 @@ module wv_md_seg
       for (int i = 0; i < SB_MI; i++) begin
         for (int j = 0; j < SB_MI; j++) begin
           region_t unit;
-          unit.in_frame  = row_inside_q[i] && col_inside_q[j];
-          unit.uniform = 1'b1;
-          unit.seg     = '0;
+          unit.in_frame = row_inside_q[i] && col_inside_q[j];
+          unit.uniform  = 1'b1;
+          unit.seg      = '0;
           for (int r = 0; r < ROI_MAX; r++) begin
             if (row_hit_q[r][i] && col_hit_q[r][j]) begin
               unit.seg = SEG_W'(r + 1);
@@ -288,17 +288,19 @@ module wv_md_seg
   // ===========================================================================
   // Lambda of the node and the block
   // ===========================================================================
-  logic [TABLE_W-1:0] node_seg;
-  logic [TABLE_W-1:0] block_seg;
+  logic [ TABLE_W-1:0] node_seg;
+  logic [ TABLE_W-1:0] block_seg;
   logic [RDMULT_W-1:0] node_rdmult_q;
   logic [QINDEX_W-1:0] block_qindex_q;
   logic [RDMULT_W-1:0] block_rdmult_q;
   logic [         4:0] block_satd_lambda_q;
 
-  assign node_seg  = TABLE_W'(unit_seg[{node_r_i[2], node_c_i[2], node_r_i[1], node_c_i[1],
-                                        node_r_i[0], node_c_i[0]}]);
-  assign block_seg = TABLE_W'(unit_seg[{block_r_i[2], block_c_i[2], block_r_i[1], block_c_i[1],
-                                         block_r_i[0], block_c_i[0]}]);
+  assign node_seg = TABLE_W'(unit_seg[{
+    node_r_i[2], node_c_i[2], node_r_i[1], node_c_i[1], node_r_i[0], node_c_i[0]
+  }]);
+  assign block_seg = TABLE_W'(unit_seg[{
+    block_r_i[2], block_c_i[2], block_r_i[1], block_c_i[1], block_r_i[0], block_c_i[0]
+  }]);
 
   // A block's values trail its shape by a cycle, and the block engine uses
   // them only after its candidate reads.
@@ -328,8 +330,14 @@ module wv_md_seg
   logic [SEG_W-1:0] item_seg;
 
   assign block_item = wv_item_block_t'(item_data_i);
-  assign item_seg   = unit_seg[{block_item.mi_row[2], block_item.mi_col[2], block_item.mi_row[1],
-                                block_item.mi_col[1], block_item.mi_row[0], block_item.mi_col[0]}];
+  assign item_seg = unit_seg[{
+    block_item.mi_row[2],
+    block_item.mi_col[2],
+    block_item.mi_row[1],
+    block_item.mi_col[1],
+    block_item.mi_row[0],
+    block_item.mi_col[0]
+  }];
 
   always_comb begin
     wv_item_block_t patched;

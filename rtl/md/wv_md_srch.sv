@@ -36,9 +36,9 @@ module wv_md_srch
     input  logic                                         none_ok_i,
     input  logic                                         horz_ok_i,
     input  logic                                         vert_ok_i,
-    input  logic           [               RDMULT_W-1:0] node_rdmult_i,
-    input  logic           [               RDMULT_W-1:0] block_rdmult_i,
-    input  logic           [                        4:0] block_satd_lambda_i,
+    input  logic           [               RDMULT_W-1:0] part_rdmult_i,
+    input  logic           [               RDMULT_W-1:0] rdmult_i,
+    input  logic           [                        4:0] satd_lambda_i,
     // candidate bank
     input  logic           [            CAND_BANK_W-1:0] cand_bank_i,
     output logic                                         cand_en_o,
@@ -93,51 +93,51 @@ module wv_md_srch
     ST_END
   } wv_md_srch_state_e;
 
-  wv_md_srch_state_e                 state_q;
-  logic                              code_q;  // coding walk of the chosen tree
+  wv_md_srch_state_e                               state_q;
+  logic                                            code_q;  // coding walk of the chosen tree
 
   // ===========================================================================
   // Node stack, one entry a level
   // ===========================================================================
-  logic          [          2:0]               level_q;
-  logic          [          5:0]               z_q;  // Morton index of the node's first 8x8
-  logic          [          1:0]               block_idx_q;
-  logic          [   LEVELS-1:0][         1:0] step_q;
-  wv_partition_e [   LEVELS-1:0]               opt_q;
-  logic          [   LEVELS-1:0]               tried_q;
-  logic          [   LEVELS-1:0]               best_valid_q;
-  logic          [   LEVELS-1:0]               best_last_q;
-  wv_partition_e [   LEVELS-1:0]               best_opt_q;
-  logic          [   LEVELS-1:0][COST_J_W-1:0] best_cost_q;
-  logic          [   LEVELS-1:0][COST_J_W-1:0] cur_cost_q;
-  logic          [   LEVELS-1:0][ UNITS_W-1:0] cur_units_q;
-  logic          [   LEVELS-1:0][COST_J_W-1:0] none_cost_q;
-  logic          [   LEVELS-1:0][COST_J_W-1:0] split_cost_q;
-  logic          [   LEVELS-1:0]               split_valid_q;
-  logic          [   LEVELS-1:0]               none_skip_q;
-  logic          [   LEVELS-1:0][ UNITS_W-1:0] allow_q;
-  logic          [   LEVELS-1:0][ UNITS_W-1:0] spent_q;
-  logic          [   LEVELS-1:0]               closed_q;
-  logic          [   LEVELS-1:0][ UNITS_W-1:0] split_allow_q;
-  logic          [   LEVELS-1:0][ UNITS_W-1:0] child_spent_q;
-  logic          [   LEVELS-1:0][         2:0] child_left_q;
-  logic          [   LEVELS-1:0]               part_above_q;
-  logic          [   LEVELS-1:0]               part_left_q;
-  wv_partition_e [DECISIONS-1:0]               decision_q;
+  logic              [          2:0]               level_q;
+  logic              [          5:0]               z_q;  // Morton index of the node's first 8x8
+  logic              [          1:0]               block_idx_q;
+  logic              [   LEVELS-1:0][         1:0] step_q;
+  wv_partition_e     [   LEVELS-1:0]               opt_q;
+  logic              [   LEVELS-1:0]               tried_q;
+  logic              [   LEVELS-1:0]               best_valid_q;
+  logic              [   LEVELS-1:0]               best_last_q;
+  wv_partition_e     [   LEVELS-1:0]               best_opt_q;
+  logic              [   LEVELS-1:0][COST_J_W-1:0] best_cost_q;
+  logic              [   LEVELS-1:0][COST_J_W-1:0] cur_cost_q;
+  logic              [   LEVELS-1:0][ UNITS_W-1:0] cur_units_q;
+  logic              [   LEVELS-1:0][COST_J_W-1:0] none_cost_q;
+  logic              [   LEVELS-1:0][COST_J_W-1:0] split_cost_q;
+  logic              [   LEVELS-1:0]               split_valid_q;
+  logic              [   LEVELS-1:0]               none_skip_q;
+  logic              [   LEVELS-1:0][ UNITS_W-1:0] allow_q;
+  logic              [   LEVELS-1:0][ UNITS_W-1:0] spent_q;
+  logic              [   LEVELS-1:0]               closed_q;
+  logic              [   LEVELS-1:0][ UNITS_W-1:0] split_allow_q;
+  logic              [   LEVELS-1:0][ UNITS_W-1:0] child_spent_q;
+  logic              [   LEVELS-1:0][         2:0] child_left_q;
+  logic              [   LEVELS-1:0]               part_above_q;
+  logic              [   LEVELS-1:0]               part_left_q;
+  wv_partition_e     [DECISIONS-1:0]               decision_q;
 
   // ===========================================================================
   // Node geometry
   // ===========================================================================
-  logic          [          2:0]               node_r;
-  logic          [          2:0]               node_c;
-  logic                                        node_inside;
-  logic                                        has_rows;
-  logic                                        has_cols;
-  logic          [          2:0]               next_level;
-  logic          [          6:0]               next_z;
-  logic          [          1:0]               level;
-  logic          [          1:0]               parent;
-  logic          [          6:0]               decision_index;
+  logic              [          2:0]               node_r;
+  logic              [          2:0]               node_c;
+  logic                                            node_inside;
+  logic                                            has_rows;
+  logic                                            has_cols;
+  logic              [          2:0]               next_level;
+  logic              [          6:0]               next_z;
+  logic              [          1:0]               level;
+  logic              [          1:0]               parent;
+  logic              [          6:0]               decision_index;
 
   assign level  = level_q[1:0];
   assign parent = level - 2'd1;
@@ -274,7 +274,7 @@ module wv_md_srch
     endcase
   end
 
-  assign part_product = COST_J_W'(part_rate_q) * COST_J_W'(node_rdmult_i);
+  assign part_product = COST_J_W'(part_rate_q) * COST_J_W'(part_rdmult_i);
 
   // The partition rate of an option is read as the option starts and its
   // cost is added three cycles later, long before its first block ends.
@@ -326,8 +326,8 @@ module wv_md_srch
       .luma_w_i        (luma_w_i),
       .luma_h_i        (luma_h_i),
       .qindex_i        (qindex_i),
-      .rdmult_i        (block_rdmult_i),
-      .satd_lambda_i   (block_satd_lambda_i),
+      .rdmult_i        (rdmult_i),
+      .satd_lambda_i   (satd_lambda_i),
       .lf_level_i      (lf_level_i),
       .cand_bank_i     (cand_bank_i),
       .cand_en_o       (cand_en_o),

@@ -49,7 +49,7 @@ module wv_prob
     output logic          [     BAND_W-1:0]                  prob_tq_cost_o,
     // segment tree
     input  logic          [   SEGMENTS-1:0][SEG_COUNT_W-1:0] md_prob_seg_count_i,
-    output logic          [ SEGMENTS-2:0][            7:0]   prob_bsw_seg_tree_o
+    output logic          [   SEGMENTS-2:0][            7:0] prob_bsw_seg_tree_o
 );
 
   localparam int unsigned WORK_ADDR_W = CTX_WADDR_W + 1;

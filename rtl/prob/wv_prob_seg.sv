@@ -9,12 +9,12 @@ module wv_prob_seg
     parameter  int unsigned COUNT_W = 18,
     localparam int unsigned NODES   = SEGMENTS - 1
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  stop_i,
-    input  logic                                  end_i,
-    input  logic [SEGMENTS-1:0][COUNT_W-1:0]      count_i,
-    output logic [   NODES-1:0][        7:0]      tree_prob_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             stop_i,
+    input  logic                             end_i,
+    input  logic [SEGMENTS-1:0][COUNT_W-1:0] count_i,
+    output logic [   NODES-1:0][        7:0] tree_prob_o
 );
 
   if (ROI_EN) begin : g_tree
@@ -22,24 +22,24 @@ module wv_prob_seg
     localparam int unsigned NUM_W = SUM_W + 8;
     localparam int unsigned DIV_TAG_W = 4;  // {empty, node}
 
-    logic [SEGMENTS-1:0][COUNT_W-1:0] count_q;
-    logic                             run_q;
-    logic [           2:0]            node_q;
-    logic                             sum_valid_q;
-    logic [           2:0]            sum_node_q;
-    logic [     SUM_W-1:0]            zero_sum_q;
-    logic [     SUM_W-1:0]            one_sum_q;
-    logic                             div_valid_q;
-    logic [     NUM_W-1:0]            num_q;
-    logic [     SUM_W-1:0]            den_q;
-    logic [     DIV_TAG_W-1:0]            tag_q;
-    logic                             quo_valid;
-    logic [           8:0]            quo;
-    logic [     DIV_TAG_W-1:0]            quo_tag;
-    logic [     NODES-1:0][7:0]       prob_q;
-    logic [     SUM_W-1:0]            zero_sum;
-    logic [     SUM_W-1:0]            one_sum;
-    logic [     SUM_W-1:0]            den;
+    logic [ SEGMENTS-1:0][COUNT_W-1:0] count_q;
+    logic                              run_q;
+    logic [          2:0]              node_q;
+    logic                              sum_valid_q;
+    logic [          2:0]              sum_node_q;
+    logic [    SUM_W-1:0]              zero_sum_q;
+    logic [    SUM_W-1:0]              one_sum_q;
+    logic                              div_valid_q;
+    logic [    NUM_W-1:0]              num_q;
+    logic [    SUM_W-1:0]              den_q;
+    logic [DIV_TAG_W-1:0]              tag_q;
+    logic                              quo_valid;
+    logic [          8:0]              quo;
+    logic [DIV_TAG_W-1:0]              quo_tag;
+    logic [    NODES-1:0][        7:0] prob_q;
+    logic [    SUM_W-1:0]              zero_sum;
+    logic [    SUM_W-1:0]              one_sum;
+    logic [    SUM_W-1:0]              den;
 
     // Node sequence
     always_ff @(posedge clk_i or negedge rst_ni) begin

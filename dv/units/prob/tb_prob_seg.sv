@@ -45,8 +45,9 @@ module tb_prob_seg;
       '{'{6, 1}, '{7, 1}}
   };
 
-  function automatic int expected_prob(input logic [SEGMENTS-1:0][COUNT_W-1:0] counts, input int node);
-    longint n[2];
+  function automatic int expected_prob(input logic [SEGMENTS-1:0][COUNT_W-1:0] counts,
+                                       input int node);
+    longint n [2];
     longint p;
     for (int b = 0; b < 2; b++) begin
       n[b] = 0;
@@ -76,8 +77,8 @@ module tb_prob_seg;
     repeat (SETTLE_CYCLES) @(negedge clk);
     for (int node = 0; node < NODES; node++) begin
       if (int'(tree_prob[node]) != expected_prob(counts, node)) begin
-        $error("node %0d: got %0d expected %0d, counts %p", node, tree_prob[node],
-               expected_prob(counts, node), counts);
+        $error("node %0d: got %0d expected %0d, counts %p", node, tree_prob[node], expected_prob(
+               counts, node), counts);
         errors++;
       end
     end
@@ -116,7 +117,9 @@ module tb_prob_seg;
     // Random frames, some with empty segments and some stopped part way
     for (int round = 0; round < ROUNDS; round++) begin
       for (int s = 0; s < SEGMENTS; s++) begin
-        unique case ($urandom_range(3))
+        unique case ($urandom_range(
+            3
+        ))
           0:       counts[s] = '0;
           1:       counts[s] = COUNT_W'($urandom_range(20));
           2:       counts[s] = COUNT_W'($urandom_range(20000));

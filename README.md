@@ -51,6 +51,11 @@ What the RTL does now:
   by bit savings from the frame's counts, backward adaptation of the coefficient probabilities, and four
   saved contexts with the keyframe, intra-only and error-resilient reset rules, written only when a frame
   commits.
+- ROI segmentation: up to seven rectangles with a qindex delta each. Mode decision splits blocks that
+  would span two segments, codes each block with its segment's qindex and lambda, and counts the blocks
+  of each segment, from which the frame end derives the segment tree probabilities of the header. It
+  is checked against the mode decision unit reference in the fixed-partition mode. The top-level ROI
+  tests wait for the model (see the known issues). ROI_EN=0 removes this logic.
 - Frame control: an eight-descriptor queue, shadowed configuration, two frames in flight, ten recon
   buffers, committed reference and context state, abort, flush, keyframe requests, bus-error halt,
   configuration checks, a status FIFO and an interrupt.
@@ -61,12 +66,10 @@ What the RTL does now:
 
 Not built yet: the partition search (specified in the mode decision unit document and modelled, but a
 descriptor with fixed_part 0 is coded as fixed 4x4 blocks), inter blocks and motion estimation (an inter
-frame is coded with intra blocks only, from its LAST, GOLDEN and ALTREF slots), and ROI
-segmentation (the build parameter ROI_EN reduces the register file only). The updates and adaptation of
+frame is coded with intra blocks only, from its LAST, GOLDEN and ALTREF slots). The updates and adaptation of
 the inter mode, reference and motion vector probabilities are built but exercised only by unit tests. The full list, with reasons, is
 Not built yet: the interleaving of independent search chains that the search needs for its throughput,
-inter frames and motion estimation, and ROI
-segmentation (the build parameter ROI_EN reduces the register file only). The adaptation of the
+and inter frames and motion estimation. The adaptation of the
 inter-frame probabilities is built but exercised only by its unit test. The full list, with reasons, is
 in the known issues document (`doc/known_issues.rst`).
 
