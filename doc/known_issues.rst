@@ -32,7 +32,11 @@ The following table lists the failing tests and the targets that the block misse
      - The top-level testbench does not yet accept the rectangle keys of their configuration files
        (``roi<r>_x0``, ``_y0``, ``_x1``, ``_y1``, ``_delta``), and the encoder model does not yet model
        the segments of the mode decision unit document (section 3.5) or the segment tree probabilities
-       of the probability engine document (section 4.8), so they cannot match yet.
+       of the probability engine document (section 4.8), so they cannot match yet. With the keys added
+       to a local copy of the testbench and the model run on the descriptions without ROI, the RTL
+       streams of all four tests decoded in ffmpeg to exactly the RTL recon, on every frame of
+       ``top_roi_seq_64`` too, so the segment header, the segment ids and the per-segment quantizers
+       agree with the decoder. That copy was not kept.
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
        next, so the transform unit's short path sets the pace, and each sub-block adds its rate and

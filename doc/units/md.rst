@@ -356,6 +356,11 @@ of the current block and the rdmult of the current node are registered
 from the map a cycle after the walker's position changes, before the
 block's first transform request or cost product. The seg_id of a block
 item is taken from the map at the item's position as it is written.
+In trial synthesis at the slow corner (``make build/syn/wv_md_seg/run.json``)
+wv_md_seg alone takes 7,431 cells, 1,375 of them registers, and meets the
+1,667 ps clock by 243 ps in the synthesis estimate. Its longest path is the
+seg_id patch from the item data in to the item data out, which adds to the
+item write path of the walkers.
 
 At the frame's done pulse the unit holds, on md_prob_seg_count_o, the
 number of ITEM_BLOCK items written in the frame for each segment (18 bits

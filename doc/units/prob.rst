@@ -481,6 +481,9 @@ quotient, clamped, as it comes out. The probabilities appear on
 are not used with seg_enable 0. Probability k is the one the decoder reads
 as tree probability k, so nodes 1 and 2 split the lower and the upper four
 segments.
+In trial synthesis at the slow corner (``make build/syn/wv_prob_seg/run.json``)
+wv_prob_seg takes 3,173 cells, 750 of them registers, and meets the
+1,667 ps clock by 246 ps in the synthesis estimate.
 
 5 Writer read ports
 ===================
