@@ -167,7 +167,7 @@ prob_md_cost_i             in   [15:0]                     cost in 1/256 bit, tw
 tq_prob_cost_en_o          out  logic                      coefficient cost read of the transform unit
 tq_prob_cost_addr_o        out  [6:0]                      its slice and band
 prob_tq_cost_i             in   [BAND_W-1:0]               its components, as the transform unit document gives
-md_prob_seg_count_o        out  [7:0][17:0]                block count of each segment (section 3.5)
+md_prob_seg_count_o        out  [143:0]                    block count of each segment, segment 0 in bits 17:0
 md_tok_bank_valid_o        out  logic                      an output bank is ready for the tokenizer
 md_tok_bank_o              out  logic                      that bank
 tok_md_bank_done_i         in   logic                      release by the tokenizer
@@ -345,11 +345,11 @@ Juv of the fixed-partition mode use rdmult[s]. The partition term Jp of a
 node uses the rdmult of the segment of the node's first 8x8 unit. Every
 ITEM_BLOCK carries the block's segment in seg_id.
 
-wv_md_seg builds the segment map of each SB from the rectangles in three
-registered steps (the rows and columns of the SB inside each rectangle,
-the segment of each 8x8 unit, then the legal options of the 16x16, 32x32
-and 64x64 nodes), and the sequencer holds the SB's first fetch until the
-map is complete, five cycles after the SB position changes. The rdmult and
+wv_md_seg builds the segment map of each SB from the rectangles in five
+registered steps: the rows and columns of the SB inside each rectangle,
+the segment of each 8x8 unit, then the legal options of the 16x16, the
+32x32 and the 64x64 nodes. The sequencer holds the SB's first fetch until
+the map is complete, five cycles after the SB position changes. The rdmult and
 satd_lambda of all eight segments are computed at pipe start, one segment
 a cycle through one quantizer lookup and multiplier. The qindex and lambda
 of the current block and the rdmult of the current node are registered
