@@ -312,8 +312,11 @@ Rectangle r of the frame configuration (r = 0 to roi_count - 1, in 8x8
 units with exclusive ends) contains the unit at mi position (row, col)
 when ``x0 <= col < x1`` and ``y0 <= row < y1``. The unit takes segment
 r + 1 of the highest-numbered rectangle that contains it, and segment 0
-when none does. Rectangles from roi_count up are ignored. With seg_enable
-0 every unit is in segment 0 and the rules below change nothing.
+when none does. Rectangles from roi_count up are ignored. Segmentation
+stays enabled when no unit lies inside any rectangle, and every block is
+then in segment 0. With seg_enable 0 every unit is in segment 0 and the
+rules below change nothing. The loop filter level is the frame's for every
+segment.
 
 The segment of a block is the segment of its first 8x8 unit. A block must
 not span two segments, so every in-frame 8x8 unit that a block covers
