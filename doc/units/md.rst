@@ -36,6 +36,7 @@ wv_md             top level, line buffer RAMs, predictor and transform instances
 wv_md_seq         SB sequence, input banks, line buffer loads and stores
 wv_md_ctrl        fixed-partition walker and block decisions
 wv_md_walk        node position and frame edges, shared by both walkers
+wv_md_seg         ROI segment map, legal options, segment lambdas and counts
 wv_md_srch        search and coding walks, node stack and decisions
 wv_md_node        option order, pruning and guard of the current node
 wv_md_blk         one block of the search: both tiers, rates and cost
@@ -166,7 +167,7 @@ prob_md_cost_i             in   [15:0]                     cost in 1/256 bit, tw
 tq_prob_cost_en_o          out  logic                      coefficient cost read of the transform unit
 tq_prob_cost_addr_o        out  [6:0]                      its slice and band
 prob_tq_cost_i             in   [BAND_W-1:0]               its components, as the transform unit document gives
-md_prob_seg_count_o        out  [7:0][17:0]                block count of each segment (section 3.5)
+md_prob_seg_count_o        out  [143:0]                    block count of each segment, segment 0 in bits 17:0
 md_tok_bank_valid_o        out  logic                      an output bank is ready for the tokenizer
 md_tok_bank_o              out  logic                      that bank
 tok_md_bank_done_i         in   logic                      release by the tokenizer
@@ -311,8 +312,11 @@ Rectangle r of the frame configuration (r = 0 to roi_count - 1, in 8x8
 units with exclusive ends) contains the unit at mi position (row, col)
 when ``x0 <= col < x1`` and ``y0 <= row < y1``. The unit takes segment
 r + 1 of the highest-numbered rectangle that contains it, and segment 0
-when none does. Rectangles from roi_count up are ignored. With seg_enable
-0 every unit is in segment 0 and the rules below change nothing.
+when none does. Rectangles from roi_count up are ignored. Segmentation
+stays enabled when no unit lies inside any rectangle, and every block is
+then in segment 0. With seg_enable 0 every unit is in segment 0 and the
+rules below change nothing. The loop filter level is the frame's for every
+segment.
 
 The segment of a block is the segment of its first 8x8 unit. A block must
 not span two segments, so every in-frame 8x8 unit that a block covers
@@ -343,6 +347,23 @@ tier of a block uses satd_lambda[s], and its J (section 4.3) and the Jy and
 Juv of the fixed-partition mode use rdmult[s]. The partition term Jp of a
 node uses the rdmult of the segment of the node's first 8x8 unit. Every
 ITEM_BLOCK carries the block's segment in seg_id.
+
+wv_md_seg builds the segment map of each SB from the rectangles in five
+registered steps: the rows and columns of the SB inside each rectangle,
+the segment of each 8x8 unit, then the legal options of the 16x16, the
+32x32 and the 64x64 nodes. The sequencer holds the SB's first fetch until
+the map is complete, five cycles after the SB position changes. The rdmult and
+satd_lambda of all eight segments are computed at pipe start, one segment
+a cycle through one quantizer lookup and multiplier. The qindex and lambda
+of the current block and the rdmult of the current node are registered
+from the map a cycle after the walker's position changes, before the
+block's first transform request or cost product. The seg_id of a block
+item is taken from the map at the item's position as it is written.
+In trial synthesis at the slow corner (``make build/syn/wv_md_seg/run.json``)
+wv_md_seg alone takes 7,431 cells, 1,375 of them registers, and meets the
+1,667 ps clock by 243 ps in the synthesis estimate. Its longest path is the
+seg_id patch from the item data in to the item data out, which adds to the
+item write path of the walkers.
 
 At the frame's done pulse the unit holds, on md_prob_seg_count_o, the
 number of ITEM_BLOCK items written in the frame for each segment (18 bits
@@ -894,7 +915,7 @@ of the CAT tokens, which the reference computes. The
 testbench also checks the nz_ctx of every request of a 64x64 block against
 the reference, and that every final request carries the nz_ctx of its item.
 The reference was written by the unit's designer, and only the fixed
-partition mode is modelled by it.
+partition mode is modelled by it, segments included.
 
 ============================  =========================================================
 Test                          Checks
@@ -912,6 +933,10 @@ md_p16_24x200                 a frame one SB column wide
 md_p<size>_128x128_q200       smooth content at qindex 200, sizes 64, 16 and 4
 md_p<size>_642x358            both frame edges with odd mi counts, every fixed size
 md_p<size>_640x360            a partial last SB row, every fixed size
+md_p<size>_roi_128x128        three ROI rectangles, every fixed size, segment counts
+md_p64_roi_72x40              the rectangles over partial SBs
+md_tq_p16_roi_128x128         the rectangles through wv_tq
+md_roi_stop_search            a search walk under the rectangles, stopped, then a fixed frame
 ============================  =========================================================
 
 Assertions in wv_md_seq_chk, wv_md_ctrl_chk, wv_md_rd_chk, wv_md_txb_chk
@@ -921,6 +946,10 @@ choices. wv_md_srch_chk and wv_md_chain_chk cover the search walk: one
 block at a time, no copy of edges or contexts while a block runs, items
 only in the coding walk, one transform block in flight a plane, and
 results only for blocks in flight.
+wv_md_seg_chk checks that an SB starts only with its map complete, that
+every transform request carries the qindex of the segment of its own
+8x8 unit, and that every block item carries its segment and covers no
+second segment inside the frame.
 
 The search mode is checked at the top level only, because the unit
 reference does not model it. The top_search tests of the top-level test

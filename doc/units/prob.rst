@@ -481,6 +481,9 @@ quotient, clamped, as it comes out. The probabilities appear on
 are not used with seg_enable 0. Probability k is the one the decoder reads
 as tree probability k, so nodes 1 and 2 split the lower and the upper four
 segments.
+In trial synthesis at the slow corner (``make build/syn/wv_prob_seg/run.json``)
+wv_prob_seg takes 3,173 cells, 750 of them registers, and meets the
+1,667 ps clock by 246 ps in the synthesis estimate.
 
 5 Writer read ports
 ===================
@@ -880,6 +883,12 @@ the section. All four pass in the simulator (``make test``).
        unless coefficient, mode and motion vector updates and cleared headers
        occur, and unless an inter frame of intra blocks sends no motion
        vector update.
+   * - prob_seg
+     - wv_prob_seg alone over 404 frames of empty, small, medium and full
+       segment counts, with about one frame in sixteen stopped part way. Each
+       probability is compared with the rule of section 4.8, computed in
+       the testbench with a divide, 40 cycles after the end request. The
+       counts change after the request to show that they are sampled then.
 
 wv_prob_chk asserts that the saved contexts change only in a commit cycle,
 that a commit has a pending context with the same rules, and that a frame
@@ -899,7 +908,8 @@ frame type included. The cost tables take part too, with their RAM data cut
 free. The proof passes on this version (``make formal-prob``), with
 inductive invariants found at depths 4 to 6.
 
-The reference of prob_adapt was written by the designer of the unit. The
+The reference of prob_adapt and the rule in prob_seg were written by the
+designers of the unit. The
 top-level tests compare the same frame end with the encoder model, which
 was written from this document by the verification team.
 
