@@ -20,19 +20,34 @@ The following table lists the failing tests and the targets that the block misse
 
    * - Item
      - Reason
+   * - Stage M throughput in search mode (``top_search_642_q100``, ``top_search_cycles_642_q100``)
+     - The streams and recons equal the model's, but the search evaluates one option at a time, so an
+       SB costs about its guard units (mode decision unit document, section 18). At the production
+       SEARCH_CTRL on 642x358 frames the walks of stage M take a mean of 10,143 cycles per SB and at most
+       24,199 on testsrc2, and 15,446 and 25,554 on mandelbrot, against the stage's mean of 8,000 and
+       bound of 12,000. The two tests fail the testbench's throughput check (9,000 cycles per SB over the
+       frame, 12,000 between SB fetches) for this reason.
    * - Top-level partition search tests (``top_search_*``, ``top_seq_inter_search_64``)
      - The RTL codes the fixed partition only, so the streams of these tests differ from the model's,
        which searches. The model side runs and its streams decode.
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
        next, so the transform unit's short path sets the pace, and each sub-block adds its rate and
-       distortion choice (five cycles): 12,837 cycles per SB in ``md_tq_p4_128x128`` against the stage's
-       8,000 mean and 12,000 bound. Larger fixed sizes are within budget.
-   * - Clock of 600 MHz (1,667 ps) in the transform unit, after two attempts
-     - ``make synth`` meets the period register to register in every unit but wv_md, whose best figure
-       is -532 ps, all of it in the transform unit. The short path (4x4 and 8x8) still forms the products
-       of a multiply step and their sum in one stage (-532 ps, row inverse), and the long path's inverse
-       add steps miss by 492 ps. The paths are listed in the synthesis document.
+       distortion choice (five cycles): a mean of 12,197 cycles per SB and at most 12,201 in
+       ``md_tq_p4_128x128`` against the stage's 8,000 mean and 12,000 bound. Larger fixed sizes are within
+       budget.
+   * - Mode decision tests with the transform unit (``md_tq_*``)
+     - Their file list ``dv/units/md/tb_md_tq.f`` names the transform unit's files one by one and lacks
+       ``rtl/common/wv_scan_pkg.sv``, ``rtl/tq/wv_tq_fwd_pkg.sv``, the six forward network modules and
+       ``rtl/tq/wv_tq_inv4.sv``, so
+       the tests do not build until the list names them as ``rtl/tq/tq.f`` does. With the list completed,
+       all ten ``md_tq_*`` tests pass.
+   * - Clock of 600 MHz (1,667 ps) in the transform unit
+     - ``make build/syn/wv_tq/run.json`` misses the period register to register by 49 ps, in four groups of
+       paths listed in the synthesis document (section 3.2), against -532 ps in the earlier run of wv_md.
+       The worst group, the 4-point ADST terms of the short inverse, was reworked afterwards with the 4x4
+       inverse networks but has not been synthesized again. The products of the 4-point DCT inside the long
+       column pass (-41 ps) and the dequantized limit and sign of the short path (-33 ps) were not changed.
    * - Clock of 600 MHz in wv_bsw
      - The input ``fctl_bsw_wr_cfg_i`` reaches the boolean coder's range register with -93 ps under the
        port budget of the top (500 ps), and the register paths met the period by 69 ps with the synthesis
@@ -81,7 +96,23 @@ The following features of the requirements are not built yet.
        uncompressed header, intra_inter and the frame context's mode and partition probabilities.
        The records of inter blocks are not defined, and no frame writes an MV field. The memory
        engine has the window and MV field clients and their IDs, tied off at the top.
+   * - Chain scheduler and sub-8x8 lanes of the partition search
+     - The search is built and matches the model, but evaluates the options of a node one after the
+       other, and the chosen tree is coded in a second walk. The interleaving of independent chains on
+       the transform unit and the sub-8x8 lanes (mode decision unit document, section 18.1) are not
+       built, so the design review rows R1-3, R3-1 and R3-2, which rely on them for the stage's budget,
+       are not met.
+   * - Stop during a search walk
+     - ``md_stop_search`` stops a frame in the middle of a search walk and checks the fixed-partition
+       frame after it against the unit reference. No test checks a search frame after a stop, because
+       the unit reference does not model the search and the top-level abort tests use fixed partitions.
+   * - Inter frames, motion estimation and the window fills
+     - The memory engine has the window and MV field clients and their IDs, tied off at the top.
    * - References of the layer pattern
+     - Layers, phases, per-layer buckets and forced error resilience reach the top level through
+       intra-only frames (``top_seq_vbr_layers_64``). No top-level test codes inter frames under a
+       pattern yet, so the references that a PATTERN word gives are exercised in the control unit's
+       testbench and on the model (``model_seq_inter_layers``).
      - The references and refresh flags that a PATTERN word gives reach the inter-frame header at the
        top level (``top_seq_inter_layers_72x40``, whose streams without the upper layers decode too),
        but no block predicts from them, because every block of an inter frame is intra. Per-layer
@@ -109,10 +140,12 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Weakness
      - Detail
    * - Transform unit area
-     - The forward transforms are defined as exact integer matrix products. wv_md, which holds the
-       transform unit, synthesizes to 2,668,660 cells and 410,453 square micrometres (``make synth``),
-       most of it in the forward passes. Butterfly transforms would be far smaller but change the results,
-       so they need a change of the transform document and the model together.
+     - wv_tq alone synthesizes to 2,461,348 cells, 391,881 of them registers, and 352,704 square
+       micrometres (``make build/syn/wv_tq/run.json``). The transform unit was not run alone with the matrix
+       forward transforms, so its own figure before the butterflies is not known. The whole of wv_md then
+       took 2,668,660 cells and 410,453 square micrometres. The transpose buffers are flop arrays (128 of
+       64 words by 16 bits, a third of the registers), and by the rough count of synthesis the two short
+       path inverse passes hold about a quarter of the gates.
    * - Synthesis margin
      - Synthesis aims at 85% of the period, because its own estimate and the netlist's timing report
        differed by up to about 200 ps. The margin costs area (wv_lf grew by 3.5%). The wv_ctrl and wv_rc
@@ -129,10 +162,10 @@ The following weaknesses were found by the unit designers, the verifiers or the 
        top-level tests compare against the encoder model, which was written from the documents only.
    * - Search quality measured on the model only
      - ``make search-quality`` runs the model's pruned search against its exhaustive search, with a worst
-       excess of 1.66% at SEARCH_CTRL 0x4E200003. The first tier ranks modes by the open-loop intra
+       excess of 2.16% at SEARCH_CTRL 0x4E200003. The first tier ranks modes by the open-loop intra
        estimation costs, and rectangles and sub-8x8 shapes estimate a missing mode with the third
-       candidate's cost. The guard's units have not been related to real cycles, because the search
-       engine is not built.
+       candidate's cost. The RTL's search walk costs about its guard units, because it evaluates one
+       option at a time.
    * - Loop filter levels
      - Each lane takes its level from the filter entry that the decoder reads, which matches the decoder
        while all blocks share one level. Per-block levels are not tested.
@@ -161,6 +194,9 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Cost table references
      - The unit references of the cost tables take their keyframe and Pareto tables from the same
        typed-in source as the RTL.
+   * - Scan tables held twice
+     - The transform unit reads the shared generated package ``rtl/common/wv_scan_pkg.sv``. The tokenizer
+       still reads its own copy (``rtl/tok/wv_tok_scan_pkg.sv``) until it is switched to the shared one.
    * - Rate-control accuracy
      - ``make rc-figures`` measures the bitrate over 90 frames on the model, with keyframes and hidden
        intra-only frames only. The rate model of 16 qindex steps per doubling of bits and the keyframe

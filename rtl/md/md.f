@@ -1,10 +1,5 @@
-rtl/common/wv_pkg.sv
-rtl/common/wv_quant_pkg.sv
-rtl/prob/wv_prob_cost_pkg.sv
-rtl/common/wv_ram_sp.sv
-rtl/common/wv_ram_1r1w.sv
-rtl/common/wv_fifo.sv
 rtl/md/wv_md_pkg.sv
+rtl/md/wv_md_edge_copy.sv
 rtl/md/wv_md_edge.sv
 rtl/md/wv_md_kept.sv
 rtl/md/wv_md_txb.sv
@@ -14,5 +9,12 @@ rtl/md/wv_md_cmd.sv
 rtl/md/wv_md_rd.sv
 rtl/md/wv_md_item.sv
 rtl/md/wv_md_seq.sv
+rtl/md/wv_md_walk.sv
 rtl/md/wv_md_ctrl.sv
+rtl/md/wv_md_sctx.sv
+rtl/md/wv_md_tier.sv
+rtl/md/wv_md_chain.sv
+rtl/md/wv_md_blk.sv
+rtl/md/wv_md_node.sv
+rtl/md/wv_md_srch.sv
 rtl/md/wv_md.sv
