@@ -130,3 +130,12 @@ $(eval $(call top_test,seq_random_inter_6,+test=frames +random_seed=6 +random_in
 $(eval $(call top_test,seq_random_inter_10,+test=frames +random_seed=10 +random_inter +frames=8 +size=72x40 +clip=testsrc2 +mem_bp=20 +mem_rd_lat_max=60 +watchdog=6000000))
 $(eval $(call top_test,seq_inter_tiles_512x32,+test=frames +cfg=$(TOP_CFG)/seq_inter_tiles_512x32.cfg +clip=mandelbrot +watchdog=6000000))
 $(eval $(call top_test,seq_inter_search_64,+test=frames +cfg=$(TOP_CFG)/seq_inter_search_64.cfg +clip=mandelbrot +watchdog=8000000))
+# ROI segmentation
+# Keyframes at 64x64 and 128x128, searched and fixed, and a short inter
+# sequence, with two or three rectangles and deltas of both signs. The
+# rectangle keys are roi<r>_x0, _y0, _x1, _y1 and _delta (Interface
+# Specification, section 5.6).
+$(eval $(call top_test,roi_kf_64_q60,+test=encode +cfg=$(TOP_CFG)/roi_kf_64_q60.cfg +clip=testsrc2 +watchdog=5000000))
+$(eval $(call top_test,roi_kf_128_q100,+test=encode +cfg=$(TOP_CFG)/roi_kf_128_q100.cfg +clip=mandelbrot +watchdog=10000000))
+$(eval $(call top_test,roi_kf_128_p3_q100,+test=encode +cfg=$(TOP_CFG)/roi_kf_128_p3_q100.cfg +clip=smptebars))
+$(eval $(call top_test,roi_seq_64,+test=frames +cfg=$(TOP_CFG)/roi_seq_64.cfg +clip=testsrc2 +watchdog=10000000))
