@@ -246,3 +246,22 @@ model_seq_inter_tiles_CMD := $(MODEL_TEST) model_seq_inter_tiles mandelbrot 512x
 TESTS_SCRIPT += model_seq_inter_search
 model_seq_inter_search_CMD := $(MODEL_TEST) model_seq_inter_search mandelbrot 64x64 frames=3 \
   libvpx=1 descriptors=dv/tests/top/cfg/seq_inter_search_64.cfg expect=DONE,DONE,DONE
+
+# ============================================================================
+# ROI segmentation
+# ============================================================================
+TESTS_SCRIPT += model_roi_kf_64
+model_roi_kf_64_CMD := $(MODEL_TEST) model_roi_kf_64 testsrc2 64x64 frames=1 \
+  libvpx=1 descriptors=dv/tests/top/cfg/roi_kf_64_q60.cfg expect=DONE
+
+TESTS_SCRIPT += model_roi_kf_128
+model_roi_kf_128_CMD := $(MODEL_TEST) model_roi_kf_128 mandelbrot 128x128 frames=1 \
+  libvpx=1 descriptors=dv/tests/top/cfg/roi_kf_128_q100.cfg expect=DONE
+
+TESTS_SCRIPT += model_roi_kf_128_p3
+model_roi_kf_128_p3_CMD := $(MODEL_TEST) model_roi_kf_128_p3 smptebars 128x128 frames=1 \
+  libvpx=1 descriptors=dv/tests/top/cfg/roi_kf_128_p3_q100.cfg expect=DONE
+
+TESTS_SCRIPT += model_roi_seq
+model_roi_seq_CMD := $(MODEL_TEST) model_roi_seq testsrc2 64x64 frames=4 \
+  libvpx=1 descriptors=dv/tests/top/cfg/roi_seq_64.cfg expect=DONE,DONE,DONE,DONE

@@ -42,6 +42,11 @@ struct FrameConfig {
     int lf_override     = 0;
     int roi_enable      = 0;
     int roi_count       = 0;
+    int roi_x0[7]       = {0, 0, 0, 0, 0, 0, 0};
+    int roi_y0[7]       = {0, 0, 0, 0, 0, 0, 0};
+    int roi_x1[7]       = {0, 0, 0, 0, 0, 0, 0};
+    int roi_y1[7]       = {0, 0, 0, 0, 0, 0, 0};
+    int roi_delta[7]    = {0, 0, 0, 0, 0, 0, 0};   // signed
     int prune_en        = 0;
     int guard_en        = 0;
     int guard_limit     = 0;
@@ -171,6 +176,7 @@ struct Item {
     int above_mode[4] = {0, 0, 0, 0};
     int left_mode[4] = {0, 0, 0, 0};
     int uv_mode = 0;
+    int seg_id = 0;
     uint64_t distortion = 0;   // SSE of the coded transform blocks, all planes
     int64_t rate = 0;          // modes, skip and, unless skipped, coefficients
     std::vector<TxBlock> tx_blocks;
@@ -297,6 +303,7 @@ struct FrameState {
     int qindex = 0;
     std::vector<uint8_t> segment;   // segment of every 8x8 unit, empty without segmentation
     int seg_qindex[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+    int seg_tree[7] = {255, 255, 255, 255, 255, 255, 255};
     int lf_level = 0;
     bool keyframe = true;
     int show_frame = 1;
@@ -325,6 +332,15 @@ bool ie_candidates(const FrameState &frame, int mi_row, int mi_col, int block_si
 void ie_luma_entry(const FrameState &frame, int x, int y, int size, IeEntry &entry);
 void ie_chroma_entry(const FrameState &frame, int x, int y, int luma_size, IeEntry &entry);
 bool md_encode_frame(FrameState &frame, std::string &error);
+
+// Segment map from the ROI rectangles, and the segment of an 8x8 unit (0
+// without segmentation)
+void seg_build_map(FrameState &frame);
+int seg_of_unit(const FrameState &frame, int mi_row, int mi_col);
+int seg_qindex_of(const FrameState &frame, int segment);
+
+// Segment tree probabilities from the blocks coded in each segment
+void seg_tree_probs(FrameState &frame);
 int lf_level_from_qindex(int qindex, bool keyframe, bool &defined);
 void tok_frame(FrameState &frame);
 void tok_counts(const FrameState &frame, std::vector<uint32_t> &counts);

@@ -137,6 +137,7 @@ static void put_coef(BoolEncoder &coder, const ProbContext &context, const SymRe
 // Inter frames take the partition and mode probabilities from the frame's
 // context, key and intra-only frames from the keyframe tables
 static std::vector<uint8_t> code_tile(const ProbContext &context, bool inter,
+                                      const int seg_tree[7],
                                       const std::vector<SymRecord> &records) {
     BoolEncoder coder;
     for (const SymRecord &rec : records) {
@@ -177,6 +178,13 @@ static std::vector<uint8_t> code_tile(const ProbContext &context, bool inter,
         case kSymIntraInter:
             coder.put(rec.value, context.at(kProbOfsIntraInter + rec.ctx)[0]);
             break;
+        case kSymSegId: {
+            const int id = rec.value;
+            coder.put((id >> 2) & 1, seg_tree[0]);
+            coder.put((id >> 1) & 1, seg_tree[1 + (id >> 2)]);
+            coder.put(id & 1, seg_tree[3 + (id >> 1)]);
+            break;
+        }
         case kSymCoef:
         case kSymEob:
             put_coef(coder, context, rec);
@@ -266,7 +274,31 @@ static void uncompressed_header(const FrameState &frame, int compressed_size, Bi
     bits.put(0, 1);             // delta_q_uv_dc
     bits.put(0, 1);             // delta_q_uv_ac
 
-    bits.put(0, 1);             // segmentation_enabled
+    // Segmentation, explicit map and absolute ALT_Q on every segment
+    const bool segmented = !frame.segment.empty();
+    bits.put(segmented ? 1 : 0, 1);
+    if (segmented) {
+        bits.put(1, 1);         // update_map
+        for (int k = 0; k < 7; k++) {
+            if (frame.seg_tree[k] == 255) {
+                bits.put(0, 1);
+            } else {
+                bits.put(1, 1);
+                bits.put(frame.seg_tree[k], 8);
+            }
+        }
+        bits.put(0, 1);         // temporal_update
+        bits.put(1, 1);         // update_data
+        bits.put(1, 1);         // abs_or_delta_update
+        for (int segment = 0; segment < 8; segment++) {
+            bits.put(1, 1);     // ALT_Q enabled
+            bits.put(frame.seg_qindex[segment], 8);
+            bits.put(0, 1);     // sign
+            bits.put(0, 1);     // ALT_LF
+            bits.put(0, 1);     // REF_FRAME
+            bits.put(0, 1);     // SKIP
+        }
+    }
 
     // tile_cols_log2 as increments above the minimum, then tile_rows_log2
     int min_log2 = 0;
@@ -303,7 +335,8 @@ void bsw_write_frame(FrameState &frame) {
     const int tiles = static_cast<int>(frame.tile_records.size());
     for (int t = 0; t < tiles; t++) {
         const std::vector<uint8_t> tile =
-            code_tile(frame.updates.after, frame.rules.frame_type == 1, frame.tile_records[t]);
+            code_tile(frame.updates.after, frame.rules.frame_type == 1, frame.seg_tree,
+                      frame.tile_records[t]);
         if (t < tiles - 1) {
             const uint32_t size = static_cast<uint32_t>(tile.size());
             out.push_back(static_cast<uint8_t>(size >> 24));

@@ -190,6 +190,14 @@ bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, st
         {"search_report", &config.search_report},
         {"layer_streams", &config.layer_streams},
     };
+    for (int r = 0; r < 7; r++) {
+        const std::string name = "roi" + std::to_string(r);
+        fields[name + "_x0"] = &config.roi_x0[r];
+        fields[name + "_y0"] = &config.roi_y0[r];
+        fields[name + "_x1"] = &config.roi_x1[r];
+        fields[name + "_y1"] = &config.roi_y1[r];
+        fields[name + "_delta"] = &config.roi_delta[r];
+    }
 
     std::string line;
     int line_number = 0;
@@ -273,6 +281,10 @@ bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, st
         } else if (key == "roi_ctrl") {
             config.roi_count = bits(value, 2, 0);
             config.roi_enable = bits(value, 3, 3);
+        } else if (key.size() > 6 && key.compare(key.size() - 6, 6, "_delta") == 0 &&
+                   fields.count(key)) {
+            // An 8-bit field, so 0xEC and -20 are the same delta
+            *fields[key] = static_cast<int8_t>(value & 0xFF);
         } else if (fields.count(key)) {
             *fields[key] = static_cast<int>(value);
         } else {
@@ -326,6 +338,15 @@ FrameConfig config_from_words(const uint32_t *words) {
     }
     config.roi_count = bits(words[29], 2, 0);
     config.roi_enable = bits(words[29], 3, 3);
+    for (int r = 0; r < 7; r++) {
+        const long first = words[30 + 2 * r];
+        const long second = words[31 + 2 * r];
+        config.roi_x0[r] = bits(first, 9, 0);
+        config.roi_y0[r] = bits(first, 19, 10);
+        config.roi_delta[r] = static_cast<int8_t>(bits(first, 27, 20));
+        config.roi_x1[r] = bits(second, 9, 0);
+        config.roi_y1[r] = bits(second, 19, 10);
+    }
     return config;
 }
 
@@ -532,10 +553,6 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
                           config_.height != state_.last_height || state_.kf_pending ||
                           config_.kf_req;
     const int frame_type = keyframe ? 0 : (config_.intra_only ? 2 : 1);
-    if (config_.roi_enable && config_.roi_count > 0) {
-        error = "ROI segmentation is not modelled";
-        return false;
-    }
 
     // Requests served by a keyframe stay pending until it commits
     if (keyframe && config_.kf_req) {
@@ -596,6 +613,7 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
     const RcGrant grant = rc_.grant(rc, rc_frame);
     frame.qindex = grant.qindex;
     frame.lf_level = grant.lf_level;
+    seg_build_map(frame);
 
     status.qindex = frame.qindex;
     status.lf_level = frame.lf_level;
@@ -641,6 +659,7 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
         return false;
     }
 
+    seg_tree_probs(frame);
     tok_frame(frame);
     std::vector<uint32_t> counts;
     tok_counts(frame, counts);

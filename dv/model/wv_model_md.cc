@@ -272,8 +272,12 @@ static void run_tx_block(FrameState &frame, const TxPos &pos, int mode, int nz_c
     }
 
     const int tx_type = (p == 0 && pos.tx_size < kTx32x32) ? kLumaTxType[mode] : kDctDct;
+    // Every block lies in one segment, so the unit of the transform block's
+    // origin gives the block's segment
+    const int shift = p ? 2 : 3;
+    const int segment = seg_of_unit(frame, pos.y >> shift, pos.x >> shift);
     static TqResult result;
-    tq_block(src, pred, pos.tx_size, tx_type, frame.qindex, result);
+    tq_block(src, pred, pos.tx_size, tx_type, seg_qindex_of(frame, segment), result);
 
     for (int r = 0; r < n; r++) {
         for (int c = 0; c < n; c++) {
@@ -413,7 +417,7 @@ static void spread_mode(int width, int height, int s, int mode, int y_mode[4]) {
 static void decide_fixed(FrameState &frame, MdContext &ctx, int mi_row, int mi_col, int width,
                          int height, const BlockCandidates &cand, const std::vector<TxPos> &luma,
                          const std::vector<TxPos> &chroma, Item &item) {
-    const int64_t rdmult = rd_multiplier(frame.qindex);
+    const int64_t rdmult = rd_multiplier(seg_qindex_of(frame, item.seg_id));
     const MdContext start = ctx;
     std::vector<uint8_t> saved;
 
@@ -563,7 +567,7 @@ static int rank_first_tier(const IeEntry *entries[2], int count, int64_t satd_la
 
 static void first_tier(FrameState &frame, const MdContext &ctx, int mi_row, int mi_col,
                        int width, int height, Item &item) {
-    const int64_t satd_lambda = rd_satd_lambda(frame.qindex);
+    const int64_t satd_lambda = rd_satd_lambda(seg_qindex_of(frame, item.seg_id));
     const int x = mi_col * 8;
     const int y = mi_row * 8;
     const bool sub8x8 = width < 8 || height < 8;
@@ -627,6 +631,7 @@ bool md_code_block(FrameState &frame, MdContext &ctx, int mi_row, int mi_col, in
     item.kind = Item::kBlock;
     item.mi_row = mi_row;
     item.mi_col = mi_col;
+    item.seg_id = seg_of_unit(frame, mi_row, mi_col);
     item.block_size = sub8x8 ? 4 : std::max(width, height);
     item.width = width;
     item.height = height;
@@ -797,7 +802,14 @@ static bool walk_node(FrameState &frame, MdContext &ctx, int level, int mi_row, 
     const int hbs = 4 >> level;
     const bool has_rows = mi_row + hbs < geometry.mi_rows;
     const bool has_cols = mi_col + hbs < geometry.mi_cols;
-    const int partition = (node_size <= fixed && has_rows && has_cols) ? kPartNone : kPartSplit;
+    bool one_segment = true;
+    for (int r = mi_row; r < std::min(mi_row + 2 * hbs, geometry.mi_rows); r++) {
+        for (int c = mi_col; c < std::min(mi_col + 2 * hbs, geometry.mi_cols); c++) {
+            one_segment = one_segment && seg_of_unit(frame, r, c) == seg_of_unit(frame, mi_row, mi_col);
+        }
+    }
+    const int partition =
+        (node_size <= fixed && has_rows && has_cols && one_segment) ? kPartNone : kPartSplit;
     items.push_back(md_partition_item(frame, ctx, level, mi_row, mi_col, partition));
 
     BlockCost cost;
@@ -869,7 +881,6 @@ bool md_encode_frame(FrameState &frame, std::string &error) {
     }
 
     // Frame cost, summed over the items as the search sums it
-    const int64_t rdmult = rd_multiplier(frame.qindex);
     uint64_t distortion = 0;
     int64_t rate = 0;
     int64_t total = 0;
@@ -878,11 +889,13 @@ bool md_encode_frame(FrameState &frame, std::string &error) {
             if (item.kind == Item::kBlock) {
                 distortion += item.distortion;
                 rate += item.rate;
+                const int64_t rdmult = rd_multiplier(seg_qindex_of(frame, item.seg_id));
                 total += rd_cost(item.distortion, item.rate, rdmult);
             } else if (item.kind == Item::kPartition) {
                 const int part_rate = md_partition_rate(frame.costs, item);
                 rate += part_rate;
-                total += rd_cost(0, part_rate, rdmult);
+                const int segment = seg_of_unit(frame, item.mi_row, item.mi_col);
+                total += rd_cost(0, part_rate, rd_multiplier(seg_qindex_of(frame, segment)));
             }
         }
     }

@@ -72,6 +72,7 @@ static void tokenize_tx_block(const TxBlock &block, int ref, std::vector<SymReco
 static const int kPartitionWord = 579;
 static const int kYModeWord = 595;
 static const int kUvModeWord = 603;
+static const int kSegIdWord = 623;
 static const int kIntraInterWord = 625;
 
 void tok_counts(const FrameState &frame, std::vector<uint32_t> &counts) {
@@ -97,6 +98,9 @@ void tok_counts(const FrameState &frame, std::vector<uint32_t> &counts) {
                 break;
             case kSymYMode:
                 bump(kYModeWord + rec.ctx * 2 + rec.value / 5, rec.value % 5);
+                break;
+            case kSymSegId:
+                bump(kSegIdWord + rec.value / 5, rec.value % 5);
                 break;
             case kSymIntraInter:
                 bump(kIntraInterWord + rec.ctx, rec.value);
@@ -143,6 +147,9 @@ void tok_frame(FrameState &frame) {
                 break;
 
             case Item::kBlock: {
+                if (!frame.segment.empty()) {
+                    out.push_back({kSymSegId, 0, item.seg_id});
+                }
                 out.push_back({kSymSkip, item.skip_ctx, item.skip});
 
                 // Every block of an inter frame is intra, and so are its
