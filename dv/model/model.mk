@@ -265,3 +265,7 @@ model_roi_kf_128_p3_CMD := $(MODEL_TEST) model_roi_kf_128_p3 smptebars 128x128 f
 TESTS_SCRIPT += model_roi_seq
 model_roi_seq_CMD := $(MODEL_TEST) model_roi_seq testsrc2 64x64 frames=4 \
   libvpx=1 descriptors=dv/tests/top/cfg/roi_seq_64.cfg expect=DONE,DONE,DONE,DONE
+
+TESTS_SCRIPT += model_roi_limits
+model_roi_limits_CMD := $(MODEL_TEST) model_roi_limits testsrc2 72x40 frames=7 \
+  libvpx=1 descriptors=dv/tests/top/cfg/roi_limits_72x40.cfg expect=DONE,DONE,DONE,DONE,DONE,DONE,DONE
