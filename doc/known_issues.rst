@@ -30,12 +30,9 @@ The following table lists the failing tests and the targets that the block misse
    * - Top-level partition search tests (``top_search_*``, ``top_seq_inter_search_64``)
      - The RTL codes the fixed partition only, so the streams of these tests differ from the model's,
        which searches. The model side runs and its streams decode.
-   * - Top-level ROI tests (``top_roi_kf_64_q60``, ``top_roi_kf_128_q100``, ``top_roi_kf_128_p3_q100``,
-       ``top_roi_seq_64``)
-     - The top-level testbench does not yet accept the rectangle keys of their configuration files
-       (``roi<r>_x0``, ``_y0``, ``_x1``, ``_y1``, ``_delta``), and the encoder model does not yet model
-       the segments of the mode decision unit document (section 3.5) or the segment tree probabilities
-       of the probability engine document (section 4.8), so they cannot match yet.
+   * - Top-level ROI sequence (``top_roi_seq_64``)
+     - The test has not yet been run against the RTL with the rectangle keys of the top-level
+       testbench. The three ROI keyframe tests pass.
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
        next, so the transform unit's short path sets the pace, and each sub-block adds its rate and

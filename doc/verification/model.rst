@@ -118,6 +118,9 @@ before them. Other descriptor words and the global registers are accepted
 and do not change the stream. A line holding only ``frame`` starts the
 descriptor of the next frame, which begins as a copy of the one before, and
 the last descriptor applies to every remaining frame of the input.
+The rectangles of the ROI words take the keys ``roi<r>_x0``, ``roi<r>_y0``,
+``roi<r>_x1``, ``roi<r>_y1`` and ``roi<r>_delta`` (r = 0 to 6), where the
+delta is the 8-bit field, so 0xEC and -20 give the same offset.
 
 The keys below describe events around a descriptor instead of its content.
 They apply to their own descriptor only and are not copied to the next one.
@@ -272,6 +275,13 @@ counts, section 2.3), with a fixed partition
 (fixed_part 0, section 6), one or more tile columns, and the loop filter
 at the level of the selection function (Loop filter, section 2) or at
 LF_CTRL.level with level_override set.
+With ROI_CTRL.enable set and roi_count above zero the model builds the
+segment map and the segment qindex (External Interface, sections 3.6 and
+3.7), keeps every block inside one segment in the search and the fixed walk,
+codes each block with the qindex and multipliers of its segment (Partition
+and Mode Decision Unit, section 3.5), sends the segment id before the skip
+flag and writes the segmentation header with the tree probabilities of the
+Probability Engine Unit, section 4.8.
 An inter frame codes its slots with sign bias 0, takes its size from
 LAST, and codes intra_inter, the y modes by size group, and the uv modes
 and partitions with the frame context's probabilities. Its bit-cost tables
@@ -305,8 +315,7 @@ frame entering that phase does.
 3.2 Not modelled
 ----------------
 
-The following are refused with an error, so a test that needs them fails
-instead of passing on a guess: ROI segmentation. Inter blocks are not
+Inter blocks are not
 modelled, because mode decision gives none. The model has no build
 parameters and acts as the default build, so TLAYER_EN=0 must not be
 combined with a layer pattern. The transform size, interpolation filter,
@@ -387,6 +396,14 @@ entries are listed in the following table.
        also decodes the streams of layers 0 and of layers 0 and 1
        (layer_streams, section 2.2), each of which must equal the recon of
        the frames it keeps.
+   * - model_roi_kf_64, model_roi_kf_128, model_roi_kf_128_p3,
+       model_roi_seq
+     - The descriptor lists of the top-level ROI tests, decoded by ffmpeg
+       and libvpx-vp9 against the recon
+   * - model_roi_limits
+     - Seven rectangles at 72x40 over every fixed size and the search,
+       with rectangles past the frame, an empty one and segment qindex
+       clamped to 0 and 255
    * - model_config_qindex0, model_config_fixed6, model_config_tiles
      - Descriptors that the External Interface, section 8.4, refuses
        (base_qindex 0, fixed_part 6 and 7, two tile columns at 448 wide):

@@ -622,7 +622,26 @@ module tb_top #(
       "stg_base_lo":    glob[G_STG_BASE_LO] = 32'(value);
       "stg_base_hi":    glob[G_STG_BASE_HI] = 32'(value);
       "stg_size":       glob[G_STG_SIZE] = 32'(value);
-      default:          return 1'b0;
+      default:          return apply_roi_key(key, value);
+    endcase
+    return 1'b1;
+  endfunction
+
+  // ROI rectangle keys roi<r>_x0, _y0, _x1, _y1 and _delta
+  function automatic bit apply_roi_key(string key, longint unsigned value);
+    int    rect;
+    string field;
+    if (key.len() < 6 || key.substr(0, 2) != "roi" || key[4] != "_") return 1'b0;
+    if (key[3] < "0" || key[3] > "6") return 1'b0;
+    rect  = key[3] - "0";
+    field = key.substr(5, key.len() - 1);
+    case (field)
+      "x0":    set_bits(30 + 2 * rect, 0, 10, value);
+      "y0":    set_bits(30 + 2 * rect, 10, 10, value);
+      "delta": set_bits(30 + 2 * rect, 20, 8, value);
+      "x1":    set_bits(31 + 2 * rect, 0, 10, value);
+      "y1":    set_bits(31 + 2 * rect, 10, 10, value);
+      default: return 1'b0;
     endcase
     return 1'b1;
   endfunction
