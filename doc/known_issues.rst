@@ -30,9 +30,6 @@ The following table lists the failing tests and the targets that the block misse
    * - Top-level partition search tests (``top_search_*``, ``top_seq_inter_search_64``)
      - The RTL codes the fixed partition only, so the streams of these tests differ from the model's,
        which searches. The model side runs and its streams decode.
-   * - Top-level ROI sequence (``top_roi_seq_64``)
-     - The test has not yet been run against the RTL with the rectangle keys of the top-level
-       testbench. The three ROI keyframe tests pass.
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
        next, so the transform unit's short path sets the pace, and each sub-block adds its rate and
@@ -140,10 +137,10 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Weakness
      - Detail
    * - ROI in the search walk
-     - The unit reference models segments in the fixed-partition mode only. In the search walk the
-       split rule, the first option and the pruning condition of the mode decision unit document
-       (section 3.5) are checked only by the assertions of wv_md_seg_chk (``md_roi_stop_search``) until
-       the top-level ROI tests pass against the model.
+     - The unit reference models segments in the fixed-partition mode only. The search walk under
+       segments is compared with the encoder model at the top level only, on small frames
+       (``top_roi_kf_64_q60``, ``top_roi_kf_128_q100``, ``top_roi_seq_64`` and ``top_roi_limits_72x40``),
+       and by the assertions of wv_md_seg_chk.
    * - Split rule of ROI segments
      - A node whose halves lie in different segments can still take HORZ or VERT, but a node whose
        quadrants mix segments inside a half is only split, which costs rate at rectangle edges that do

@@ -369,6 +369,17 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
        ALTREF slots and enables, and sets LAST in the layer pattern words.
        Seed 6 runs at 64x64 and seed 10 at 72x40 with 20% backpressure and
        read latency up to 60.
+   * - top_roi_kf_64_q60, top_roi_kf_128_q100, top_roi_kf_128_p3_q100
+     - ROI keyframes with two or three rectangles (keys ``roi<r>_x0``,
+       ``_y0``, ``_x1``, ``_y1`` and ``_delta``), overlapping and crossing SB
+       edges, searched and at fixed 16x16
+   * - top_roi_seq_64
+     - A ROI keyframe and inter frames whose rectangles move, then ROI off
+       and on again with one rectangle
+   * - top_roi_limits_72x40
+     - Seven rectangles on partial SBs over every fixed size and the
+       search, with rectangles past the frame, an empty one and segment
+       qindex clamped to 0 and 255
    * - top_regs_tlayer0, top_regs_roi0
      - top_regs on the reduced builds, where the layer words (17 to 28) or
        the ROI words (29 to 43) must read as zero

@@ -132,10 +132,12 @@ $(eval $(call top_test,seq_inter_tiles_512x32,+test=frames +cfg=$(TOP_CFG)/seq_i
 $(eval $(call top_test,seq_inter_search_64,+test=frames +cfg=$(TOP_CFG)/seq_inter_search_64.cfg +clip=mandelbrot +watchdog=8000000))
 # ROI segmentation
 # Keyframes at 64x64 and 128x128, searched and fixed, and a short inter
-# sequence, with two or three rectangles and deltas of both signs. The
-# rectangle keys are roi<r>_x0, _y0, _x1, _y1 and _delta (Interface
+# sequence, with two or three rectangles and deltas of both signs, and
+# seven rectangles at 72x40 over every fixed size with the segment qindex
+# clamped at both ends. The rectangle keys are roi<r>_x0, _y0, _x1, _y1 and _delta (Interface
 # Specification, section 5.6).
 $(eval $(call top_test,roi_kf_64_q60,+test=encode +cfg=$(TOP_CFG)/roi_kf_64_q60.cfg +clip=testsrc2 +watchdog=5000000))
 $(eval $(call top_test,roi_kf_128_q100,+test=encode +cfg=$(TOP_CFG)/roi_kf_128_q100.cfg +clip=mandelbrot +watchdog=10000000))
 $(eval $(call top_test,roi_kf_128_p3_q100,+test=encode +cfg=$(TOP_CFG)/roi_kf_128_p3_q100.cfg +clip=smptebars))
 $(eval $(call top_test,roi_seq_64,+test=frames +cfg=$(TOP_CFG)/roi_seq_64.cfg +clip=testsrc2 +watchdog=10000000))
+$(eval $(call top_test,roi_limits_72x40,+test=frames +cfg=$(TOP_CFG)/roi_limits_72x40.cfg +clip=testsrc2 +watchdog=10000000))
