@@ -380,6 +380,11 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
      - Seven rectangles on partial SBs over every fixed size and the
        search, with rectangles past the frame, an empty one and segment
        qindex clamped to 0 and 255
+   * - top_seq_roi_random_11, top_seq_roi_random_inter_12
+     - Eight-frame random sequences with ``+random_roi``, which draws a
+       searched or fixed partition, ROI_CTRL and seven rectangles on every
+       frame. Seed 11 is intra at 64x64, and seed 12 mixes inter frames at
+       72x40 with 20% backpressure.
    * - top_regs_tlayer0, top_regs_roi0
      - top_regs on the reduced builds, where the layer words (17 to 28) or
        the ROI words (29 to 43) must read as zero

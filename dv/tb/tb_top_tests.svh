@@ -974,8 +974,9 @@
       if (!$value$plusargs("frames=%d", frames)) frames = 12;
       if (!$value$plusargs("size=%s", size)) size = "64x64";
       cfg_path = {outdir, "/random.cfg"};
-      run_script($sformatf("dv/tests/top/top_random_seq.sh %0d %0d %s %s %s", random_seed, frames,
-                           size, cfg_path, $test$plusargs("random_inter") ? "inter" : "intra"),
+      run_script($sformatf("dv/tests/top/top_random_seq.sh %0d %0d %s %s %s%s", random_seed, frames,
+                           size, cfg_path, $test$plusargs("random_inter") ? "inter" : "intra",
+                           $test$plusargs("random_roi") ? " roi" : ""),
                  "random sequence");
       $display("random sequence of %0d frames from seed %0d in %s", frames, random_seed, cfg_path);
     end else if (!$value$plusargs("cfg=%s", cfg_path)) fail("no +cfg given");

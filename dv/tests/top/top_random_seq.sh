@@ -2,12 +2,14 @@
 # ============================================================================
 # top_random_seq.sh : random descriptor sequence of key and intra-only frames
 # ============================================================================
-# usage: top_random_seq.sh SEED FRAMES WIDTHxHEIGHT OUTPUT.cfg [inter]
+# usage: top_random_seq.sh SEED FRAMES WIDTHxHEIGHT OUTPUT.cfg [inter] [roi]
 # Every descriptor draws its frame type, context fields, partition and
 # qindex, and every fourth frame on average changes the rate settings.
 # Aborts, register keyframe requests and held pushes are drawn too. With
 # inter, two frames in three are inter frames with drawn reference slots,
-# and the other ones intra-only.
+# and the other ones intra-only. With roi, every frame also draws a searched
+# or fixed partition again, ROI_CTRL and seven rectangles, some reaching
+# past the frame, with deltas of both signs.
 set -euo pipefail
 
 seed=$1
@@ -15,6 +17,9 @@ frames=$2
 size=$3
 output=$4
 mix=${5:-intra}
+roi=${6:-}
+mi_cols=$(( (${size%x*} + 7) / 8 ))
+mi_rows=$(( (${size#*x} + 7) / 8 ))
 RANDOM=$seed
 
 # Draws run in this shell, never in a command substitution, because bash
@@ -60,6 +65,23 @@ field() {
         field reset_ctx 0 1 2 3
         field fixed_part 2 3 3 4
         field base_qindex 40 80 120 160 200
+        if [ "$roi" = roi ]; then
+            field fixed_part 0 0 3 5
+            echo "prune_en=1"
+            echo "guard_en=1"
+            echo "guard_limit=20000"
+            field roi_enable 0 1 1 1
+            field roi_count 0 1 2 3 4 7
+            for ((r = 0; r < 7; r++)); do
+                x0=$((RANDOM % (mi_cols + 1)))
+                y0=$((RANDOM % (mi_rows + 1)))
+                echo "roi${r}_x0=$x0"
+                echo "roi${r}_y0=$y0"
+                echo "roi${r}_x1=$((x0 + RANDOM % (mi_cols + 2)))"
+                echo "roi${r}_y1=$((y0 + RANDOM % (mi_rows + 2)))"
+                echo "roi${r}_delta=$(((RANDOM % 161 - 80) & 255))"
+            done
+        fi
         if [ $n -eq 0 ] || [ $((RANDOM % 4)) -eq 0 ]; then
             field rc_mode 0 1 1 2
             draw 100 200 400 800
