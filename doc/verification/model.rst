@@ -318,7 +318,7 @@ frame entering that phase does.
 Inter blocks are not
 modelled, because mode decision gives none. The model has no build
 parameters and acts as the default build, so TLAYER_EN=0 must not be
-combined with a layer pattern. The transform size, interpolation filter,
+combined with a layer pattern, nor ROI_EN=0 with ROI rectangles. The transform size, interpolation filter,
 compound and high-precision probabilities hold the specification's
 defaults and are never coded. Bus errors, overflow and
 the status record fields other than those of section 2.1 are not
@@ -400,6 +400,9 @@ entries are listed in the following table.
        model_roi_seq
      - The descriptor lists of the top-level ROI tests, decoded by ffmpeg
        and libvpx-vp9 against the recon
+   * - model_roi_tiles
+     - Rectangles across the tile edge of a 512x64 frame, searched
+       keyframe and fixed inter frame
    * - model_roi_limits
      - Seven rectangles at 72x40 over every fixed size and the search,
        with rectangles past the frame, an empty one and segment qindex

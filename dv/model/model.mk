@@ -269,3 +269,7 @@ model_roi_seq_CMD := $(MODEL_TEST) model_roi_seq testsrc2 64x64 frames=4 \
 TESTS_SCRIPT += model_roi_limits
 model_roi_limits_CMD := $(MODEL_TEST) model_roi_limits testsrc2 72x40 frames=7 \
   libvpx=1 descriptors=dv/tests/top/cfg/roi_limits_72x40.cfg expect=DONE,DONE,DONE,DONE,DONE,DONE,DONE
+
+TESTS_SCRIPT += model_roi_tiles
+model_roi_tiles_CMD := $(MODEL_TEST) model_roi_tiles mandelbrot 512x64 frames=2 \
+  libvpx=1 descriptors=dv/tests/top/cfg/roi_tiles_512x64.cfg expect=DONE,DONE

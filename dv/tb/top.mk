@@ -141,5 +141,6 @@ $(eval $(call top_test,roi_kf_128_q100,+test=encode +cfg=$(TOP_CFG)/roi_kf_128_q
 $(eval $(call top_test,roi_kf_128_p3_q100,+test=encode +cfg=$(TOP_CFG)/roi_kf_128_p3_q100.cfg +clip=smptebars))
 $(eval $(call top_test,roi_seq_64,+test=frames +cfg=$(TOP_CFG)/roi_seq_64.cfg +clip=testsrc2 +watchdog=10000000))
 $(eval $(call top_test,roi_limits_72x40,+test=frames +cfg=$(TOP_CFG)/roi_limits_72x40.cfg +clip=testsrc2 +watchdog=10000000))
+$(eval $(call top_test,roi_tiles_512x64,+test=frames +cfg=$(TOP_CFG)/roi_tiles_512x64.cfg +clip=mandelbrot +watchdog=20000000))
 $(eval $(call top_test,seq_roi_random_11,+test=frames +random_seed=11 +random_roi +frames=8 +size=64x64 +clip=mandelbrot +watchdog=12000000))
 $(eval $(call top_test,seq_roi_random_inter_12,+test=frames +random_seed=12 +random_inter +random_roi +frames=8 +size=72x40 +clip=testsrc2 +mem_bp=20 +watchdog=12000000))
