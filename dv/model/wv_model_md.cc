@@ -802,10 +802,12 @@ static bool walk_node(FrameState &frame, MdContext &ctx, int level, int mi_row, 
     const int hbs = 4 >> level;
     const bool has_rows = mi_row + hbs < geometry.mi_rows;
     const bool has_cols = mi_col + hbs < geometry.mi_cols;
+    // NONE only when the node's in-frame units share one segment
+    const int first_segment = seg_of_unit(frame, mi_row, mi_col);
     bool one_segment = true;
     for (int r = mi_row; r < std::min(mi_row + 2 * hbs, geometry.mi_rows); r++) {
         for (int c = mi_col; c < std::min(mi_col + 2 * hbs, geometry.mi_cols); c++) {
-            one_segment = one_segment && seg_of_unit(frame, r, c) == seg_of_unit(frame, mi_row, mi_col);
+            one_segment = one_segment && seg_of_unit(frame, r, c) == first_segment;
         }
     }
     const int partition =
