@@ -161,10 +161,10 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Weakness
      - Detail
    * - ROI in the search walk
-     - The unit reference models segments in the fixed-partition mode only. In the search walk the
-       split rule, the first option and the pruning condition of the mode decision unit document
-       (section 3.5) are checked only by the assertions of wv_md_seg_chk (``md_roi_stop_search``) until
-       the top-level ROI tests pass against the model.
+     - The unit reference models segments in the fixed-partition mode only. The search walk under
+       segments is compared with the encoder model at the top level only, on small frames
+       (``top_roi_kf_64_q60``, ``top_roi_kf_128_q100``, ``top_roi_seq_64`` and ``top_roi_limits_72x40``),
+       and by the assertions of wv_md_seg_chk.
    * - Split rule of ROI segments
      - A node whose halves lie in different segments can still take HORZ or VERT, but a node whose
        quadrants mix segments inside a half is only split, which costs rate at rectangle edges that do
