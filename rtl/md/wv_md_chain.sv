@@ -60,14 +60,13 @@ module wv_md_chain
   logic            [       2:0]      plane_ready;
   logic            [       2:0]      plane_first;
   logic            [       2:0]      plane_free;
+  wv_md_txb_pos_t  [       2:0]      plane_pos;
+  logic            [       2:0]      plane_coded;
   logic            [       1:0]      pick;
   logic                              pick_any;
   wv_md_txb_pos_t                    pick_pos;
   logic                              pick_coded;
   logic                              offer_take;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the position's mode index
-  wv_md_txb_pos_t                    luma_next;
-  /* verilator lint_on UNUSEDSIGNAL */
   wv_md_txb_grid_t                   grid;
 
   // ===========================================================================
@@ -80,10 +79,18 @@ module wv_md_chain
   assign plane_base[0]  = 3'd0;
   assign plane_base[1]  = plane_count[0];
   assign plane_base[2]  = plane_count[0] + plane_count[1];
-  assign luma_next      = shape_txb(shape_i, plane_next_q[0]);
+
+  // Next block of every plane, ahead of the pick, so that the position
+  // logic stays off the path from the result valid to the offer.
+  always_comb begin
+    for (int plane = 0; plane < 3; plane++) begin
+      plane_pos[plane]   = shape_txb(shape_i, plane_base[plane] + plane_next_q[plane]);
+      plane_coded[plane] = txb_pos_inside(plane_pos[plane], luma_w_i, luma_h_i);
+    end
+  end
 
   always_comb begin
-    plane_ready[0] = ymode_known_i[luma_next.sub];
+    plane_ready[0] = ymode_known_i[plane_pos[0].sub];
     plane_ready[1] = uv_known_i;
     plane_ready[2] = uv_known_i;
     // A plane whose result arrives now may offer its next block at once
@@ -101,8 +108,8 @@ module wv_md_chain
     pick_any = active_i && (plane_pick != '0);
   end
 
-  assign pick_pos   = shape_txb(shape_i, plane_base[pick] + plane_next_q[pick]);
-  assign pick_coded = txb_pos_inside(pick_pos, luma_w_i, luma_h_i);
+  assign pick_pos   = plane_pos[pick];
+  assign pick_coded = plane_coded[pick];
   assign offer_take = offer_q && txb_ready_i;
   assign done_o     = active_i && !offer_q && (flight_count_q == '0) && (plane_left == '0);
 

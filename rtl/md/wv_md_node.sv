@@ -112,30 +112,35 @@ module wv_md_node
     return (option != PARTITION_SPLIT) || (level == 3'd3);
   endfunction
 
-  function automatic logic [UNITS_W-1:0] option_units(
-      input logic [2:0] level, input logic [2:0] r, input logic [2:0] c,
-      input wv_partition_e option, input logic has_rows, input logic has_cols,
-      input logic [6:0] luma_w, input logic [6:0] luma_h);
-    logic [UNITS_W-1:0] total;
-    total = '0;
-    if (option_leaf(level, option)) begin
-      total = UNITS_W'(shape_units(option_shape(level, r, c, option, 1'b0), luma_w, luma_h));
-      if (option_second(level, option, has_rows, has_cols)) begin
-        total = total +
-            UNITS_W'(shape_units(option_shape(level, r, c, option, 1'b1), luma_w, luma_h));
+  // Guard units of every option, each from the node position alone, so that
+  // the block sums do not wait for the option of the step.
+  wv_partition_e                        candidate;
+  logic          [3:0][BLK_UNITS_W-1:0] units_first;
+  logic          [3:0][BLK_UNITS_W-1:0] units_second;
+  logic          [3:0][    UNITS_W-1:0] units_option;
+
+  always_comb begin
+    candidate = PARTITION_NONE;
+    for (int index = 0; index < 4; index++) begin
+      candidate = wv_partition_e'(index);
+      units_first[index] = shape_units(option_shape(level_i, node_r_i, node_c_i, candidate, 1'b0),
+                                       luma_w_i, luma_h_i);
+      units_second[index] = shape_units(option_shape(level_i, node_r_i, node_c_i, candidate, 1'b1),
+                                        luma_w_i, luma_h_i);
+      units_option[index] = '0;
+      if (option_leaf(level_i, candidate)) begin
+        units_option[index] = UNITS_W'(units_first[index]);
+        if (option_second(level_i, candidate, has_rows_i, has_cols_i)) begin
+          units_option[index] = units_option[index] + UNITS_W'(units_second[index]);
+        end
       end
     end
-    return total;
-  endfunction
+  end
 
   assign leaf_o = option_leaf(level_i, option_o);
   assign second_o = option_second(level_i, run_option_i, has_rows_i, has_cols_i);
-  assign first_units_o = option_units(
-      level_i, node_r_i, node_c_i, first, has_rows_i, has_cols_i, luma_w_i, luma_h_i
-  );
-  assign option_units_o = option_units(
-      level_i, node_r_i, node_c_i, option_o, has_rows_i, has_cols_i, luma_w_i, luma_h_i
-  );
+  assign first_units_o = units_option[first];
+  assign option_units_o = units_option[option_o];
   assign shape_o = option_shape(level_i, node_r_i, node_c_i, run_option_i, block_index_i);
   assign shape_units_o = shape_units(shape_o, luma_w_i, luma_h_i);
 
