@@ -63,6 +63,11 @@ report_checks -path_count 5       > $out_dir/paths.rpt
 set launch  [all_registers -clock_pins]
 set capture [all_registers -data_pins]
 report_checks -path_count 5 -from $launch -to $capture > $out_dir/internal.rpt
+
+# Every register endpoint that misses, one line each, so that the misses of a
+# small module are not hidden behind those of a large one
+report_checks -path_count 1000000 -format end -slack_max 0 -from $launch -to $capture \
+  > $out_dir/internal_misses.rpt
 report_checks -path_count 50 -format end > $out_dir/ends.rpt
 report_estimate                   > $out_dir/estimate.rpt
 report_memories                   > $out_dir/memories.rpt
