@@ -94,47 +94,52 @@ module wv_md_blk
   } wv_md_blk_state_e;
 
   localparam int unsigned ENTRIES = 6;  // luma 0 to 3, chroma 4 and 5
+  localparam int unsigned RDMULT_LO_W = 12;
+  localparam int unsigned PRODUCT_LO_W = RATE_W + RDMULT_LO_W;
+  localparam int unsigned PRODUCT_HI_W = RATE_W + RDMULT_W - RDMULT_LO_W;
+  localparam int unsigned COST_SUM_W = COST_J_W + 8;
 
-  wv_md_blk_state_e                                   state_q;
-  wv_md_shape_t                                       shape_q;
-  logic                                               final_q;
-  logic             [                2:0]             step_q;
-  logic                                               step_chroma_q;
-  logic             [                3:0][       3:0] ymode_q;
-  logic             [                3:0]             ymode_known_q;
-  logic             [                3:0][       3:0] ctx_above_q;
-  logic             [                3:0][       3:0] ctx_left_q;
-  logic             [                3:0]             uv_mode_q;
-  logic                                               uv_known_q;
-  logic             [         RATE_W-1:0]             mode_rate_q;
-  logic             [        ENTRIES-1:0][CAND_W-1:0] entry_q;
-  logic             [        ENTRIES-1:0]             entry_landed_q;
-  logic             [                2:0]             read_q;
-  logic                                               read_valid_q;
-  logic             [                2:0]             read_slot_q;
-  logic             [          SSE_W+1:0]             dist_q;
-  logic             [         RATE_W-1:0]             coef_rate_q;
-  logic                                               any_nz_q;
-  logic             [                1:0][COST_W-1:0] skip_rate_q;
-  logic             [                2:0]             skip_wait_q;
-  logic             [         RATE_W-1:0]             rate_q;
-  logic             [RATE_W+RDMULT_W-1:0]             product_q;
-  logic             [       COST_J_W-1:0]             cost_q;
-  logic             [    ITEM_ADDR_W-1:0]             item_ptr_q;
-  logic             [    ITEM_ADDR_W-1:0]             block_item_q;
+  wv_md_blk_state_e                                state_q;
+  wv_md_shape_t                                    shape_q;
+  logic                                            final_q;
+  logic             [             2:0]             step_q;
+  logic                                            step_chroma_q;
+  logic             [             3:0][       3:0] ymode_q;
+  logic             [             3:0]             ymode_known_q;
+  logic             [             3:0][       3:0] ctx_above_q;
+  logic             [             3:0][       3:0] ctx_left_q;
+  logic             [             3:0]             uv_mode_q;
+  logic                                            uv_known_q;
+  logic             [      RATE_W-1:0]             mode_rate_q;
+  logic             [     ENTRIES-1:0][CAND_W-1:0] entry_q;
+  logic             [     ENTRIES-1:0]             entry_landed_q;
+  logic             [             2:0]             read_q;
+  logic                                            read_valid_q;
+  logic             [             2:0]             read_slot_q;
+  logic             [       SSE_W+1:0]             dist_q;
+  logic             [      RATE_W-1:0]             coef_rate_q;
+  logic                                            any_nz_q;
+  logic             [             1:0][COST_W-1:0] skip_rate_q;
+  logic             [             2:0]             skip_wait_q;
+  logic             [      RATE_W-1:0]             rate_q;
+  logic             [PRODUCT_LO_W-1:0]             product_lo_q;
+  logic             [PRODUCT_HI_W-1:0]             product_hi_q;
+  logic             [    COST_J_W-1:0]             cost_q;
+  logic             [ ITEM_ADDR_W-1:0]             item_ptr_q;
+  logic             [ ITEM_ADDR_W-1:0]             block_item_q;
 
   // ===========================================================================
   // Shape
   // ===========================================================================
-  logic                                               sub8x8;
-  logic                                               rect;
-  logic                                               wide;
-  logic                                               pair;  // BLOCK_8X4 or BLOCK_4X8
-  logic             [                2:0]             short_log;
-  logic             [                2:0]             luma_steps;
-  logic             [                1:0]             position;
-  logic             [                3:0]             x4;
-  logic             [                3:0]             y4;
+  logic                                            sub8x8;
+  logic                                            rect;
+  logic                                            wide;
+  logic                                            pair;  // BLOCK_8X4 or BLOCK_4X8
+  logic             [             2:0]             short_log;
+  logic             [             2:0]             luma_steps;
+  logic             [             1:0]             position;
+  logic             [             3:0]             x4;
+  logic             [             3:0]             y4;
 
   assign sub8x8    = shape_sub8x8(shape_q);
   assign rect      = !sub8x8 && (shape_q.width_log != shape_q.height_log);
@@ -455,7 +460,8 @@ module wv_md_blk
       skip_rate_q    <= '0;
       skip_wait_q    <= '0;
       rate_q         <= '0;
-      product_q      <= '0;
+      product_lo_q   <= '0;
+      product_hi_q   <= '0;
       cost_q         <= '0;
       item_ptr_q     <= '0;
       block_item_q   <= '0;
@@ -572,13 +578,19 @@ module wv_md_blk
           end
         end
 
+        // The rate is multiplied by the two halves of the multiplier, which
+        // are summed with the distortion in the next cycle.
         ST_PRODUCT: begin
-          product_q <= (RATE_W + RDMULT_W)'(rate_q) * (RATE_W + RDMULT_W)'(rdmult_i);
-          state_q   <= ST_COST;
+          product_lo_q <= rate_q * rdmult_i[RDMULT_LO_W-1:0];
+          product_hi_q <= rate_q * rdmult_i[RDMULT_W-1:RDMULT_LO_W];
+          state_q      <= ST_COST;
         end
 
+        // The distortion is added ahead of the rounding shift, scaled by 256
+        // more, which gives the same sum as adding it after the shift.
         ST_COST: begin
-          cost_q  <= COST_J_W'((product_q + (RATE_W + RDMULT_W)'(128)) >> 8) + (COST_J_W'(dist_q) << 7);
+          cost_q <= COST_J_W'((COST_SUM_W'(product_lo_q) + (COST_SUM_W'(product_hi_q) << RDMULT_LO_W)
+                               + COST_SUM_W'(128) + (COST_SUM_W'(dist_q) << 15)) >> 8);
           state_q <= ST_END;
         end
 

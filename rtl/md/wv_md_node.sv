@@ -7,28 +7,28 @@ module wv_md_node
   import wv_md_pkg::*;
 (
     // node
-    input  logic          [            2:0] level_i,
-    input  logic          [            2:0] node_r_i,
-    input  logic          [            2:0] node_c_i,
-    input  logic                            has_rows_i,
-    input  logic                            has_cols_i,
-    input  logic          [            6:0] luma_w_i,
-    input  logic          [            6:0] luma_h_i,
+    input  logic          [            2:0]              level_i,
+    input  logic          [            2:0]              node_r_i,
+    input  logic          [            2:0]              node_c_i,
+    input  logic                                         has_rows_i,
+    input  logic                                         has_cols_i,
+    input  logic          [            6:0]              luma_w_i,
+    input  logic          [            6:0]              luma_h_i,
     // option at a step of the order
-    input  logic          [            1:0] step_i,
-    input  logic                            code_i,
-    input  wv_partition_e                   decided_i,
-    output wv_partition_e                   option_o,
-    output logic                            legal_o,
-    output logic                            leaf_o,
-    output logic                            second_o,
-    output logic          [    UNITS_W-1:0] first_units_o,
-    output logic          [    UNITS_W-1:0] option_units_o,
+    input  logic          [            1:0]              step_i,
+    input  logic                                         code_i,
+    input  wv_partition_e                                decided_i,
+    output wv_partition_e                                option_o,
+    output logic                                         legal_o,
+    output logic                                         leaf_o,
+    output logic                                         second_o,
+    output logic          [    UNITS_W-1:0]              first_units_o,
+    output logic          [            3:0][UNITS_W-1:0] option_units_o,  // by option
     // blocks of the option in progress
-    input  wv_partition_e                   run_option_i,
-    input  logic                            block_index_i,
-    output wv_md_shape_t                    shape_o,
-    output logic          [BLK_UNITS_W-1:0] shape_units_o
+    input  wv_partition_e                                run_option_i,
+    input  logic                                         block_index_i,
+    output wv_md_shape_t                                 shape_o,
+    output logic          [BLK_UNITS_W-1:0]              shape_units_o
 );
 
   logic          full;
@@ -140,7 +140,7 @@ module wv_md_node
   assign leaf_o = option_leaf(level_i, option_o);
   assign second_o = option_second(level_i, run_option_i, has_rows_i, has_cols_i);
   assign first_units_o = units_option[first];
-  assign option_units_o = units_option[option_o];
+  assign option_units_o = units_option;
   assign shape_o = option_shape(level_i, node_r_i, node_c_i, run_option_i, block_index_i);
   assign shape_units_o = shape_units(shape_o, luma_w_i, luma_h_i);
 

@@ -126,6 +126,7 @@ module wv_md_srch
   logic          [   LEVELS-1:0][COST_J_W-1:0] split_cost_q;
   logic          [   LEVELS-1:0]               split_valid_q;
   logic          [   LEVELS-1:0]               none_skip_q;
+  logic          [   LEVELS-1:0]               none_below_q;  // scaled NONE cost below SPLIT's
   logic          [   LEVELS-1:0][ UNITS_W-1:0] allow_q;
   logic          [   LEVELS-1:0][ UNITS_W-1:0] spent_q;
   logic          [   LEVELS-1:0]               closed_q;
@@ -149,6 +150,7 @@ module wv_md_srch
   logic          [          1:0]               level;
   logic          [          1:0]               parent;
   logic          [          6:0]               decision_index;
+  wv_partition_e                               decided;
 
   assign level  = level_q[1:0];
   assign parent = level - 2'd1;
@@ -178,17 +180,36 @@ module wv_md_srch
     endcase
   end
 
+  // The read takes each level's decisions apart, so that no index sum
+  // precedes the select.
+  wv_partition_e [ 3:0] decision_32;
+  wv_partition_e [15:0] decision_16;
+  wv_partition_e [63:0] decision_8;
+
+  assign decision_32 = decision_q[4:1];
+  assign decision_16 = decision_q[20:5];
+  assign decision_8  = decision_q[84:21];
+
+  always_comb begin
+    unique case (level)
+      2'd0:    decided = decision_q[0];
+      2'd1:    decided = decision_32[z_q[5:4]];
+      2'd2:    decided = decision_16[z_q[5:2]];
+      default: decided = decision_8[z_q];
+    endcase
+  end
+
   // ===========================================================================
   // Options of the node
   // ===========================================================================
-  wv_partition_e                   option;
-  logic                            legal;
-  logic                            leaf;
-  logic                            second;
-  logic          [    UNITS_W-1:0] first_units;
-  logic          [    UNITS_W-1:0] option_units;
-  wv_md_shape_t                    shape;
-  logic          [BLK_UNITS_W-1:0] block_units;
+  wv_partition_e                                option;
+  logic                                         legal;
+  logic                                         leaf;
+  logic                                         second;
+  logic          [    UNITS_W-1:0]              first_units;
+  logic          [            3:0][UNITS_W-1:0] option_units;
+  wv_md_shape_t                                 shape;
+  logic          [BLK_UNITS_W-1:0]              block_units;
 
   wv_md_node u_node (
       .level_i       (level_q),
@@ -200,7 +221,7 @@ module wv_md_srch
       .luma_h_i      (luma_h_i),
       .step_i        (step_q[level]),
       .code_i        (code_q),
-      .decided_i     (decision_q[decision_index]),
+      .decided_i     (decided),
       .option_o      (option),
       .legal_o       (legal),
       .leaf_o        (leaf),
@@ -217,8 +238,11 @@ module wv_md_srch
   logic                full;
   logic                prune;
   logic                guard_open;
+  logic [COST_J_W-1:0] none_cost_next;
+  logic [COST_J_W-1:0] split_cost_next;
   logic [COST_J_W+3:0] none_scaled;
   logic [COST_J_W+3:0] split_scaled;
+  logic [         3:0] guard_over;
   logic                prune_end;
   logic                prune_skip;
   logic                guard_skip;
@@ -228,13 +252,25 @@ module wv_md_srch
   assign full = has_rows && has_cols;
   assign prune = prune_en_i && full && !closed_q[level] && !code_q;
   assign guard_open = guard_en_i && !closed_q[level] && !code_q;
-  assign none_scaled = (COST_J_W + 4)'(none_cost_q[level]) << 4;
-  assign split_scaled = ((COST_J_W + 4)'(split_cost_q[level]) << 4) - ((COST_J_W + 4)'(split_cost_q[level]) << 1);
+
+  // The comparison of NONE and SPLIT is made as either cost is written and
+  // kept in none_below_q, which always equals it for the costs held.
+  assign none_cost_next = (opt_q[level] == PARTITION_NONE) ? cur_cost_q[level] : none_cost_q[level];
+  assign split_cost_next = (opt_q[level] == PARTITION_SPLIT) ? cur_cost_q[level] : split_cost_q[level];
+  assign none_scaled = (COST_J_W + 4)'(none_cost_next) << 4;
+  assign split_scaled = ((COST_J_W + 4)'(split_cost_next) << 4) - ((COST_J_W + 4)'(split_cost_next) << 1);
+
+  // Guard test of every option, ahead of the option's select
+  always_comb begin
+    for (int index = 0; index < 4; index++) begin
+      guard_over[index] = allow_q[level] < spent_q[level] + option_units[index];
+    end
+  end
+
   assign prune_end = prune && (option != PARTITION_NONE) && none_skip_q[level];
   assign prune_skip   = prune && (option == PARTITION_HORZ || option == PARTITION_VERT)
-                        && split_valid_q[level] && (none_scaled < split_scaled);
-  assign guard_skip   = guard_open && (step_q[level] != 2'd0) && leaf
-                        && (allow_q[level] < spent_q[level] + option_units);
+                        && split_valid_q[level] && none_below_q[level];
+  assign guard_skip = guard_open && (step_q[level] != 2'd0) && leaf && guard_over[option];
   assign closed_end = closed_q[level] && (step_q[level] != 2'd0);
   assign run_option = legal && !prune_skip && !guard_skip;
 
@@ -247,10 +283,11 @@ module wv_md_srch
   wv_part_code_e                        part_code;
   logic          [COST_ADDR_W-1:0]      part_addr;
   logic                                 part_issue;
-  logic          [            2:0]      part_token_q;
-  logic          [            2:0][1:0] part_level_q;
+  logic          [            3:0]      part_token_q;
+  logic          [            3:0][1:0] part_level_q;
   logic          [            1:0]      part_none_q;
   logic          [     COST_W-1:0]      part_rate_q;
+  logic          [   COST_J_W-1:0]      part_cost_q;
   logic          [   COST_J_W-1:0]      part_product;
 
   // The context bits are taken as the node is entered, because an earlier
@@ -278,7 +315,9 @@ module wv_md_srch
   assign part_product = COST_J_W'(part_rate_q) * COST_J_W'(rdmult_q);
 
   // The partition rate of an option is read as the option starts and its
-  // cost is added three cycles later, long before its first block ends.
+  // cost is added four cycles later, long before its first block ends. No
+  // other write to the same level's cost can fall in that cycle, because a
+  // SPLIT's first child is inside the frame and its step 0 is still open.
   assign part_issue = (state_q == ST_SELECT) && !(closed_end || prune_end || (code_q && step_q[level] != 2'd0))
                       && run_option;
 
@@ -491,6 +530,7 @@ module wv_md_srch
       split_cost_q  <= '0;
       split_valid_q <= '0;
       none_skip_q   <= '0;
+      none_below_q  <= '0;
       allow_q       <= '0;
       spent_q       <= '0;
       closed_q      <= '0;
@@ -504,6 +544,7 @@ module wv_md_srch
       part_level_q  <= '0;
       part_none_q   <= '0;
       part_rate_q   <= '0;
+      part_cost_q   <= '0;
     end else if (stop_i) begin
       state_q <= ST_IDLE;
     end else begin
@@ -609,7 +650,8 @@ module wv_md_srch
             split_cost_q[level]  <= cur_cost_q[level];
             split_valid_q[level] <= 1'b1;
           end
-          best_last_q[level] <= node_better;
+          none_below_q[level] <= none_scaled < split_scaled;
+          best_last_q[level]  <= node_better;
           if (node_better) begin
             best_valid_q[level] <= 1'b1;
             best_cost_q[level]  <= cur_cost_q[level];
@@ -667,14 +709,17 @@ module wv_md_srch
         default: state_q <= ST_IDLE;
       endcase
 
-      part_token_q <= {part_token_q[1:0], part_issue};
-      part_level_q <= {part_level_q[1:0], level};
+      part_token_q <= {part_token_q[2:0], part_issue};
+      part_level_q <= {part_level_q[2:0], level};
       part_none_q  <= {part_none_q[0], part_code == PART_CODE_NONE};
       if (part_token_q[1]) begin
         part_rate_q <= part_none_q[1] ? '0 : cost_i;
       end
       if (part_token_q[2]) begin
-        cur_cost_q[part_level_q[2]] <= cur_cost_q[part_level_q[2]] + ((part_product + COST_J_W'(128)) >> 8);
+        part_cost_q <= (part_product + COST_J_W'(128)) >> 8;
+      end
+      if (part_token_q[3]) begin
+        cur_cost_q[part_level_q[3]] <= cur_cost_q[part_level_q[3]] + part_cost_q;
       end
     end
   end
