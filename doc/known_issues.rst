@@ -41,20 +41,23 @@ The following table lists the failing tests and the targets that the block misse
        all ten ``md_tq_*`` tests pass.
    * - Clock of 600 MHz (1,667 ps) in the transform unit
      - ``make build/syn/wv_tq/run.json`` misses the period register to register by 49 ps, in four groups of
-       paths listed in the synthesis document (section 3.2), against -532 ps in the earlier run of wv_md.
-       The worst group, the 4-point ADST terms of the short inverse, was reworked afterwards with the 4x4
-       inverse networks but has not been synthesized again. The products of the 4-point DCT inside the long
-       column pass (-41 ps) and the dequantized limit and sign of the short path (-33 ps) were not changed.
-   * - Clock of 600 MHz in wv_bsw
-     - The input ``fctl_bsw_wr_cfg_i`` reaches the boolean coder's range register with -93 ps under the
-       port budget of the top (500 ps), and the register paths met the period by 69 ps with the synthesis
-       margin. A run of the writer after its FIFO and staging-base changes, at the full period without the
-       margin, missed by 133 ps in the boolean coder's range loop and by up to 65 ps from the frame
-       configuration into the tile mover. The writer has not been run again with the margin.
+       paths: the 4-point ADST terms of the short inverse (-49 ps), the products of the 4-point DCT inside
+       the long column pass (-41 ps), the terms of the long inverse's last multiply step (-34 ps) and the
+       dequantized limit and sign of the short path (-33 ps). The first group was reworked afterwards with
+       the 4x4 inverse networks. Inside the run of wv_md of this round the transform unit's register paths
+       miss by up to 1,425 ps, but that run was out of reach of the clock (next row).
+   * - Clock of 600 MHz in wv_md
+     - ``make build/syn/wv_md/run.json`` on the RTL with the partition search misses by 1,500 ps by the
+       estimate, led by the port path from the search walk's node position (``u_srch.z_q``) to
+       ``md_prob_cost_en_o`` under the port budget of the top. Synthesis then gave up the clock for the whole
+       unit, and its worst register path (-1,425 ps) lies in the transform unit. The search walk was changed
+       afterwards, with the same results and cycle counts, and its register paths alone went from -299 ps
+       to 157 ps to spare (synthesis document, section 3.2). wv_md has not been run again with the port
+       budgets, so the port path to ``md_prob_cost_en_o`` has not been timed again.
    * - Synthesis of the whole top
      - The run of ``wv_venc_top`` has given no result. It was stopped after 18 minutes at about 13 GB,
-       because the shared build machine ran short of memory (synthesis document, section 3.3). wv_md
-       alone took about 40 minutes and 14 GB.
+       because the shared build machine ran short of memory (synthesis document, section 3.4). wv_md
+       alone took about 25 minutes and 14 GB. The top was not run on the RTL of this round.
    * - Coefficient rate timing
      - Trial synthesis of wv_tq_rate alone (make target ``build/syn/wv_tq_rate/run.json``, which
        ``make synth`` does not run) missed 1,667 ps by 3 ps on the end of block of a beat into the ready
@@ -135,17 +138,19 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Transform unit area
      - wv_tq alone synthesizes to 2,461,348 cells, 391,881 of them registers, and 352,704 square
        micrometres (``make build/syn/wv_tq/run.json``). The transform unit was not run alone with the matrix
-       forward transforms, so its own figure before the butterflies is not known. The whole of wv_md then
-       took 2,668,660 cells and 410,453 square micrometres. The transpose buffers are flop arrays (128 of
+       forward transforms, so its own figure before the butterflies is not known. The whole of wv_md took
+       2,668,660 cells and 410,453 square micrometres with the matrix forward transforms, and 2,449,737 cells
+       and 404,105 square micrometres with the butterflies and the partition search, in a run that was out
+       of reach of the clock. The transpose buffers are flop arrays (128 of
        64 words by 16 bits, a third of the registers), and by the rough count of synthesis the two short
        path inverse passes hold about a quarter of the gates.
    * - Synthesis margin
      - Synthesis aims at 85% of the period, because its own estimate and the netlist's timing report
-       differed by up to about 200 ps. The margin costs area (wv_lf grew by 3.5%). The wv_ctrl and wv_rc
-       figures were taken at the full period.
+       differed by up to about 200 ps. The margin costs area (wv_lf grew by 3.5%). The wv_rc figures
+       were taken at the full period.
    * - Tokenizer walk timing
      - The path ``u_walk.walk_c_q`` to ``u_walk.a_q`` missed the period by 32 ps without the synthesis
-       margin and meets it by 249 ps with it. Its RTL was not changed.
+       margin and meets it by 242 ps with it. Its RTL was not changed.
    * - Mode decision neighbour gather
      - The gather of neighbour pixels is a 64-way byte select from the command into the predictor's
        input register. It has not been timed on its own.
