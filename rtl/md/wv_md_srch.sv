@@ -260,10 +260,22 @@ module wv_md_srch
   assign none_scaled = (COST_J_W + 4)'(none_cost_next) << 4;
   assign split_scaled = ((COST_J_W + 4)'(split_cost_next) << 4) - ((COST_J_W + 4)'(split_cost_next) << 1);
 
-  // Guard test of every option, ahead of the option's select
+  // Guard test of every option, ahead of the option's select. The units are
+  // taken a cycle late, which holds in ST_SELECT, the only state that reads
+  // the test, because the node position never changes in the cycle before.
+  logic [3:0][UNITS_W-1:0] option_units_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      option_units_q <= '0;
+    end else begin
+      option_units_q <= option_units;
+    end
+  end
+
   always_comb begin
     for (int index = 0; index < 4; index++) begin
-      guard_over[index] = allow_q[level] < spent_q[level] + option_units[index];
+      guard_over[index] = allow_q[level] < spent_q[level] + option_units_q[index];
     end
   end
 
