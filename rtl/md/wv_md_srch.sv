@@ -286,6 +286,18 @@ module wv_md_srch
   assign closed_end = closed_q[level] && (step_q[level] != 2'd0);
   assign run_option = legal && !prune_skip && !guard_skip;
 
+  // The block's units are taken a cycle late, which holds in ST_BLOCK_WAIT,
+  // the only state that reads them, because the block is fixed in ST_BLOCK.
+  logic [BLK_UNITS_W-1:0] block_units_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_units_q <= '0;
+    end else begin
+      block_units_q <= block_units;
+    end
+  end
+
   // ===========================================================================
   // Partition rate
   // ===========================================================================
@@ -638,7 +650,7 @@ module wv_md_srch
         ST_BLOCK_WAIT: begin
           if (blk_done) begin
             cur_cost_q[level]  <= cur_cost_q[level] + blk_cost;
-            cur_units_q[level] <= cur_units_q[level] + UNITS_W'(block_units);
+            cur_units_q[level] <= cur_units_q[level] + UNITS_W'(block_units_q);
             if (opt_q[level] == PARTITION_NONE) begin
               none_skip_q[level] <= blk_skip;
             end
