@@ -6,29 +6,32 @@ module wv_md_srch_chk
   import wv_pkg::*;
   import wv_md_pkg::*;
 (
-    input logic                                   clk_i,
-    input logic                                   rst_ni,
-    input logic                                   stop_i,
-    input logic                                   walk_done_o,
-    input logic        [       2:0]               level_q,
-    input logic                                   code_q,
-    input logic                                   blk_start,
-    input logic                                   blk_done,
-    input logic                                   cost_en_o,
-    input logic                                   blk_cost_en,
-    input logic                                   part_wr,
-    input logic                                   item_wr_o,
-    input wv_md_copy_t                            copy_o,
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input logic                                        stop_i,
+    input logic                                        walk_done_o,
+    input logic        [            2:0]               level_q,
+    input logic                                        code_q,
+    input logic                                        blk_start,
+    input logic                                        blk_done,
+    input logic                                        cost_en_o,
+    input logic                                        blk_cost_en,
+    input logic                                        part_wr,
+    input logic                                        item_wr_o,
+    input wv_md_copy_t                                 copy_o,
     // early forms of the option tests
-    input logic        [       3:0]               state_q,
-    input logic        [       3:0][ UNITS_W-1:0] option_units,
-    input logic        [       3:0][ UNITS_W-1:0] option_units_q,
-    input logic        [LEVELS-1:0]               none_below_q,
-    input logic        [LEVELS-1:0][COST_J_W-1:0] none_cost_q,
-    input logic        [LEVELS-1:0][COST_J_W-1:0] split_cost_q
+    input logic        [            3:0]               state_q,
+    input logic        [            3:0][ UNITS_W-1:0] option_units,
+    input logic        [            3:0][ UNITS_W-1:0] option_units_q,
+    input logic        [     LEVELS-1:0]               none_below_q,
+    input logic        [     LEVELS-1:0][COST_J_W-1:0] none_cost_q,
+    input logic        [     LEVELS-1:0][COST_J_W-1:0] split_cost_q,
+    input logic        [BLK_UNITS_W-1:0]               block_units,
+    input logic        [BLK_UNITS_W-1:0]               block_units_q
 );
 
   localparam logic [3:0] STATE_SELECT = 4'd2;  // ST_SELECT of the walk
+  localparam logic [3:0] STATE_BLOCK_WAIT = 4'd6;  // ST_BLOCK_WAIT of the walk
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -90,6 +93,7 @@ module wv_md_srch_chk
 
   // The late guard units equal the node's own wherever an option is chosen
   assert property (state_q == STATE_SELECT |-> option_units_q == option_units);
+  assert property (state_q == STATE_BLOCK_WAIT |-> block_units_q == block_units);
 
   // The kept pruning test equals the comparison of the costs held
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
