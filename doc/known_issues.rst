@@ -54,8 +54,9 @@ The following table lists the failing tests and the targets that the block misse
        afterwards, with the same results and cycle counts, and its register paths alone went from -299 ps
        to 157 ps to spare (synthesis document, section 3.2). With the port budgets taken out
        (``registers.sdc``) wv_md then missed by 241 ps between registers, in the search walk's unit and cost
-       sums and its item writes, and by 224 ps in the transform unit. wv_md has not been run again with the
-       port budgets, so the port path to ``md_prob_cost_en_o`` has not been timed again.
+       sums and its item writes, and by 224 ps in the transform unit. The guard units and the block units of
+       the walk were then taken from registers, and wv_md has not been synthesized since, so neither these
+       register paths nor the port path to ``md_prob_cost_en_o`` have been timed again.
    * - Synthesis of the whole top
      - The run of ``wv_venc_top`` has given no result. It was stopped after 18 minutes at about 13 GB,
        because the shared build machine ran short of memory (synthesis document, section 3.4). wv_md
