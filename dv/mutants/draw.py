@@ -13,7 +13,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/table.tsv"
-UNITS = ["ctrl", "rc", "mem", "ie", "md", "tq", "lf", "tok", "prob", "bsw"]
+UNITS = ["ctrl", "rc", "mem", "ie", "me", "md", "tq", "lf", "tok", "prob", "bsw"]
 CONTROL_WORDS = re.compile(r"(valid|ready|state|done|start|stop|busy|full|empty|level|count|"
                            r"credit|pending|ptr|_en\b|enable|last|first|abort|commit|grant|req)")
 
