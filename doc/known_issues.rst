@@ -21,78 +21,51 @@ The following table lists the failing tests and the targets that the block misse
    * - Item
      - Reason
    * - Stage M throughput in search mode (``top_search_642_q100``, ``top_search_cycles_642_q100``)
-     - The streams and recons equal the model's, but the search evaluates one option at a time, so an
-       SB costs about its guard units (mode decision unit document, section 18). At the production
-       SEARCH_CTRL on 642x358 frames the walks of stage M take a mean of 10,143 cycles per SB and at most
-       24,199 on testsrc2, and 15,446 and 25,554 on mandelbrot, against the stage's mean of 8,000 and
-       bound of 12,000. The two tests fail the testbench's throughput check (9,000 cycles per SB over the
-       frame, 12,000 between SB fetches) for this reason.
-   * - Top-level partition search tests (``top_search_*``, ``top_seq_inter_search_64``)
-   * - Sub-pel engine of motion estimation not synthesized
-     - The unit with its sub-pel engine (wv_me_subpel, 5,632 filter products a cycle and their
-       registers) has not been synthesized, so its timing at 600 MHz and its area are not known. Its
-       filter stages form a 9-bit by 9-bit product with a tap taken from a stream register and add four
-       of them in one cycle, which is the likeliest path to miss 1,667 ps. The unit takes a mean of
-       7,973 busy cycles per SB in ``me_model_smooth`` (largest 8,024), within the stage's 8,000 by only
-       27 cycles (motion estimation unit document, section 10).
-   * - Top-level partition search tests (``top_search_*``)
-     - The RTL codes the fixed partition only, so the streams of these tests differ from the model's,
-       which searches. The model side runs and its streams decode.
-   * - Top-level ROI tests (``top_roi_kf_64_q60``, ``top_roi_kf_128_q100``, ``top_roi_kf_128_p3_q100``,
-       ``top_roi_seq_64``)
-     - The top-level testbench does not yet accept the rectangle keys of their configuration files
-       (``roi<r>_x0``, ``_y0``, ``_x1``, ``_y1``, ``_delta``), and the encoder model does not yet model
-       the segments of the mode decision unit document (section 3.5) or the segment tree probabilities
-       of the probability engine document (section 4.8), so they cannot match yet. With the keys added
-       to a local copy of the testbench and the model run on the descriptions without ROI, the RTL
-       streams of all four tests decoded in ffmpeg to exactly the RTL recon, on every frame of
-       ``top_roi_seq_64`` too, so the segment header, the segment ids and the per-segment quantizers
-       agree with the decoder. That copy was not kept.
+     - The streams and recons equal the model's, but the search evaluates the options of a node one
+       after the other, so an SB costs about its guard units (Partition and Mode Decision Unit document,
+       section 18). At the production SEARCH_CTRL on 642x358 frames the walks of stage M take a mean of
+       10,143 cycles per SB and at most 24,199 on testsrc2, and 15,446 and 25,554 on mandelbrot, against
+       the stage's mean of 8,000 and bound of 12,000. The two tests fail the testbench's throughput check
+       (9,000 cycles per SB over the frame, 12,000 between SB fetches) for this reason. This is the first
+       attempt at the search engine's throughput.
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
        next, so the transform unit's short path sets the pace, and each sub-block adds its rate and
        distortion choice (five cycles): a mean of 12,197 cycles per SB and at most 12,201 in
        ``md_tq_p4_128x128`` against the stage's 8,000 mean and 12,000 bound. Larger fixed sizes are within
        budget.
-   * - Mode decision tests with the transform unit (``md_tq_*``)
-     - Their file list ``dv/units/md/tb_md_tq.f`` names the transform unit's files one by one and lacks
-       ``rtl/common/wv_scan_pkg.sv``, ``rtl/tq/wv_tq_fwd_pkg.sv``, the six forward network modules and
-       ``rtl/tq/wv_tq_inv4.sv``, so
-       the tests do not build until the list names them as ``rtl/tq/tq.f`` does. With the list completed,
-       all ten ``md_tq_*`` tests pass.
    * - Clock of 600 MHz (1,667 ps) in the transform unit
      - ``make build/syn/wv_tq/run.json`` misses the period register to register by 49 ps, in four groups of
-       paths listed in the synthesis document (section 3.2), against -532 ps in the earlier run of wv_md.
-       The worst group, the 4-point ADST terms of the short inverse, was reworked afterwards with the 4x4
-       inverse networks, the products of the 4-point DCT inside the long column pass (-41 ps) were halved by
-       one more fold, and the dequantized limit and sign of the short path (-33 ps) was rewritten with a
-       single adder on each result. None of these has been synthesized again.
-   * - Clock of 600 MHz in wv_bsw
-     - The input ``fctl_bsw_wr_cfg_i`` reaches the boolean coder's range register with -93 ps under the
-       port budget of the top (500 ps), and the register paths met the period by 69 ps with the synthesis
-       margin. A run of the writer after its FIFO and staging-base changes, at the full period without the
-       margin, missed by 133 ps in the boolean coder's range loop and by up to 65 ps from the frame
-       configuration into the tile mover. The writer has not been run again with the margin.
-       paths: the 4-point ADST terms of the short inverse (-49 ps), the products of the 4-point DCT inside
-       the long column pass (-41 ps), the terms of the long inverse's last multiply step (-34 ps) and the
-       dequantized limit and sign of the short path (-33 ps). The first group was reworked afterwards with
-       the 4x4 inverse networks. Inside the run of wv_md of this round the transform unit's register paths
-       miss by up to 1,425 ps, but that run was out of reach of the clock (next row).
+       paths (synthesis document, section 3.3): the 4-point ADST terms of the short inverse (-49 ps), the
+       products of the 4-point DCT inside the long column pass (-41 ps), the terms of the long inverse's
+       last multiply step (-34 ps) and the dequantized limit and sign of the short path (-33 ps). The
+       earlier figure was -532 ps. The first, second and fourth groups were reworked afterwards (4x4
+       inverse networks, one more fold of the 8-point DCT, one adder per dequantized result) and have not
+       been synthesized again. Inside the register-only run of wv_md the transform unit's paths missed by
+       up to 224 ps.
    * - Clock of 600 MHz in wv_md
      - ``make build/syn/wv_md/run.json`` on the RTL with the partition search misses by 1,500 ps by the
        estimate, led by the port path from the search walk's node position (``u_srch.z_q``) to
-       ``md_prob_cost_en_o`` under the port budget of the top. Synthesis then gave up the clock for the whole
-       unit, and its worst register path (-1,425 ps) lies in the transform unit. The search walk was changed
-       afterwards, with the same results and cycle counts, and its register paths alone went from -299 ps
-       to 157 ps to spare (synthesis document, section 3.2). With the port budgets taken out
-       (``registers.sdc``) wv_md then missed by 241 ps between registers, in the search walk's unit and cost
-       sums and its item writes, and by 224 ps in the transform unit. The guard units and the block units of
-       the walk were then taken from registers, and wv_md has not been synthesized since, so neither these
-       register paths nor the port path to ``md_prob_cost_en_o`` have been timed again.
+       ``md_prob_cost_en_o`` under the port budget of the top, and synthesis then gave up the clock for
+       the whole unit. With the port budgets taken out (``syn/registers.sdc``) wv_md missed by 241 ps
+       between registers, in the search walk's unit and cost sums and its item writes, and by 224 ps in
+       the transform unit. The guard units and the block units of the walk were then taken from
+       registers, and wv_md has not been synthesized since, so neither these register paths nor the port
+       path have been timed again. The ROI segment logic was added to wv_md after these runs and was
+       synthesized alone only (wv_md_seg meets by 243 ps).
+   * - Clock of 600 MHz in the sub-pel engine of motion estimation
+     - The motion estimation unit met 1,667 ps by 207 ps without its sub-pel engine
+       (``make build/syn/wv_me/run.json SYNTH_FILES=rtl/me/me_unit.f``). The engine (wv_me_subpel) has not
+       been synthesized. Its filter stages form a 9-bit by 9-bit product and add four of them in one
+       cycle, which is the likeliest path to miss.
+   * - Stage E cycles with sub-pel refinement
+     - The motion estimation unit takes a mean of 7,973 busy cycles per SB in ``me_model_smooth``
+       (largest 8,024), within the stage's 8,000 by only 27 cycles (Motion Estimation Unit document,
+       section 10). Intra estimation runs beside it.
    * - Synthesis of the whole top
-     - The run of ``wv_venc_top`` has given no result. It was stopped after 18 minutes at about 13 GB,
-       because the shared build machine ran short of memory (synthesis document, section 3.4). wv_md
-       alone took about 25 minutes and 14 GB. The top was not run on the RTL of this round.
+     - The run of ``wv_venc_top`` has given no result. It was stopped after 18 minutes at about 13 GB in
+       an earlier run, and was not run on this RTL, because wv_md alone takes about 25 minutes and 14 GB
+       of the 23 GB build machine (synthesis document, section 3.4).
    * - Coefficient rate timing
      - Trial synthesis of wv_tq_rate alone (make target ``build/syn/wv_tq_rate/run.json``, which
        ``make synth`` does not run) missed 1,667 ps by 3 ps on the end of block of a beat into the ready
@@ -120,39 +93,24 @@ The following features of the requirements are not built yet.
 
    * - Feature
      - State
-   * - Partition search, HORZ and VERT, sub-8x8 shapes, pruning, the budget guard
-     - Specified in the mode decision unit document (sections 3 to 9, SEARCH_CTRL in the interface
-       specification) and modelled, but not built in the RTL. Mode decision codes the descriptor's fixed
-       partition only, and a descriptor with fixed_part 0 is coded as fixed 4x4 blocks. The chain
-       scheduler and the sub-8x8 lanes of the unit document are not built either. The design review rows
-       R1-3, R1-4, R3-1, R3-2 and S-4 are therefore not covered by a test.
-   * - Inter blocks, motion estimation, the window fills and the MV field
-     - An inter frame codes intra blocks only (Tokenizer and counts, section 2.3), with its
-       uncompressed header, intra_inter and the frame context's mode and partition probabilities.
-       The records of inter blocks are not defined, and no frame writes an MV field. The memory
-       engine has the window and MV field clients and their IDs, tied off at the top.
    * - Chain scheduler and sub-8x8 lanes of the partition search
      - The search is built and matches the model, but evaluates the options of a node one after the
        other, and the chosen tree is coded in a second walk. The interleaving of independent chains on
-       the transform unit and the sub-8x8 lanes (mode decision unit document, section 18.1) are not
-       built, so the design review rows R1-3, R3-1 and R3-2, which rely on them for the stage's budget,
-       are not met.
-   * - Stop during a search walk
-     - ``md_stop_search`` stops a frame in the middle of a search walk and checks the fixed-partition
-       frame after it against the unit reference. No test checks a search frame after a stop, because
-       the unit reference does not model the search and the top-level abort tests use fixed partitions.
-   * - Inter frames, motion estimation and the window fills
+       the transform unit and the sub-8x8 lanes (Partition and Mode Decision Unit document, section 18.1)
+       are not built, so the design review rows R3-1 and R3-2, which rely on them for the stage's
+       budget, are not met.
+   * - Inter blocks and the MV field
+     - An inter frame codes intra blocks only (Tokenizer and counts, section 2.3), with its
+       uncompressed header, intra_inter and the frame context's mode and partition probabilities.
+       Motion-compensated prediction, the reference MV list, inter candidates in mode decision, the
+       syntax of inter blocks, the loop filter's inter rules and the MV field of a frame are not built.
+   * - Motion estimation at the top level
      - The motion estimation unit (wv_me) holds the windows with their fills and span reads, the
        integer search, the sub-pel refinement and the candidate table, and is tested as a unit
        (dv/units/me). It is not instantiated in the top, so the memory engine's window and MV field
-       clients stay tied off there, and its sub-pel engine has not been synthesized (see above). The
-       unit takes the source bank as a second stage E consumer, which the memory engine's bank
-       controller does not offer yet.
+       clients stay tied off there. The unit takes the source bank as a further stage E consumer, which
+       the memory engine's bank controller does not offer yet.
    * - References of the layer pattern
-     - Layers, phases, per-layer buckets and forced error resilience reach the top level through
-       intra-only frames (``top_seq_vbr_layers_64``). No top-level test codes inter frames under a
-       pattern yet, so the references that a PATTERN word gives are exercised in the control unit's
-       testbench and on the model (``model_seq_inter_layers``).
      - The references and refresh flags that a PATTERN word gives reach the inter-frame header at the
        top level (``top_seq_inter_layers_72x40``, whose streams without the upper layers decode too),
        but no block predicts from them, because every block of an inter frame is intra. Per-layer
@@ -242,12 +200,9 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Cost table references
      - The unit references of the cost tables take their keyframe and Pareto tables from the same
        typed-in source as the RTL.
-   * - Scan tables held twice
-     - The transform unit reads the shared generated package ``rtl/common/wv_scan_pkg.sv``. The tokenizer
-       still reads its own copy (``rtl/tok/wv_tok_scan_pkg.sv``) until it is switched to the shared one.
    * - Rate-control accuracy
      - ``make rc-figures`` measures the bitrate over 90 frames on the model, with keyframes and hidden
-       intra-only frames only. The rate model of 16 qindex steps per doubling of bits and the keyframe
+       intra-only frames only, and inter frames code intra blocks only. The rate model of 16 qindex steps per doubling of bits and the keyframe
        class step of 32 have not been tried on inter frames.
    * - Rate-control grant latency
      - A bucket-mode grant took up to 124 cycles in ``rc_random``, on the serial part of every frame.
@@ -284,6 +239,21 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - ``make test-verilator`` reuses a built simulation binary when a source or model file changes
        after the build, because its build rule depends only on the binary. ``make clean`` is needed
        after a change.
+   * - Stop during a search walk
+     - ``md_stop_search`` stops a frame in the middle of a search walk and checks the fixed-partition
+       frame after it against the unit reference. No test checks a search frame after a stop, because
+       the unit reference does not model the search and the top-level abort tests use fixed partitions.
+   * - Motion estimation file length
+     - ``rtl/me/wv_me_subpel.sv`` holds 855 lines, above the house limit of about 600, and is not split
+       yet.
+   * - Motion estimation index ranges
+     - Elaboration of the motion estimation unit reports 21 array reads whose index could pass the end
+       of a three- or five-entry array. The sequencing never drives them out of range, and mode
+       decision's reference index 3 is refused by an assertion, but the logic does not guard them.
+   * - Netlist from power-up
+     - The first synthesis run of wv_md warned that, started from unknown values, the netlist can give
+       an unknown ``md_prob_cost_en_o``, from registers without reset in the intra predictor
+       (``u_intra_pred.filt_tx_q``). No netlist has been simulated from unknown values.
    * - Simulator crash
      - One run with memory tracing ended in a crash of the simulator's foreign code. It was not
        reproduced.

@@ -866,10 +866,12 @@ reports them. The specification's budget for stage M is a mean of 8,000
 cycles per SB with no SB above 12,000.
 
 ==========================  ===================  =========  =========  =============
-Test (make test)            Clip                 Walk mean  Walk max   Frame per SB
+Test (make target)          Clip                 Walk mean  Walk max   Frame per SB
 ==========================  ===================  =========  =========  =============
 top_search_cycles_642_q100  testsrc2, 642x358    10,143     24,199     11,521
+(make test)
 top_search_642_q100         mandelbrot, 642x358  15,446     25,554     17,392
+(make test-search-long)
 ==========================  ===================  =========  =========  =============
 
 Both miss the bound of 12,000 cycles, and the mean misses the budget,

@@ -296,12 +296,12 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
        latencies of 600 to 1,000 cycles (the bound under which the abort
        limit is specified), with a qindex change and a keyframe request
        queued behind it
-   * - top_seq_tiles_642
+   * - top_seq_tiles_642 (make test-search-long)
      - Three 642x358 frames in two tile columns under CBR with context
        refresh, 10% backpressure: a keyframe and two intra-only frames with
        other partitions, so that the counts of both tiles and of the partial
        edge SBs meet in one frame end with a second frame in flight
-   * - top_seq_kf_642
+   * - top_seq_kf_642 (make test-search-long)
      - Two 642x358 keyframes in two tile columns at a fixed qindex of 120
        without context refresh, so that the second frame's pipeline starts
        while coder 0 still codes the first frame's compressed header

@@ -31,31 +31,28 @@ master, an AXI4-Lite register slave and one interrupt line.
 
 What the RTL does now:
 
-- Keyframes of 16x16 to 4096x2304 (even sizes) and hidden intra-only frames, coded with a fixed partition
-  chosen in the descriptor (64x64, 32x32, 16x16, 8x8 or 4x4 blocks). All ten intra modes are chosen
-  closed loop from three intra estimation candidates per block by distortion plus lambda times rate,
-  with mode, skip and coefficient rates read from bit-cost tables that are built from the frame's
-  probabilities at setup. Forward DCT and ADST with a rounding-deadzone quantizer, the decoder's exact
-  inverse, the VP9 loop filter, tokens with their contexts, and one to eight tile columns coded on two
-  boolean coders.
+- Keyframes, inter frames and hidden intra-only frames of 16x16 to 4096x2304 (even sizes). An inter frame
+  takes its LAST, GOLDEN and ALTREF slots and refresh flags from the descriptor or the layer pattern and
+  codes every block as an intra block (intra_inter 0), with the frame context's mode and partition
+  probabilities.
+- Partition search for a descriptor with fixed_part 0: NONE, HORZ, VERT and SPLIT from 64x64 to 8x8
+  and the 8x4, 4x8 and 4x4 shapes, with a first tier on the intra estimation costs and table rates, a
+  second tier through the transform unit, pruning and the budget guard of SEARCH_CTRL. fixed_part 1 to 5
+  codes one block size where the frame edge allows it (test mode). All ten intra modes are chosen by
+  distortion plus lambda times rate, with mode, partition, skip and coefficient rates read from bit-cost
+  tables that are built from the frame's probabilities at setup.
+- Forward DCT and ADST as butterfly networks with fixed rounding stages, a rounding-deadzone quantizer,
+  the decoder's exact inverse, the VP9 loop filter, tokens with their contexts, and one to eight tile
+  columns coded on two boolean coders.
+- ROI segmentation: up to seven rectangles with a qindex delta each, coded as segments with ALT_Q and an
+  explicit map on every frame. No block spans two segments, each segment has its own quantizer and
+  lambda, and the segment tree probabilities come from the frame's segment counts. ROI_EN=0 removes the
+  logic.
 - Probability life cycle: compressed-header updates chosen by bit savings from the frame's counts (the
   coefficient and skip probabilities on every frame, and the mode, reference, partition and motion vector
   probabilities on inter frames), backward adaptation of the coefficient probabilities on every frame and
   of the mode and motion vector probabilities on inter frames, and four saved contexts with the keyframe,
   intra-only and error-resilient reset rules, written only when a frame commits.
-- Partition search for a descriptor with fixed_part 0: NONE, HORZ, VERT and SPLIT from 64x64 to 8x8
-  and the 8x4, 4x8 and 4x4 shapes, with a first tier on the intra estimation costs, a second tier
-  through the transform unit, pruning and the budget guard of SEARCH_CTRL. Its streams and recons equal
-  the model's byte for byte; its throughput misses the target (see below).
-- Probability life cycle: compressed-header updates of the coefficient and skip probabilities chosen
-  by bit savings from the frame's counts, backward adaptation of the coefficient probabilities, and four
-  saved contexts with the keyframe, intra-only and error-resilient reset rules, written only when a frame
-  commits.
-- ROI segmentation: up to seven rectangles with a qindex delta each. Mode decision splits blocks that
-  would span two segments, codes each block with its segment's qindex and lambda, and counts the blocks
-  of each segment, from which the frame end derives the segment tree probabilities of the header. It
-  is checked against the mode decision unit reference in the fixed-partition mode. The top-level ROI
-  tests wait for the model (see the known issues). ROI_EN=0 removes this logic.
 - Frame control: an eight-descriptor queue, shadowed configuration, two frames in flight, ten recon
   buffers, committed reference and context state, abort, flush, keyframe requests, bus-error halt,
   configuration checks, a status FIFO and an interrupt.
@@ -63,20 +60,14 @@ What the RTL does now:
   restart of the frame behind a drop, the keyframe overflow rule, temporal-layer pattern sequencing
   with forced error resilience, and a loop filter level chosen per frame from qindex and content.
   TLAYER_EN=0 removes the layer logic.
+- Motion estimation unit (wv_me): search windows as rings of tagged slots filled through the memory
+  engine, coarse and refined integer search with SADs summed to every block shape, and half and quarter
+  pel refinement with the 8-tap filters. It is tested as a unit and is not instantiated in the top yet.
 
-Not built yet: the partition search (specified in the mode decision unit document and modelled, but a
-descriptor with fixed_part 0 is coded as fixed 4x4 blocks), inter blocks and motion estimation (an inter
-frame is coded with intra blocks only, from its LAST, GOLDEN and ALTREF slots). The updates and adaptation of
-the inter mode, reference and motion vector probabilities are built but exercised only by unit tests. The full list, with reasons, is
-Not built yet: the interleaving of independent search chains that the search needs for its throughput,
-and inter frames and motion estimation. The adaptation of the
-inter-frame probabilities is built but exercised only by its unit test. The full list, with reasons, is
-in the known issues document (`doc/known_issues.rst`).
-descriptor with fixed_part 0 is coded as fixed 4x4 blocks), inter frames, and ROI segmentation (the build
-parameter ROI_EN reduces the register file only). Motion estimation (windows, fills and the integer search)
-is built and tested as a unit, but not yet connected at the top, and its sub-pel refinement is not built.
-The adaptation of the inter-frame probabilities is built but exercised only by its unit test. The full list,
-with reasons, is in the known issues document (`doc/known_issues.rst`).
+Not built yet: inter blocks (motion-compensated prediction, the reference MV list, inter candidates, the
+syntax of inter blocks and the MV field), motion estimation at the top level, and the interleaving of
+independent search chains that the search needs for its throughput. The full list, with reasons, is in the
+known issues document (`doc/known_issues.rst`).
 
 ## Repository
 
@@ -97,11 +88,12 @@ The test command, which CI runs through `.ci/run`, is
 make -j4 lint test elab mutants
 ```
 
-`make lint` runs Verilator -Wall and slang on the default build and on TLAYER_EN=0 and ROI_EN=0.
+The four targets run side by side. `make lint` runs Verilator -Wall and slang on the default build, on
+TLAYER_EN=0 and ROI_EN=0, and on the motion estimation unit alone, which the top does not instantiate yet.
 `make test` runs every unit test, the model's ffmpeg decode tests and the top-level tests in the simulator
 and ends with a line `N passed, N failed`; tests listed in `dv/known_failing.txt` run but do not fail the
-target. `make elab` reads the design with synthesis lint, refusing latches, combinational loops, undriven
-and multiply driven nets. `make mutants` applies the mutant table to copies of the RTL. `make
+target. `make elab` reads the design (and the motion estimation unit alone) with synthesis lint, refusing
+latches, combinational loops, undriven and multiply driven nets. `make mutants` applies the mutant table to copies of the RTL. `make
 test-verilator` runs the same testbenches in Verilator. ffmpeg must be installed.
 
 ## Measured results
