@@ -105,40 +105,44 @@ are divided by the frame's superblocks. Figures come from `make test` (the top-l
 
 | Test | Frame | Partition, qindex | Cycles per SB | PSNR (dB) |
 |---|---|---|---|---|
-| top_kf_642_p2_q180 | 642x358 testsrc2, 66 SBs | 32x32, 180 | 4,708 | 33.6 |
-| top_kf_642_p3_q100 | 642x358 mandelbrot, 66 SBs | 16x16, 100 | 6,790 | 42.6 |
-| top_kf_642_tiles_p4_q40 | 642x358 smptebars, two tile columns | 8x8, 40 | 5,755 | 60.5 |
-| top_kf_128_p5_q100 | 128x128 mandelbrot, 4 SBs | 4x4, 100 | 22,757 | 39.4 |
+| top_kf_642_p2_q180 | 642x358 testsrc2, 66 SBs | 32x32, 180 | 4,706 | 33.6 |
+| top_kf_642_p3_q100 | 642x358 mandelbrot, 66 SBs | 16x16, 100 | 7,496 | 42.6 |
+| top_kf_642_tiles_p4_q40 | 642x358 smptebars, two tile columns | 8x8, 40 | 6,688 | 60.5 |
 
 The requirement's throughput target (a mean of at most 9,000 cycles per SB and none above 12,000) is met
-by the 642x358 runs, whose longest interval between source fetches of consecutive SBs was 7,925 cycles.
-The 128x128 frames have too few SBs to hide the frame setup and write phase, so they are not held to it.
-Mode decision alone measures 12,837 cycles per SB with fixed 4x4 blocks (`md_tq_p4_128x128`), above the
-stage's 8,000 mean and its 12,000 bound. With the partition search at the production SEARCH_CTRL,
+by these fixed-partition runs, whose longest interval between source fetches of consecutive SBs was 9,013
+cycles. Mode decision alone measures 12,197 cycles per SB with fixed 4x4 blocks (`md_tq_p4_128x128`), above
+the stage's 8,000 mean and its 12,000 bound. With the partition search at the production SEARCH_CTRL,
 mode decision takes a mean of 10,143 cycles per SB on testsrc2 and 15,446 on mandelbrot at 642x358, with
-SBs up to about 25,500 (`top_search_cycles_642_q100`, `top_search_642_q100`), so these frames miss the
-throughput target (11,521 and 17,392 cycles per SB over the frame).
+SBs up to about 25,500 (`top_search_cycles_642_q100` in `make test`, `top_search_642_q100` in
+`make test-search-long`), so these frames miss the throughput target (11,521 and 17,392 cycles per SB over
+the frame). The search's streams and recons equal the model's in every `top_search_*` test.
 
-Frame sequences with compressed-header updates, adaptation, intra-only frames, drops, aborts in each
-phase and CBR and capped VBR (`top_seq_*`) match the model byte for byte and decode in ffmpeg. An abort
-under memory latencies of 600 to 1,000 cycles reached idle in about 1,020 cycles (`top_seq_abort_busy_128`),
-within the specification's 3,000.
+Frame sequences with compressed-header updates, adaptation, inter frames over the four contexts,
+intra-only frames, drops, aborts in each phase, layer patterns (also decoded with the upper layers
+removed), ROI rectangles and CBR and capped VBR (`top_seq_*`, `top_roi_*`) match the model byte for byte
+and decode in ffmpeg. An abort under memory latencies of 600 to 1,000 cycles reached idle in about 1,000
+cycles (`top_seq_abort_busy_128`), within the specification's 3,000.
 
 The bitrate over 90 frames (`make rc-figures`, on the model, figures in `doc/verification/model.rst`) is
 within 5% of the target in all 16 runs (-0.6% to +4.0%), at 640x360 and 1280x720, on testsrc2 and a
 textured pan, CBR at three rates and capped VBR, with no drops and no bucket overflow. Those streams hold
-keyframes and hidden intra-only frames only, because inter frames are not built.
+keyframes and hidden intra-only frames only, and the runs have not been repeated since inter frames were
+added.
 
 The search-quality target is measured on the model only (`make search-quality`): the pruned search's
 total cost is at most 2.16% above the exhaustive search's at SEARCH_CTRL 0x4E200003, on four clips at
-640x360 and 1280x720 and qindex 40, 100 and 180. The RTL's search gives the model's streams byte for
-byte (`top_search_*`).
+640x360 and 1280x720 and qindex 40, 100 and 180.
 
-Synthesis of each unit at the slow corner (`make synth`, figures in `syn/README.rst`) meets 1,667 ps
-register to register in every unit but mode decision, whose transform unit misses it by 532 ps. Timing is
-not closed, and the whole top has not been synthesized to the end. The known issues document lists each
-miss.
+The motion estimation unit takes a mean of 7,973 busy cycles per SB with its sub-pel refinement
+(`me_model_smooth`), against the stage's 8,000.
+
+Synthesis at the slow corner (figures and make targets in `syn/README.rst`) meets 1,667 ps register to
+register in wv_prob, wv_bsw, wv_tok and wv_ctrl as run on this RTL, and in the units of earlier runs. The
+transform unit alone misses by 49 ps, and wv_md with the partition search by 241 ps (register paths only),
+each before its last changes, which have not been synthesized. Timing is not closed, and the whole top has
+not been synthesized. The known issues document lists each miss.
 
 The SymbiYosys proofs (`make formal`, not in CI) and their depths are in `doc/verification/formal.rst`.
-`make mutants` runs the 36 rows of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies): 24
-are caught and 12 survive, listed with their reasons in `dv/mutants/open_survivors.txt`.
+`make mutants` runs the 54 rows of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies); the
+rows that survive are listed with their reasons in `dv/mutants/open_survivors.txt`.
