@@ -144,5 +144,5 @@ each before its last changes, which have not been synthesized. Timing is not clo
 not been synthesized. The known issues document lists each miss.
 
 The SymbiYosys proofs (`make formal`, not in CI) and their depths are in `doc/verification/formal.rst`.
-`make mutants` runs the 54 rows of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies); the
-rows that survive are listed with their reasons in `dv/mutants/open_survivors.txt`.
+`make mutants` runs the 52 rows of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies). In the
+last runs 37 were caught and 15 survive, listed with their reasons in `dv/mutants/open_survivors.txt`.
