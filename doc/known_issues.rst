@@ -77,6 +77,12 @@ The following table lists the failing tests and the targets that the block misse
      - The rows of the mutant table listed in ``dv/mutants/open_survivors.txt`` survive, each with its
        reason. Most change reset or default values that are reloaded before use, and no equivalence
        proof has been run for them.
+   * - Time of the CI run
+     - A run of ``.ci/run`` on a clean clone took 34 min 48 s (244 minutes of processor time on the
+       eight-core build machine), against the aim of about 15 minutes. The top-level tests take most of
+       it, led by the three 642x358 keyframes, ``top_seq_random_3`` and ``top_search_cycles_642_q100``
+       (each about 500 to 640 s while the other targets ran beside them), and the mutant rows of the
+       partition search run top-level tests.
    * - Boolean coder proof, cover task
      - The proof in which a decoder in the harness recovers every bin passes at depth 12, but 12 cycles
        do not reach a carry through a run of 0xFF bytes, so its cover fails. The carry itself is proved
@@ -246,6 +252,10 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Motion estimation file length
      - ``rtl/me/wv_me_subpel.sv`` holds 855 lines, above the house limit of about 600, and is not split
        yet.
+   * - Motion estimation selection logic held twice
+     - The candidate selection (wv_me_csel) and the fill selection (wv_me_fsel) share about 24 lines of
+       the same shape, and the integer search and the sub-pel engine about 27. They have not been
+       folded into shared modules.
    * - Motion estimation index ranges
      - Elaboration of the motion estimation unit reports 21 array reads whose index could pass the end
        of a three- or five-entry array. The sequencing never drives them out of range, and mode
