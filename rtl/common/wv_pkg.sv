@@ -412,6 +412,14 @@ package wv_pkg;
     logic signed [MV_COMP_W-1:0] col;
   } wv_mv_t;
 
+  // Inter modes as coded, NEARESTMV first
+  typedef enum logic [1:0] {
+    IMODE_NEAREST = 2'd0,
+    IMODE_NEAR    = 2'd1,
+    IMODE_ZERO    = 2'd2,
+    IMODE_NEW     = 2'd3
+  } wv_inter_mode_e;
+
   // ===========================================================================
   // Resolved frame configuration (the shadow)
   // ===========================================================================
@@ -568,10 +576,14 @@ package wv_pkg;
   } wv_item_part_t;
 
   typedef struct packed {
-    logic [20:0]     reserved;
+    logic [9:0]      reserved;
+    logic [2:0]      ref_p2_ctx;   // single_ref node 1 context, 0..4
+    logic [2:0]      ref_p1_ctx;   // single_ref node 0 context, 0..4
+    logic [2:0]      mode_ctx;     // inter mode context, 0..6
+    wv_inter_mode_e  inter_mode;
     logic            left_inter;   // left neighbour exists and is an inter block
     logic            above_inter;  // above neighbour likewise
-    wv_mv_t          mv;
+    wv_mv_t          mvd;          // NEWMV: vector minus its best reference vector, else 0
     wv_ref_frame_e   ref_frame;
     logic [2:0]      seg_id;
     logic [3:0][3:0] left_mode;    // left neighbour mode for each 4x4 of an 8x8 (or [0])
@@ -608,8 +620,11 @@ package wv_pkg;
   localparam int unsigned COEF_BANK_WORDS = 192;
   localparam int unsigned COEF_WADDR_W = 8;
 
-  // Per 8x8 loop filter info, 64 entries in raster order inside the SB
+  // Per 8x8 mode info, 64 entries in raster order inside the SB. The loop
+  // filter reads the low fields, the MV field writer the reference and vector.
   typedef struct packed {
+    wv_mv_t                mv;
+    wv_ref_frame_e         ref_frame;
     logic [LF_LEVEL_W-1:0] level;
     logic                  skip_inter;  // skip and inter, inner edges stay unfiltered
     wv_tx_size_e           tx_size;
@@ -664,9 +679,9 @@ package wv_pkg;
     SYM_TILE_END = 4'd8,  // last record of a tile
     SYM_Y_MODE = 4'd9,  // inter frames: ctx = size group
     SYM_INTRA_INTER = 4'd10,
-    SYM_REF_FRAME = 4'd11,
-    SYM_INTER_MODE = 4'd12,
-    SYM_MV = 4'd13,
+    SYM_REF_FRAME = 4'd11,  // ctx[2:0] = node 0 context, ctx[5:3] = node 1 context, value = reference
+    SYM_INTER_MODE = 4'd12,  // ctx = mode context, value = inter mode
+    SYM_MV = 4'd13,  // ctx 0: value = joint; ctx 1 row, 2 column: value = signed component
     SYM_TX_SIZE = 4'd14
   } wv_sym_kind_e;
 

@@ -14,3 +14,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/wv_rst_sync.sv"
 
 // The window and MV field clients of the memory engine wait for motion estimation
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wv_venc_top.sv"
+
+// The filter mask reads the filter fields of the mode info, and the vector and reference are for the MV field
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lf/wv_lf_mask.sv" -match "*'mi_i'*"

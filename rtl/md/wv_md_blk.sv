@@ -431,6 +431,8 @@ module wv_md_blk
   assign lfi_data_o.skip_inter = 1'b0;
   assign lfi_data_o.tx_size    = shape_luma_tx(shape_q);
   assign lfi_data_o.bsize      = shape_bsize(shape_q);
+  assign lfi_data_o.ref_frame  = REF_INTRA;
+  assign lfi_data_o.mv         = '0;
 
   // ===========================================================================
   // Sequencer

@@ -434,6 +434,8 @@ module wv_md_ctrl
   assign lfi_data_o.skip_inter = 1'b0;
   assign lfi_data_o.tx_size = luma_tx;
   assign lfi_data_o.bsize = bsize;
+  assign lfi_data_o.ref_frame = REF_INTRA;
+  assign lfi_data_o.mv = '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

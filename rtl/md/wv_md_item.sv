@@ -79,7 +79,7 @@ module wv_md_item
     block_item.uv_mode    = wv_pred_mode_e'(uv_mode_i);
     block_item.ref_frame  = REF_INTRA;
     block_item.seg_id     = '0;
-    block_item.mv         = '0;
+    block_item.mvd        = '0;
     block_item.sub_mode   = sub_mode_i;
     block_item.above_mode = above_modes_i;
     block_item.left_mode  = left_modes_i;
