@@ -31,8 +31,6 @@ $(eval $(call top_test,kf_128_p2_q100,+test=encode +cfg=$(TOP_CFG)/kf_128_p2_q10
 $(eval $(call top_test,kf_128_p3_q40,+test=encode +cfg=$(TOP_CFG)/kf_128_p3_q40.cfg +clip=smptebars +mem_bp=20 +mem_rd_lat_max=60))
 $(eval $(call top_test,kf_128_p4_q180,+test=encode +cfg=$(TOP_CFG)/kf_128_p4_q180.cfg +clip=testsrc2))
 $(eval $(call top_test,kf_128_p5_q100,+test=encode +cfg=$(TOP_CFG)/kf_128_p5_q100.cfg +clip=mandelbrot))
-$(eval $(call top_test,kf_642_p3_q100,+test=encode +cfg=$(TOP_CFG)/kf_642_p3_q100.cfg +clip=mandelbrot +watchdog=5000000))
-$(eval $(call top_test,kf_642_p2_q180,+test=encode +cfg=$(TOP_CFG)/kf_642_p2_q180.cfg +clip=testsrc2 +mem_bp=10 +mem_rd_lat_max=40 +watchdog=5000000))
 $(eval $(call top_test,kf_642_tiles_p4_q40,+test=encode +cfg=$(TOP_CFG)/kf_642_tiles_p4_q40.cfg +clip=smptebars +watchdog=5000000))
 
 # ============================================================================
@@ -68,7 +66,6 @@ $(eval $(call top_test,seq_abort_phases_64,+test=frames +cfg=$(TOP_CFG)/seq_abor
 $(eval $(call top_test,seq_abort_busy_128,+test=frames +cfg=$(TOP_CFG)/seq_abort_busy_128.cfg +clip=testsrc2 +mem_bp=30 +mem_rd_lat_min=600 +mem_rd_lat_max=1000 +mem_wr_lat_min=600 +mem_wr_lat_max=1000 +watchdog=8000000))
 $(eval $(call top_test,seq_random_1,+test=frames +random_seed=1 +frames=12 +size=64x64 +clip=testsrc2 +watchdog=8000000))
 $(eval $(call top_test,seq_random_2,+test=frames +random_seed=2 +frames=12 +size=64x64 +clip=mandelbrot +mem_bp=20 +mem_rd_lat_max=60 +watchdog=8000000))
-$(eval $(call top_test,seq_random_3,+test=frames +random_seed=3 +frames=12 +size=128x128 +clip=smptebars +mem_apply_at_b +mem_wr_lat_min=50 +mem_wr_lat_max=300 +watchdog=12000000))
 # Partition search against the model and the decoder
 $(eval $(call top_test,search_64_q40,+test=encode +cfg=$(TOP_CFG)/search_64_q40.cfg +clip=testsrc2 +watchdog=5000000))
 $(eval $(call top_test,search_128_q100,+test=encode +cfg=$(TOP_CFG)/search_128_q100.cfg +clip=mandelbrot +watchdog=5000000))
@@ -81,8 +78,6 @@ $(eval $(call top_test,search_128_lat_slow,+test=encode +cfg=$(TOP_CFG)/search_1
 
 # Stage M walk cycles per SB in search mode at the production SEARCH_CTRL,
 # printed at the end of the frame by a monitor bound into wv_md
-$(eval $(call top_test,search_cycles_642_q100,+test=encode +cfg=$(TOP_CFG)/search_642_q100.cfg +clip=testsrc2 +watchdog=20000000))
-top_search_cycles_642_q100_FILES := dv/units/md/tb_top_walk.f
 
 # A frame of odd mi counts, and two tile columns, in search mode
 $(eval $(call top_test,search_18x34_q60,+test=encode +cfg=$(TOP_CFG)/search_18x34_q60.cfg +clip=testsrc2 +watchdog=5000000))
@@ -103,8 +98,14 @@ endef
 $(foreach size,640x360 1280x720,$(foreach clip,testsrc2 mandelbrot smptebars noise,$(foreach q,40 100 180,\
   $(eval $(call top_long_test,search_long_$(size)_$(clip)_q$(q),+test=encode +cfg=$(TOP_CFG)/search_long_$(size)_q$(q).cfg +clip=$(clip) +watchdog=400000000)))))
 
-# Multi-frame and searched runs at 642x358, outside CI (make test-search-long). The single 642x358
-# keyframes stay in make test, and top_seq_inter_tiles_512x32 keeps two tile columns over several frames.
+# Multi-frame, searched and fixed-partition runs at 642x358, outside CI (make test-search-long).
+# top_kf_642_tiles_p4_q40 stays in make test as the directed 642x358 case, and
+# top_seq_inter_tiles_512x32 keeps two tile columns over several frames.
+$(eval $(call top_long_test,kf_642_p3_q100,+test=encode +cfg=$(TOP_CFG)/kf_642_p3_q100.cfg +clip=mandelbrot +watchdog=5000000))
+$(eval $(call top_long_test,kf_642_p2_q180,+test=encode +cfg=$(TOP_CFG)/kf_642_p2_q180.cfg +clip=testsrc2 +mem_bp=10 +mem_rd_lat_max=40 +watchdog=5000000))
+$(eval $(call top_long_test,seq_random_3,+test=frames +random_seed=3 +frames=12 +size=128x128 +clip=smptebars +mem_apply_at_b +mem_wr_lat_min=50 +mem_wr_lat_max=300 +watchdog=12000000))
+$(eval $(call top_long_test,search_cycles_642_q100,+test=encode +cfg=$(TOP_CFG)/search_642_q100.cfg +clip=testsrc2 +watchdog=20000000))
+top_search_cycles_642_q100_FILES := dv/units/md/tb_top_walk.f
 $(eval $(call top_long_test,seq_tiles_642,+test=frames +cfg=$(TOP_CFG)/seq_tiles_642.cfg +clip=mandelbrot +mem_bp=10 +watchdog=8000000))
 $(eval $(call top_long_test,seq_kf_642,+test=frames +cfg=$(TOP_CFG)/seq_kf_642.cfg +clip=mandelbrot +watchdog=3000000))
 $(eval $(call top_long_test,search_642_q100,+test=encode +cfg=$(TOP_CFG)/search_642_q100.cfg +clip=mandelbrot +watchdog=20000000))
