@@ -127,7 +127,7 @@ The requests and what each does are listed below.
        that frame's pending context if it refreshes this index, the default
        if it resets this index, otherwise the saved context. The frame's own
        resets then apply, and the bit-cost tables are built (section 7.3).
-       ``prob_fctl_setup_done_o`` pulses 839 cycles after the request.
+       ``prob_fctl_setup_done_o`` pulses 863 cycles after the request.
    * - ``fctl_prob_end_i``
      - Runs the frame-end work of section 4.2 on the encode working set and
        the tokenizer's counts, writes the pending context to a free pool
@@ -502,8 +502,8 @@ do the inter-frame groups of a keyframe or intra-only frame. ``prob_bsw_upd_tx_o
 are stable from ``prob_fctl_end_done_o`` until the next end request.
 
 The writer codes every symbol of the frame with P_cur, read at the context
-offsets of section 2. The probabilities that the intra blocks of an inter
-frame use are listed below.
+offsets of section 2. The probabilities that the blocks of an inter frame
+use are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -526,7 +526,14 @@ frame use are listed below.
    * - Partition
      - 1922 + 3 * ctx + node, ctx as in section 2
    * - Coefficients
-     - 12 + 3 * c + node, with ref 0 in c (section 4.3)
+     - 12 + 3 * c + node, with ref 0 in c for intra blocks and 1 for inter
+       blocks (section 4.3)
+   * - single_ref
+     - 1781 + 2 * context + node
+   * - Inter mode
+     - 1743 + 3 * mode context + node
+   * - MV joint, sign, class, class0, bits, class0_fp, fp
+     - The offsets of Bitstream Writer Unit, section 4, from 1970 to 2034
 
 6 Ports
 =======
@@ -718,7 +725,19 @@ Partition           partition probabilities at context ctx (0 to 15,
                     frames, with the full-tree and the two frame-edge
                     forms.
 Skip                the frame's skip probability at context 0 to 2.
+intra_inter         the frame's intra_inter probability at context 0 to
+                    3, inter frames only.
+single_ref          node 0 and node 1 probabilities at context 0 to 4,
+                    inter frames only.
+Inter mode          inter mode probabilities at mode context 0 to 6,
+                    path costs of the inter mode tree, inter frames only.
+MV                  joint, and per component the sign, class path,
+                    class0 bit, class0_fp path after each class0 value,
+                    fp path and each integer bit, inter frames only.
 ==================  ====================================================
+
+The inter trees are those of Bitstream Writer Unit, section 4.1. Every
+inter entry reads as 0 on keyframes and intra-only frames.
 
 Mode decision is the same on every frame type and reads the y mode entries
 at above*10 + left. In an inter frame the decoder codes a y mode with the
@@ -726,8 +745,8 @@ probabilities of the block's size group and does not look at the
 neighbours' modes, so every context row holds size group 1 (blocks of 8x8
 to 16x8). The modes of blocks of other sizes, and of the 4x4 sub-blocks
 (size group 0), are therefore charged with the size group 1 costs. The
-intra_inter bin that every block of an inter frame codes is not charged,
-because it costs every candidate of a block the same.
+intra_inter bin that every block of an inter frame codes has its own
+entries, because intra and inter candidates pay different values of it.
 
 7.3 Build
 ---------
@@ -747,13 +766,26 @@ Jobs        Count   Built
 577 to 592  16      partition contexts
 593 to 602  10      uv mode contexts
 603 to 702  100     y mode contexts
+703 to 709  7       inter mode contexts 0 to 6
+710         1       MV joint
+711         1       MV sign of both components
+712 to 715  4       MV classes 0 to 9 and class 10, row then
+                    column
+716         1       MV class0 of both components
+717 to 720  4       MV bits 0 to 4 and 5 to 9, row then column
+721 to 722  2       MV class0_fp, row then column
+723         1       MV fp of both components
+724         1       intra_inter contexts 0 to 3
+725 to 726  2       single_ref node 0, then node 1
 ==========  ======  ==========================================
 
+A job reads up to ten consecutive probabilities. The jobs from 703 run on
+every frame type and write zero entries on keyframes and intra-only frames.
 The first job starts in the cycle after the load ends, and a job is written
 six cycles after it starts (copy read, probability select, Pareto expansion,
 bit costs, pair sums, path sums). ``prob_fctl_setup_done_o`` pulses in the
-cycle the last job is written, 839 cycles after ``fctl_prob_setup_i`` (130 for
-the load and 709 for the build). This is charged to the frame's serial
+cycle the last job is written, 863 cycles after ``fctl_prob_setup_i`` (130 for
+the load and 733 for the build). This is charged to the frame's serial
 remainder. No unit may read a cost port between ``fctl_prob_setup_i`` and
 ``prob_fctl_setup_done_o``, and a read in that window returns an unspecified
 value. A stop ends the build, after which the tables are unspecified until
@@ -826,12 +858,39 @@ transform unit reads through its own port.
      - Partition at a frame edge: e 0 is HORZ and e 1 SPLIT for a block with
        columns but not rows inside, e 2 is VERT and e 3 SPLIT for a block with
        rows but not columns inside
+   * - 20352 + ctx*4 + m
+     - Inter mode m (NEARESTMV 0, NEARMV 1, ZEROMV 2, NEWMV 3) at mode
+       context ctx (0 to 6)
+   * - 20384 + j
+     - MV joint j (0 to 3)
+   * - B + s
+     - MV sign s of component c, with B = 20416 + 64 * c (c 0 row, 1
+       column)
+   * - B + 2 + k
+     - MV class k (0 to 10)
+   * - B + 13 + d
+     - class0 bit d
+   * - B + 16 + 4 * d + f
+     - class0_fp f (0 to 3) after class0 bit d
+   * - B + 24 + f
+     - fp f (0 to 3)
+   * - B + 32 + 2 * j + b
+     - Integer bit j (0 to 9) of value b
+   * - 20544 + ctx*2 + v
+     - intra_inter v (0 intra, 1 inter) at context ctx (0 to 3)
+   * - 20552 + ctx*2 + b
+     - single_ref node 0 bit b at context ctx (0 to 4)
+   * - 20562 + ctx*2 + b
+     - single_ref node 1 bit b at context ctx (0 to 4)
 
 The map differs from the earlier plan in three points. The coefficient
 entries are read by the transform unit alone, through a port that returns a
 band of contexts a read, because the coefficient rate needs many costs a
 cycle. The frame-edge partition entries are added. On inter frames every
-row of the y mode region holds one size group.
+row of the y mode region holds one size group. The intra_inter and
+single_ref entries lie above the motion vector entries, because the
+frame-edge partition entries already hold the addresses from 20288 to
+20351.
 
 8 Verification
 ==============
@@ -916,14 +975,17 @@ was written from this document by the verification team.
 prob_cost (dv/units/prob) drives wv_prob_cost alone with eight contexts of
 random probabilities (1, 128 and 255 made common), alternating intra and
 inter frames, and a stop in the middle of the third build followed by the
-same load. After each build it reads every address from 18000 to 20400 back
+same load. After each build it reads every address from 18000 to 20600 back
 to back and 2,000 random addresses through the md port, the twenty intra
 estimation entries and 40 other addresses through the ie port, and all 96
 band words through the tq port, and compares them with a reference written
 from section 7 (dv/units/prob/prob_cost_ref.cc, which computes the bit cost
 from the logarithm rather than from the table, but takes the keyframe and
-Pareto tables from the same typed-in source as the RTL). It also checks that
-the build takes 709 cycles from the end of the load, and prob_ctx checks
-that setup takes 839 cycles. wv_prob_cost_chk asserts that no port is read
-during a build, that every build runs 703 jobs and that a build starts only
+Pareto tables from the same typed-in source as the RTL). The md port sweep
+runs to 20600 and so covers every inter entry, which the reference builds
+from the paths of the inter trees on inter frames and sets to zero on
+intra frames. It also checks that
+the build takes 733 cycles from the end of the load, and prob_ctx checks
+that setup takes 863 cycles. wv_prob_cost_chk asserts that no port is read
+during a build, that every build runs 727 jobs and that a build starts only
 after the last one ended.

@@ -17,7 +17,7 @@ awaited.
 The records of a superblock go to the symbol region of its tile through the
 memory engine's ``sym`` write client. Records are packed four to a 128-bit
 beat, lane 0 in bits [31:0]. The count store observes the same record
-stream and updates one count word per record.
+stream and updates the count words of each record.
 
 2 Items and the records they give
 =================================
@@ -36,7 +36,9 @@ records of each item are listed below in the order they are written.
        counted in every case.
    * - ``ITEM_BLOCK``
      - ``SYM_SEG_ID`` (only when ``seg_enable``), ``SYM_SKIP``,
-       ``SYM_INTRA_INTER`` (inter frames only), the y modes, ``SYM_UV_MODE``.
+       ``SYM_INTRA_INTER`` (inter frames only), then the y modes and
+       ``SYM_UV_MODE`` of an intra block, or the records of section 2.4 for
+       an inter block.
    * - ``ITEM_TXB``
      - The coefficient records of section 3.
    * - ``ITEM_SB_END``
@@ -119,9 +121,23 @@ Bitstream Writer Unit, section 4, gives.
      - intra_inter context 0 to 3
      - 1 for an inter block
      - 625 + ctx
+   * - ``SYM_REF_FRAME``
+     - 11
+     - [2:0] single_ref context of node 0, [5:3] of node 1
+     - reference (1 LAST, 2 GOLDEN, 3 ALTREF)
+     - section 5.1
+   * - ``SYM_INTER_MODE``
+     - 12
+     - inter mode context 0 to 6
+     - inter mode
+     - 639 + ctx
+   * - ``SYM_MV``
+     - 13
+     - 0 joint, 1 row, 2 column
+     - joint, or the signed component
+     - section 5.1
 
-Kinds 11 to 14 (``SYM_REF_FRAME``, ``SYM_INTER_MODE``, ``SYM_MV``,
-``SYM_TX_SIZE``) are reserved for inter blocks and are never written. Intra
+Kind 14 (``SYM_TX_SIZE``) is reserved and never written. Intra
 modes are numbered in the specification's order (DC 0, V 1, H 2, D45 3,
 D135 4, D117 5, D153 6, D207 7, D63 8, TM 9).
 
@@ -177,11 +193,76 @@ coded with group 0.
      - 3
 
 ``SYM_UV_MODE``, ``SYM_PARTITION``, ``SYM_SKIP``, ``SYM_SEG_ID`` and the
-coefficient records are formed as on keyframes. A block whose ``ref_frame``
-is not ``REF_INTRA`` gives its ``SYM_INTRA_INTER`` of 1 and no mode records,
-because the records of inter blocks are not defined yet. Mode decision does
-not produce such blocks. On keyframes and intra-only frames every block is
-coded as intra whatever its ``ref_frame``.
+coefficient records are formed as on keyframes. On keyframes and intra-only
+frames every block is coded as intra whatever its ``ref_frame``.
+
+2.4 Inter blocks
+----------------
+
+A block of an inter frame whose ``ref_frame`` is not ``REF_INTRA`` is an
+inter block. It is 8x8 or larger, and its sub-block and uv mode fields are
+not coded. After its ``SYM_INTRA_INTER`` of 1 it gives the records below in
+the order listed, and then its coefficient records.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 30 20
+
+   * - Record
+     - ctx
+     - value
+     - Written
+   * - ``SYM_REF_FRAME``
+     - ``ref_p1_ctx`` in [2:0], ``ref_p2_ctx`` in [5:3]
+     - ``ref_frame`` (1 to 3)
+     - always
+   * - ``SYM_INTER_MODE``
+     - ``mode_ctx``
+     - ``inter_mode`` (NEARESTMV 0, NEARMV 1, ZEROMV 2, NEWMV 3)
+     - always
+   * - ``SYM_MV``
+     - 0
+     - joint = 2 * (row != 0) + (column != 0)
+     - NEWMV
+   * - ``SYM_MV``
+     - 1
+     - ``mvd.row``
+     - NEWMV with a nonzero row
+   * - ``SYM_MV``
+     - 2
+     - ``mvd.col``
+     - NEWMV with a nonzero column
+
+The joint values follow the specification (0 zero, 1 column only, 2 row
+only, 3 both). A component value is the 16-bit two's complement of the
+vector difference in eighth pels. It must be even, because the frame header
+codes allow_high_precision_mv 0, and its magnitude must lie between 2 and
+16384. The 14-bit ``mvd`` fields of the block item reach 8192 at most, so
+the tokenizer never gives class 10, which the writer still codes. The writer and the count store split a component v into the fields
+below, with z = abs(v) - 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - sign
+     - 1 when v is negative
+   * - class k
+     - 0 when z < 16, otherwise floor(log2(z)) - 3 (1 to 10)
+   * - offset o
+     - z for class 0, otherwise z - 2^(k+3)
+   * - integer d
+     - o >> 3, the class0 bit for class 0, otherwise k bits
+   * - fraction f
+     - (o >> 1) AND 3, coded on the class0_fp tree of d for class 0 and on
+       the fp tree otherwise
+   * - hp
+     - o AND 1, which is 1 for every even v and is not coded
+
+The ``ref`` bit of the coefficient context of an inter block is 1 (section
+2).
 
 3 Coefficient tokens
 ====================
@@ -306,7 +387,7 @@ given below.
      - value
    * - 629 to 638
      - single_ref, word 629 + 2 * context + node
-     - value
+     - bit value
    * - 639 to 645
      - Inter mode, by context
      - NEARESTMV 0, NEARMV 1, ZEROMV 2, NEWMV 3
@@ -334,6 +415,41 @@ reads the coefficient and skip words, and the frame end of inter frames also
 reads the words from 579 to 672 (Probability Engine Unit, sections 4.3 and
 4.5). Counts do not saturate. A 24-bit
 field holds every count of a 4096x2304 frame.
+
+5.1 Inter counts
+----------------
+
+The counts of inter blocks follow the decoder, which counts each syntax
+element it reads. The increments of each record are listed below, with
+B = 647 + 13 * c for component c (0 row from ctx 1, 1 column from ctx 2) and
+the fields of section 2.4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Record
+     - Increments (word, field)
+   * - ``SYM_REF_FRAME``
+     - (629 + 2 * ctx[2:0], value != LAST), and when value is not LAST also
+       (630 + 2 * ctx[5:3], value == ALTREF)
+   * - ``SYM_INTER_MODE``
+     - (639 + ctx, value)
+   * - ``SYM_MV`` joint
+     - (646, joint)
+   * - ``SYM_MV`` component, every class
+     - (B, sign) and (B + 1 + k / 5, k mod 5)
+   * - ``SYM_MV`` component, class 0
+     - (B + 4, d) and (B + 10 + d, f)
+   * - ``SYM_MV`` component, class k of 1 to 10
+     - (B + 5 + j / 2, 2 * (j mod 2) + bit j of d) for each j from 0 to
+       k - 1, and (B + 12, f)
+
+The decoder also counts hp, as 1 when the bit is not read, which is always
+the case here. The store keeps no hp count, because the hp probabilities are
+never adapted. A component record updates up to eight words at once, so the
+words 629 to 672 are held in registers beside the count RAM, and the read
+port returns them with the same latency.
 
 The probability engine reads the store through the port below. The read
 data follow one cycle after the enable. The port may be used only while the
@@ -397,10 +513,13 @@ in the simulator and in Verilator. The C++ reference ``dv/units/tok/tok_ref.cc``
 builds random superblocks (partition items of every code, blocks of every
 size with random skip, modes, segment ids and references, and transform
 blocks of every size, type and plane with eob 0, full and random) and
-tokenizes them by sections 2 to 4. Its scan tables are typed in apart from
+tokenizes them by sections 2 to 5. Its scan tables are typed in apart from
 the RTL's scan package, by ``dv/units/tok/gen_tok_scan_tables.py``. Blocks carry random positions inside the
-superblock and random neighbour flags, and one block in five has a reference
-other than ``REF_INTRA``.
+superblock and random neighbour flags. On keyframes one block in five has
+a reference other than ``REF_INTRA``. On inter frames half of the blocks of
+8x8 and larger are inter blocks with random references, inter modes and
+contexts, and their NEWMV differences cover every joint, both signs and
+every class from 0 to 9.
 
 ================  =============================================================
 Test              Checks
@@ -413,7 +532,10 @@ Test              Checks
 ``tok_inter``     Three inter frames (1, 2 and 4 tiles, with and without
                   segment ids) between two keyframes, compared as in
                   ``tok_random``, which checks the intra_inter contexts at SB
-                  row 0, at tile starts and inside superblocks.
+                  row 0, at tile starts and inside superblocks, the records
+                  of inter blocks and the count words 629 to 672. The test
+                  fails unless every reference, inter mode and joint, and
+                  every class from 0 to 9 with both signs, occurs.
 ``tok_overflow``  A 2 KB symbol half overflows. The pulse must come once, no
                   write may leave the region, stop must end all traffic, and
                   the next frame must pass.
@@ -423,8 +545,9 @@ Test              Checks
 
 The checker bound to wv_tok (``dv/sva/wv_tok_chk.sv``) asserts the write
 client handshakes, single result pulses, count reads only while no record
-flows, one tile per open beat, and that y mode and intra_inter records fit
-the frame type. It runs in every simulation of the unit and of the top.
+flows, one tile per open beat, that y mode, intra_inter and inter records
+fit the frame type, and that every component record is even, nonzero and at
+most 16384 in magnitude. It runs in every simulation of the unit and of the top.
 
 A stop can cut a write command whose data are only partly handed over. The
 memory engine must then drop that command.
