@@ -72,6 +72,19 @@ module wv_tok_chk
                    (elem.rec.kind != SYM_INTRA_INTER) && (elem.rec.kind != SYM_Y_MODE));
   assert property (@(posedge clk_i) disable iff (!rst_ni || fctl_tok_stop_i)
                    elem_valid && (frame_type == FRAME_INTER) |-> elem.rec.kind != SYM_KF_Y_MODE);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || fctl_tok_stop_i)
+                   elem_valid && (frame_type != FRAME_INTER) |->
+                   !(elem.rec.kind inside {SYM_REF_FRAME, SYM_INTER_MODE, SYM_MV}));
+
+  // Vector components the writer can code without hp
+  logic [15:0] mv_magnitude;
+
+  assign mv_magnitude = elem.rec.value[15] ? 16'(-elem.rec.value) : elem.rec.value;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || fctl_tok_stop_i)
+                   elem_valid && (elem.rec.kind == SYM_MV) && (elem.rec.ctx != '0) |->
+                   (elem.rec.ctx <= 12'd2) && !elem.rec.value[0] && (mv_magnitude != '0) &&
+                   (mv_magnitude <= 16'd16384));
 
   // A segment holds one tile until it is flushed
   logic seg_open_q;

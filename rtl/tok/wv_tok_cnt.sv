@@ -181,6 +181,36 @@ module wv_tok_cnt
       .rdata_o(ram_rdata)
   );
 
-  assign tok_prob_cnt_data_o = stored_word;
+  // ===========================================================================
+  // Inter counts
+  // ===========================================================================
+  logic                  inter_rd;
+  logic                  inter_sel_q;
+  logic [CNT_WORD_W-1:0] inter_rdata;
+
+  assign inter_rd = prob_tok_cnt_en_i &&
+      (prob_tok_cnt_addr_i >= CNT_ADDR_W'(CNT_BASE_SINGLE_REF)) &&
+      (prob_tok_cnt_addr_i < CNT_ADDR_W'(CNT_BASE_SINGLE_REF + CNT_INTER_WORDS));
+
+  wv_tok_icnt u_icnt (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .elem_valid_i(elem_valid_i),
+      .elem_i      (elem_i),
+      .rd_en_i     (inter_rd),
+      .rd_addr_i   (prob_tok_cnt_addr_i),
+      .rd_data_o   (inter_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inter_sel_q <= 1'b0;
+    end else if (prob_tok_cnt_en_i) begin
+      inter_sel_q <= inter_rd;
+    end
+  end
+
+  assign tok_prob_cnt_data_o = inter_sel_q ? inter_rdata : stored_word;
 
 endmodule : wv_tok_cnt

@@ -35,6 +35,12 @@ package wv_tok_pkg;
   localparam int unsigned CNT_BASE_UV_MODE = 603;
   localparam int unsigned CNT_BASE_SEG = 623;
   localparam int unsigned CNT_BASE_INTRA_INTER = 625;
+  localparam int unsigned CNT_BASE_SINGLE_REF = 629;
+  localparam int unsigned CNT_BASE_INTER_MODE = 639;
+  localparam int unsigned CNT_BASE_MV_JOINT = 646;
+  localparam int unsigned CNT_BASE_MV_COMP = 647;
+  localparam int unsigned CNT_MV_COMP_WORDS = 13;
+  localparam int unsigned CNT_INTER_WORDS = 44;  // 629 to 672, held in registers
 
   localparam int unsigned CNT_FIELD_ZERO = 0;
   localparam int unsigned CNT_FIELD_ONE = 1;
@@ -120,6 +126,39 @@ package wv_tok_pkg;
     if (value >= 4'd5) result = {1'b1, 3'(value - 4'd5)};
     else result = {1'b0, value[2:0]};
     return result;
+  endfunction
+
+  // ===========================================================================
+  // Motion vector components
+  // ===========================================================================
+  localparam int unsigned MV_CLASSES = 11;
+  localparam int unsigned MV_INT_BITS = 10;
+
+  typedef struct packed {
+    logic                   sign;
+    logic [3:0]             mv_class;
+    logic [MV_INT_BITS-1:0] integer_part;  // class0 bit in [0] for class 0
+    logic [1:0]             fraction;
+  } wv_mv_fields_t;
+
+  // Splits a nonzero even component as the decoder reads it back
+  function automatic wv_mv_fields_t mv_fields(input logic [15:0] value);
+    wv_mv_fields_t fields;
+    logic [15:0] magnitude;
+    logic [14:0] offset;
+    logic [3:0] top;
+    magnitude = value[15] ? 16'(-value) : value;
+    offset = 15'(magnitude - 16'd1);
+    top = 4'd0;
+    for (int bit_index = 4; bit_index < 14; bit_index++) begin
+      if (offset[bit_index]) top = 4'(bit_index);
+    end
+    fields.sign = value[15];
+    fields.mv_class = (top == 4'd0) ? 4'd0 : top - 4'd3;
+    if (top != 4'd0) offset[top] = 1'b0;
+    fields.integer_part = offset[12:3];
+    fields.fraction = offset[2:1];
+    return fields;
   endfunction
 
 endpackage : wv_tok_pkg

@@ -124,7 +124,7 @@ module wv_tok_walk
   logic                    item_push;
   logic                    item_valid;
   logic                    item_pop;
-  /* verilator lint_off UNUSEDSIGNAL */  // items leave reserved and inter fields
+  /* verilator lint_off UNUSEDSIGNAL */  // items leave reserved and neighbour fields
   logic [      ITEM_W-1:0] item_data;
   logic [ITEM_LEVEL_W-1:0] item_level;
   logic                    bank_release;
@@ -225,13 +225,19 @@ module wv_tok_walk
   assign item_txb   = wv_item_txb_t'(item_data);
   assign dispatch   = item_valid && walk_room_i;
 
-  // Block slots: segment, skip, intra_inter, four y modes, uv mode
-  localparam int unsigned SLOTS = 8;
+  // Block slots in coding order. An intra block takes the mode slots, an
+  // inter block the reference, inter mode and vector slots.
+  localparam int unsigned SLOTS = 13;
   localparam int unsigned SLOT_SEG = 0;
   localparam int unsigned SLOT_SKIP = 1;
   localparam int unsigned SLOT_INTRA_INTER = 2;
-  localparam int unsigned SLOT_Y0 = 3;
-  localparam int unsigned SLOT_UV = 7;
+  localparam int unsigned SLOT_REF = 3;
+  localparam int unsigned SLOT_INTER_MODE = 4;
+  localparam int unsigned SLOT_JOINT = 5;
+  localparam int unsigned SLOT_MV_ROW = 6;
+  localparam int unsigned SLOT_MV_COL = 7;
+  localparam int unsigned SLOT_Y0 = 8;
+  localparam int unsigned SLOT_UV = 12;
 
   logic [SLOTS-1:0] slot_done_q;
   logic [SLOTS-1:0] slot_mask;
@@ -246,6 +252,9 @@ module wv_tok_walk
   logic [      3:0] uv_ctx_mode;
   logic             inter_frame;
   logic             block_intra;
+  logic             block_new_mv;
+  logic             mv_row_coded;
+  logic             mv_col_coded;
   logic             have_above;
   logic             have_left;
   logic             above_intra;
@@ -258,11 +267,20 @@ module wv_tok_walk
   assign block_sub8 = (item_block.bsize == BLOCK_4X4) || (item_block.bsize == BLOCK_4X8) ||
       (item_block.bsize == BLOCK_8X4);
 
+  assign block_new_mv = !block_intra && (item_block.inter_mode == IMODE_NEW);
+  assign mv_row_coded = block_new_mv && (item_block.mvd.row != '0);
+  assign mv_col_coded = block_new_mv && (item_block.mvd.col != '0);
+
   always_comb begin
     slot_mask = '0;
     slot_mask[SLOT_SEG] = fctl_tok_enc_cfg_i.seg_enable;
     slot_mask[SLOT_SKIP] = 1'b1;
     slot_mask[SLOT_INTRA_INTER] = inter_frame;
+    slot_mask[SLOT_REF] = !block_intra;
+    slot_mask[SLOT_INTER_MODE] = !block_intra;
+    slot_mask[SLOT_JOINT] = block_new_mv;
+    slot_mask[SLOT_MV_ROW] = mv_row_coded;
+    slot_mask[SLOT_MV_COL] = mv_col_coded;
     slot_mask[SLOT_Y0] = block_intra;
     slot_mask[SLOT_Y0+1] = block_intra &&
         ((item_block.bsize == BLOCK_4X4) || (item_block.bsize == BLOCK_4X8));
@@ -400,6 +418,28 @@ module wv_tok_walk
           d_stage.elem.rec.kind  = SYM_INTRA_INTER;
           d_stage.elem.rec.ctx   = 12'(intra_inter_ctx);
           d_stage.elem.rec.value = 16'(!block_intra);
+        end else if (slot_pick[SLOT_REF]) begin
+          d_stage.elem.rec.kind  = SYM_REF_FRAME;
+          d_stage.elem.rec.ctx   = 12'({item_block.ref_p2_ctx, item_block.ref_p1_ctx});
+          d_stage.elem.rec.value = 16'(item_block.ref_frame);
+        end else if (slot_pick[SLOT_INTER_MODE]) begin
+          d_stage.elem.rec.kind  = SYM_INTER_MODE;
+          d_stage.elem.rec.ctx   = 12'(item_block.mode_ctx);
+          d_stage.elem.rec.value = 16'(item_block.inter_mode);
+        end else if (slot_pick[SLOT_JOINT]) begin
+          d_stage.elem.rec.kind  = SYM_MV;
+          d_stage.elem.rec.ctx   = 12'd0;
+          d_stage.elem.rec.value = 16'({mv_row_coded, mv_col_coded});
+        end else if (slot_pick[SLOT_MV_ROW]) begin
+          d_stage.elem.rec.kind  = SYM_MV;
+          d_stage.elem.rec.ctx   = 12'd1;
+          d_stage.elem.rec.value = {{(16 - MV_COMP_W){item_block.mvd.row[MV_COMP_W-1]}},
+                                    item_block.mvd.row};
+        end else if (slot_pick[SLOT_MV_COL]) begin
+          d_stage.elem.rec.kind  = SYM_MV;
+          d_stage.elem.rec.ctx   = 12'd2;
+          d_stage.elem.rec.value = {{(16 - MV_COMP_W){item_block.mvd.col[MV_COMP_W-1]}},
+                                    item_block.mvd.col};
         end else if (slot_pick[SLOT_UV]) begin
           d_stage.elem.rec.kind  = SYM_UV_MODE;
           d_stage.elem.rec.ctx   = 12'(uv_ctx_mode);

@@ -36,6 +36,7 @@ module tb_tok;
     input int word,
     input int field
   );
+  import "DPI-C" function int tok_ref_inter_missing();
 
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned MAX_SBS = 32;
@@ -357,6 +358,9 @@ module tb_tok;
       ready_percent = 40;
       run_frame(44, 17, 2, 2, 1, 3, 1'b1);
       run_frame(45, 2, 1, 0, 0, 4);
+      if (tok_ref_inter_missing() != 0) begin
+        fail($sformatf("%0d inter stimulus pairs never occurred", tok_ref_inter_missing()));
+      end
     end else if (test_case == "overflow") begin
       // 2 KB split over two tiles leaves 64 beats a region
       start_frame(21, 8, 2, 1, 0, 8, 32'd2048);

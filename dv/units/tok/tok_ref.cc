@@ -20,8 +20,10 @@ enum { KIND_PART = 0, KIND_BLOCK = 1, KIND_TXB = 2, KIND_SB_END = 3 };
 enum {
   SYM_PAD = 0, SYM_PARTITION = 1, SYM_SKIP = 2, SYM_KF_Y_MODE = 3, SYM_UV_MODE = 4,
   SYM_SEG_ID = 5, SYM_COEF = 6, SYM_EOB = 7, SYM_TILE_END = 8, SYM_Y_MODE = 9,
-  SYM_INTRA_INTER = 10
+  SYM_INTRA_INTER = 10, SYM_REF_FRAME = 11, SYM_INTER_MODE = 12, SYM_MV = 13
 };
+enum { REF_LAST = 1, REF_ALTREF = 3 };
+enum { NEWMV = 3 };
 enum { BLOCK_4X4 = 0, BLOCK_4X8 = 1, BLOCK_8X4 = 2 };
 constexpr int kCountWords = 1024;
 constexpr int kCoefWords = 192;
@@ -48,6 +50,17 @@ struct Frame {
 
 Frame frame;
 std::mt19937 rng;
+
+// Inter stimulus seen over all frames: references, modes, joints, and
+// class by sign by component of the vector differences
+struct InterCover {
+  bool ref[4] = {};
+  bool mode[4] = {};
+  bool joint[4] = {};
+  bool component[2][11][2] = {};
+};
+InterCover cover;
+int class_cursor[2] = {};
 
 int rand_range(int low, int high) {
   return std::uniform_int_distribution<int>(low, high)(rng);
@@ -152,6 +165,46 @@ void add_txb(Superblock &sb) {
   sb.items.push_back(item);
 }
 
+// A vector difference component, even, in eighth pels. The class of each
+// component walks through 0 to 9 and the sign flips every ten, so that twenty
+// components reach every pair. The item holds 14 bits, so class 9 stays below
+// 8192 when positive.
+int random_component(int comp) {
+  int mv_class = class_cursor[comp] % 10;
+  bool negative = (class_cursor[comp] / 10) % 2;
+  class_cursor[comp]++;
+  int integer = rand_range(0, mv_class == 0 ? 1 : (1 << mv_class) - 1);
+  int fraction = rand_range(0, 3);
+  int base = mv_class == 0 ? 0 : 8 << mv_class;
+  int magnitude = base + ((integer << 3) | (fraction << 1) | 1) + 1;
+  if (!negative && magnitude > 8191) magnitude -= 2;
+  return negative ? -magnitude : magnitude;
+}
+
+// Half the blocks of 8x8 and larger become inter blocks, with no modes coded
+void add_inter_fields(Item &block) {
+  if (rand_range(0, 2) == 0) return;
+  int ref = rand_range(1, 3);
+  int pick = rand_range(0, 5);
+  int mode = pick < 3 ? NEWMV : pick - 3;
+  put_bits(block, 17, 4, 0);
+  put_bits(block, 21, 48, 0);
+  put_bits(block, 72, 2, ref);
+  int row = 0;
+  int col = 0;
+  if (mode == NEWMV) {
+    int joint = rand_range(0, 3);
+    if (joint & 2) row = random_component(0);
+    if (joint & 1) col = random_component(1);
+  }
+  put_bits(block, 74, 14, uint32_t(col) & 0x3fff);
+  put_bits(block, 88, 14, uint32_t(row) & 0x3fff);
+  put_bits(block, 104, 2, mode);
+  put_bits(block, 106, 3, rand_range(0, 6));
+  put_bits(block, 109, 3, rand_range(0, 4));
+  put_bits(block, 112, 3, rand_range(0, 4));
+}
+
 void add_block(Superblock &sb) {
   Item part = {};
   put_bits(part, 0, 2, KIND_PART);
@@ -183,6 +236,7 @@ void add_block(Superblock &sb) {
   put_bits(block, 72, 2, rand_range(0, 4) == 0 ? rand_range(1, 3) : 0);
   put_bits(block, 102, 1, rand_range(0, 2) == 0);
   put_bits(block, 103, 1, rand_range(0, 2) == 0);
+  if (frame.inter && bsize > BLOCK_8X4) add_inter_fields(block);
   sb.items.push_back(block);
 
   if (!skip) {
@@ -217,6 +271,60 @@ uint32_t record(int kind, int ctx, int value) {
 }
 
 void count(int word, int field) { frame.counts[word][field]++; }
+
+int sign_extend14(uint32_t value) { return (value & 0x2000) ? int(value) - 0x4000 : int(value); }
+
+// A component split as the tokenizer document gives it, and its counts
+void tokenize_component(int comp, int value, std::vector<uint32_t> &out) {
+  out.push_back(record(SYM_MV, 1 + comp, uint32_t(value) & 0xffff));
+  int negative = value < 0;
+  int z = (negative ? -value : value) - 1;
+  int mv_class = 0;
+  if (z >= 16) {
+    int top = 0;
+    while ((z >> (top + 1)) != 0) top++;
+    mv_class = top - 3;
+  }
+  int offset = mv_class == 0 ? z : z - (1 << (mv_class + 3));
+  int integer = offset >> 3;
+  int fraction = (offset >> 1) & 3;
+  int base = 647 + 13 * comp;
+  count(base, negative);
+  count(base + 1 + mv_class / 5, mv_class % 5);
+  if (mv_class == 0) {
+    count(base + 4, integer);
+    count(base + 10 + integer, fraction);
+  } else {
+    for (int bit = 0; bit < mv_class; bit++) {
+      count(base + 5 + bit / 2, 2 * (bit % 2) + ((integer >> bit) & 1));
+    }
+    count(base + 12, fraction);
+  }
+  cover.component[comp][mv_class][negative] = true;
+}
+
+void tokenize_inter(const Item &item, int ref, std::vector<uint32_t> &out) {
+  int p1 = get_bits(item, 109, 3);
+  int p2 = get_bits(item, 112, 3);
+  int mode = get_bits(item, 104, 2);
+  int mode_ctx = get_bits(item, 106, 3);
+  out.push_back(record(SYM_REF_FRAME, p1 | (p2 << 3), ref));
+  count(629 + 2 * p1, ref != REF_LAST);
+  if (ref != REF_LAST) count(630 + 2 * p2, ref == REF_ALTREF);
+  out.push_back(record(SYM_INTER_MODE, mode_ctx, mode));
+  count(639 + mode_ctx, mode);
+  cover.ref[ref] = true;
+  cover.mode[mode] = true;
+  if (mode != NEWMV) return;
+  int row = sign_extend14(get_bits(item, 88, 14));
+  int col = sign_extend14(get_bits(item, 74, 14));
+  int joint = 2 * (row != 0) + (col != 0);
+  out.push_back(record(SYM_MV, 0, joint));
+  count(646, joint);
+  cover.joint[joint] = true;
+  if (row != 0) tokenize_component(0, row, out);
+  if (col != 0) tokenize_component(1, col, out);
+}
 
 void tokenize_txb(const Superblock &sb, const Item &item, int ref, std::vector<uint32_t> &out) {
   int row4 = get_bits(item, 2, 4);
@@ -313,7 +421,8 @@ void tokenize_sb(const Superblock &sb, int sb_row, bool tile_first, bool tile_la
       int seg_id = get_bits(item, 69, 3);
       int mi_row = get_bits(item, 2, 3);
       int mi_col = get_bits(item, 5, 3);
-      ref = get_bits(item, 72, 2) != 0;
+      int ref_frame = get_bits(item, 72, 2);
+      ref = ref_frame != 0;
       if (frame.seg_enable) {
         out.push_back(record(SYM_SEG_ID, 0, seg_id));
         count(623 + seg_id / 5, seg_id % 5);
@@ -327,7 +436,10 @@ void tokenize_sb(const Superblock &sb, int sb_row, bool tile_first, bool tile_la
                                   !get_bits(item, 103, 1));
         out.push_back(record(SYM_INTRA_INTER, ctx, ref));
         count(625 + ctx, ref);
-        if (ref) continue;
+        if (ref) {
+          tokenize_inter(item, ref_frame, out);
+          continue;
+        }
       }
       std::vector<int> subs;
       if (bsize == BLOCK_4X4) subs = {0, 1, 2, 3};
@@ -424,3 +536,17 @@ extern "C" int tok_ref_beats(int tile) { return int(frame.tile_recs[tile].size()
 extern "C" int tok_ref_rec(int tile, int index) { return int(frame.tile_recs[tile][index]); }
 
 extern "C" int tok_ref_count(int word, int field) { return int(frame.counts[word][field]); }
+
+// Pairs of the inter stimulus not yet seen: references, modes, joints and
+// class 0 to 9 by sign by component
+extern "C" int tok_ref_inter_missing() {
+  int missing = 0;
+  for (int ref = 1; ref < 4; ref++) missing += !cover.ref[ref];
+  for (int value = 0; value < 4; value++) missing += !cover.mode[value] + !cover.joint[value];
+  for (int comp = 0; comp < 2; comp++) {
+    for (int mv_class = 0; mv_class < 10; mv_class++) {
+      for (int sign = 0; sign < 2; sign++) missing += !cover.component[comp][mv_class][sign];
+    }
+  }
+  return missing;
+}
