@@ -2,6 +2,7 @@ rtl/bsw/wv_bsw_pkg.sv
 rtl/bsw/wv_bsw_rom_pkg.sv
 rtl/bsw/wv_bool_enc.sv
 rtl/bsw/wv_bsw_pack.sv
+rtl/bsw/wv_bsw_mv_path.sv
 rtl/bsw/wv_bsw_sym_exp.sv
 rtl/bsw/wv_bsw_symfetch.sv
 rtl/bsw/wv_bsw_stgwr.sv

@@ -31,13 +31,16 @@ module wv_bsw_sym_exp
 );
 
   localparam int unsigned LANES = AXI_DATA_W / 32;
-  localparam int unsigned REC_DEPTH = 4;
-  // Two records of a full mode path fit, so the next one is fetched while the
-  // current one waits for its load
-  localparam int unsigned PQ_DEPTH = 16;
+  localparam int unsigned REC_DEPTH = 8;  // short records queue up while a component is coded
+  // Entries are freed one a bin, so a vector component of 21 entries and the
+  // next one fit together
+  localparam int unsigned PQ_DEPTH = 32;
   localparam int unsigned PQ_CNT_W = $clog2(PQ_DEPTH + 1);
   localparam int unsigned PATH_MAX = 8;  // a power of two, so every index stays in range
-  localparam int unsigned READS_W = 3;
+  localparam int unsigned BIN_MAX = 32;  // bins of one context-coded record
+  localparam int unsigned READS_W = 5;
+  localparam int unsigned REF_LAST_VALUE = 1;
+  localparam int unsigned REF_ALTREF_VALUE = 3;
 
   // Record as queued for the bin generator
   typedef struct packed {
@@ -141,8 +144,10 @@ module wv_bsw_sym_exp
   logic        [            1:0]      fetch_slot;
   logic        [PROB_ADDR_W-1:0]      fetch_base;
   logic                               fetch_tree;
-  logic        [            2:0]      fetch_len;
+  logic        [    READS_W-1:0]      fetch_len;
+  logic        [            2:0]      fetch_path_len;
   logic        [   PATH_MAX-1:0][3:0] fetch_nodes;
+  logic        [PROB_ADDR_W-1:0]      fetch_tree_addr;
   /* verilator lint_off UNUSEDSIGNAL */  // the bins are formed again at load
   logic        [   PATH_MAX-1:0]      fetch_bits;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -160,26 +165,50 @@ module wv_bsw_sym_exp
   logic                               pq_room;
 
   assign fetch_rec    = wv_sym_rec_t'(beat_i[lane_q*32+:32]);
-  assign fetch_is_pad = (fetch_rec.kind == SYM_PAD);
+  assign fetch_is_pad = (fetch_rec.kind == SYM_PAD) || (fetch_rec.kind > SYM_MV);
+
+  // Vector component at the read index
+  logic [    READS_W-1:0] fetch_mv_len;
+  logic [PROB_ADDR_W-1:0] fetch_mv_addr;
+  /* verilator lint_off UNUSEDSIGNAL */  // the bins are formed again at load
+  logic [    BIN_MAX-1:0] fetch_mv_bins;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wv_bsw_mv_path #(
+      .READS_W(READS_W),
+      .BIN_MAX(BIN_MAX)
+  ) u_fetch_mv (
+      .value_i    (fetch_rec.value),
+      .component_i(fetch_rec.ctx[1]),
+      .index_i    (read_index_q),
+      .len_o      (fetch_mv_len),
+      .addr_o     (fetch_mv_addr),
+      .bins_o     (fetch_mv_bins)
+  );
 
   // Probability slots a record needs: p0, p1, p2 of the coefficient context,
   // or the nodes on the tree path of a context-coded tree
   always_comb begin
+    logic [1:0] leaf_len;
+    /* verilator lint_off UNUSEDSIGNAL */  // the bins are formed again at load
+    logic [2:0] leaf_bits;
+    /* verilator lint_on UNUSEDSIGNAL */
     fetch_mask = 3'b000;
     fetch_base = '0;
     fetch_tree = 1'b0;
     fetch_tree_base = '0;
-    fetch_len = '0;
+    fetch_path_len = '0;
     fetch_nodes = '0;
     fetch_bits = '0;
     if ((fetch_rec.kind == SYM_Y_MODE) || (inter_i && (fetch_rec.kind == SYM_UV_MODE))) begin
       fetch_tree = 1'b1;
-      mode_path(fetch_rec.value[3:0], fetch_len, fetch_nodes, fetch_bits);
+      mode_path(fetch_rec.value[3:0], fetch_path_len, fetch_nodes, fetch_bits);
     end else if (inter_i && (fetch_rec.kind == SYM_PARTITION)) begin
       fetch_tree = 1'b1;
       partition_path(wv_part_code_e'(fetch_rec.ctx[5:4]), wv_partition_e'(fetch_rec.value[1:0]),
-                     fetch_len, fetch_nodes, fetch_bits);
+                     fetch_path_len, fetch_nodes, fetch_bits);
     end
+
     unique case (fetch_rec.kind)
       SYM_Y_MODE: begin
         fetch_tree_base = PROB_ADDR_W'(PROB_OFS_Y_MODE + 32'(fetch_rec.ctx[1:0]) * 9);
@@ -216,6 +245,41 @@ module wv_bsw_sym_exp
         fetch_base = '0;
       end
     endcase
+
+    fetch_len = READS_W'(fetch_path_len);
+    fetch_tree_addr = fetch_tree_base + PROB_ADDR_W'(fetch_nodes[read_index_q[2:0]]);
+
+    // Inter records, whose nodes follow the read index except for the
+    // reference and the vector components
+    unique case (fetch_rec.kind)
+      SYM_REF_FRAME: begin
+        fetch_tree = 1'b1;
+        fetch_len  = (fetch_rec.value[1:0] != 2'(REF_LAST_VALUE)) ? READS_W'(2) : READS_W'(1);
+        fetch_tree_addr = (read_index_q == '0) ?
+            PROB_ADDR_W'(PROB_OFS_SINGLE_REF + 32'(fetch_rec.ctx[2:0]) * 2) :
+            PROB_ADDR_W'(PROB_OFS_SINGLE_REF + 32'(fetch_rec.ctx[5:3]) * 2 + 1);
+      end
+      SYM_INTER_MODE: begin
+        leaf4_path(inter_mode_leaf(fetch_rec.value[1:0]), leaf_len, leaf_bits);
+        fetch_tree = 1'b1;
+        fetch_len  = READS_W'(leaf_len);
+        fetch_tree_addr = PROB_ADDR_W'(PROB_OFS_INTER_MODE + 32'(fetch_rec.ctx[2:0]) * 3) +
+            PROB_ADDR_W'(read_index_q[1:0]);
+      end
+      SYM_MV: begin
+        fetch_tree = 1'b1;
+        if (fetch_rec.ctx[1:0] == 2'd0) begin
+          leaf4_path(fetch_rec.value[1:0], leaf_len, leaf_bits);
+          fetch_len = READS_W'(leaf_len);
+          fetch_tree_addr = PROB_ADDR_W'(PROB_OFS_MV_JOINT) + PROB_ADDR_W'(read_index_q[1:0]);
+        end else begin
+          fetch_len = fetch_mv_len;
+          fetch_tree_addr = fetch_mv_addr;
+        end
+      end
+      default: begin
+      end
+    endcase
   end
 
   assign fetch_reads = fetch_tree ? fetch_len :
@@ -232,7 +296,11 @@ module wv_bsw_sym_exp
   end
 
   assign inflight_count = inflight_q;
-  assign pq_room = (32'(pq_count_q) + 32'(inflight_count) < PQ_DEPTH);
+  // The record being coded keeps the entries its bins have yet to read
+  logic [    READS_W-1:0] active_q;
+  logic [$clog2(PQ_DEPTH)-1:0] active_base_q;
+
+  assign pq_room = (32'(pq_count_q) + 32'(inflight_count) + 32'(active_q) < PQ_DEPTH);
   assign fetch_read = beat_valid_i && !fetch_is_pad && (read_index_q != fetch_reads) && pq_room;
   assign fetch_done_rec = beat_valid_i && !fetch_is_pad && rec_push_ready &&
                           ((read_index_q == fetch_reads) ||
@@ -241,8 +309,7 @@ module wv_bsw_sym_exp
   assign fetch_advance = beat_valid_i && (fetch_is_pad || fetch_done_rec);
   assign beat_ready_o = fetch_advance && (lane_q == 2'(LANES - 1));
 
-  assign fetch_addr = fetch_tree ? fetch_tree_base + PROB_ADDR_W'(fetch_nodes[read_index_q]) :
-      fetch_base + PROB_ADDR_W'(fetch_slot);
+  assign fetch_addr = fetch_tree ? fetch_tree_addr : fetch_base + PROB_ADDR_W'(fetch_slot);
   assign prob_rd_en_o = fetch_read && rec_push_ready;
   assign prob_rd_addr_o = fetch_addr;
 
@@ -284,7 +351,7 @@ module wv_bsw_sym_exp
   // Record queue and probability queue
   // ===========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [        2:0] rec_level;  // the show-ahead valid is enough here
+  logic [$clog2(REC_DEPTH+1)-1:0] rec_level;  // the show-ahead valid is enough here
   /* verilator lint_on UNUSEDSIGNAL */
   logic                      rec_pop_valid;
   logic                      rec_pop_ready;
@@ -387,15 +454,14 @@ module wv_bsw_sym_exp
   phase_e                           phase_q;
   logic         [         6:0]      rec_ctx_q;
   logic         [         3:0][7:0] slot_prob_q;
-  logic         [PATH_MAX-1:0][7:0] path_prob_q;
   logic         [         3:0]      pre_bits_q;
   logic         [         3:0]      pre_mask_q;
   logic         [         1:0]      pre_index_q;
   tree_src_e                        tree_src_q;
-  logic         [         2:0]      tree_len_q;
-  logic         [         2:0]      tree_index_q;
+  logic         [ READS_W-1:0]      tree_len_q;
+  logic         [ READS_W-1:0]      tree_index_q;
   logic         [PATH_MAX-1:0][3:0] tree_node_q;
-  logic         [PATH_MAX-1:0]      tree_bit_q;
+  logic         [ BIN_MAX-1:0]      tree_bit_q;
   logic         [         2:0]      cat_q;
   logic         [         3:0]      extra_len_q;
   logic         [         3:0]      extra_index_q;
@@ -533,9 +599,31 @@ module wv_bsw_sym_exp
   logic      [         2:0][7:0] load_slot_prob;
   logic      [         2:0]      load_pre_bits;
   logic      [         2:0]      load_pre_mask;
-  logic      [         2:0]      load_tree_len;
+  logic      [         2:0]      load_path_len;
+  logic      [ READS_W-1:0]      load_tree_len;
   logic      [PATH_MAX-1:0][3:0] load_nodes;
-  logic      [PATH_MAX-1:0]      load_bits;
+  logic      [PATH_MAX-1:0]      load_path_bits;
+  logic      [ BIN_MAX-1:0]      load_bits;
+  logic      [         1:0]      load_leaf_len;
+  logic      [         2:0]      load_leaf_bits;
+  logic      [ READS_W-1:0]      load_mv_len;
+  /* verilator lint_off UNUSEDSIGNAL */  // addresses were spent in the fetch
+  logic      [PROB_ADDR_W-1:0]   load_mv_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [ BIN_MAX-1:0]      load_mv_bins;
+
+  wv_bsw_mv_path #(
+      .READS_W(READS_W),
+      .BIN_MAX(BIN_MAX)
+  ) u_load_mv (
+      .value_i    (head_rec.value),
+      .component_i(head_rec.ctx[1]),
+      .index_i    ('0),
+      .len_o      (load_mv_len),
+      .addr_o     (load_mv_addr),
+      .bins_o     (load_mv_bins)
+  );
+
   tree_src_e                     load_src;
   logic      [         2:0]      load_cat;
   logic      [         3:0]      load_extra_len;
@@ -556,9 +644,13 @@ module wv_bsw_sym_exp
 
     load_pre_bits  = '0;
     load_pre_mask  = '0;
+    load_path_len  = '0;
     load_tree_len  = '0;
     load_nodes     = '0;
+    load_path_bits = '0;
     load_bits      = '0;
+    load_leaf_len  = '0;
+    load_leaf_bits = '0;
     load_src       = SRC_PARETO;
     load_cat       = '0;
     load_extra_len = '0;
@@ -572,8 +664,8 @@ module wv_bsw_sym_exp
         load_pre_bits = {(head_rec.value > 16'd1), (head_rec.value != '0), 1'b1};
         load_sign     = (head_rec.value != '0);
         if (head_rec.value > 16'd1) begin
-          token_path(head_rec.value, load_tree_len, load_nodes, load_bits, load_cat, load_extra_len,
-                     load_extra);
+          token_path(head_rec.value, load_path_len, load_nodes, load_path_bits, load_cat,
+                     load_extra_len, load_extra);
         end
         load_phase = PH_PRE;
       end
@@ -585,24 +677,48 @@ module wv_bsw_sym_exp
       SYM_PARTITION: begin
         load_src = head_tree ? SRC_CTX : SRC_KF_PART;
         partition_path(wv_part_code_e'(head_rec.ctx[5:4]), wv_partition_e'(head_rec.value[1:0]),
-                       load_tree_len, load_nodes, load_bits);
+                       load_path_len, load_nodes, load_path_bits);
         load_phase = PH_TREE;
       end
       SYM_KF_Y_MODE, SYM_Y_MODE, SYM_UV_MODE: begin
         if (head_tree) load_src = SRC_CTX;
         else if (head_rec.kind == SYM_KF_Y_MODE) load_src = SRC_KF_Y;
         else load_src = SRC_KF_UV;
-        mode_path(head_rec.value[3:0], load_tree_len, load_nodes, load_bits);
+        mode_path(head_rec.value[3:0], load_path_len, load_nodes, load_path_bits);
         load_phase = PH_TREE;
       end
       SYM_SEG_ID: begin
-        load_src       = SRC_SEG;
-        load_tree_len  = 3'd3;
-        load_nodes[0]  = 4'd0;
-        load_nodes[1]  = 4'd1 + 4'(head_rec.value[2]);
-        load_nodes[2]  = 4'd3 + 4'({head_rec.value[2], 1'b0}) + 4'(head_rec.value[1]);
-        load_bits[2:0] = {head_rec.value[0], head_rec.value[1], head_rec.value[2]};
-        load_phase     = PH_TREE;
+        load_src            = SRC_SEG;
+        load_path_len       = 3'd3;
+        load_nodes[0]       = 4'd0;
+        load_nodes[1]       = 4'd1 + 4'(head_rec.value[2]);
+        load_nodes[2]       = 4'd3 + 4'({head_rec.value[2], 1'b0}) + 4'(head_rec.value[1]);
+        load_path_bits[2:0] = {head_rec.value[0], head_rec.value[1], head_rec.value[2]};
+        load_phase          = PH_TREE;
+      end
+      SYM_REF_FRAME: begin
+        load_src = SRC_CTX;
+        load_path_len = (head_rec.value[1:0] != 2'(REF_LAST_VALUE)) ? 3'd2 : 3'd1;
+        load_path_bits[1:0] = {
+          (head_rec.value[1:0] == 2'(REF_ALTREF_VALUE)), (head_rec.value[1:0] != 2'(REF_LAST_VALUE))
+        };
+        load_phase = PH_TREE;
+      end
+      SYM_INTER_MODE: begin
+        load_src = SRC_CTX;
+        leaf4_path(inter_mode_leaf(head_rec.value[1:0]), load_leaf_len, load_leaf_bits);
+        load_path_len = 3'(load_leaf_len);
+        load_path_bits[2:0] = load_leaf_bits;
+        load_phase = PH_TREE;
+      end
+      SYM_MV: begin
+        load_src = SRC_CTX;
+        load_phase = PH_TREE;
+        if (head_rec.ctx[1:0] == 2'd0) begin
+          leaf4_path(head_rec.value[1:0], load_leaf_len, load_leaf_bits);
+          load_path_len = 3'(load_leaf_len);
+          load_path_bits[2:0] = load_leaf_bits;
+        end
       end
       SYM_TILE_END: begin
         load_phase = PH_FLUSH;
@@ -611,6 +727,14 @@ module wv_bsw_sym_exp
         load_phase = PH_IDLE;
       end
     endcase
+
+    // Bins of a vector component, in coding order from bit 0
+    load_tree_len = READS_W'(load_path_len);
+    load_bits = BIN_MAX'(load_path_bits);
+    if ((head_rec.kind == SYM_MV) && (head_rec.ctx[1:0] != 2'd0)) begin
+      load_tree_len = load_mv_len;
+      load_bits = load_mv_bins;
+    end
   end
 
   // Current bin
@@ -619,7 +743,7 @@ module wv_bsw_sym_exp
   logic [1:0] pre_slot;
   logic       pre_last;
 
-  assign node = tree_node_q[tree_index_q];
+  assign node = tree_node_q[tree_index_q[2:0]];
 
   always_comb begin
     pre_slot = pre_mask_q[pre_index_q] ? pre_index_q : 2'd0;
@@ -632,7 +756,7 @@ module wv_bsw_sym_exp
       SRC_KF_Y:    tree_prob = kf_y_mode_prob(10'(32'(rec_ctx_q[6:0]) * 9 + 32'(node)));
       SRC_KF_UV:   tree_prob = kf_uv_mode_prob(7'(32'(rec_ctx_q[3:0]) * 9 + 32'(node)));
       SRC_KF_PART: tree_prob = kf_partition_prob(6'(32'(rec_ctx_q[3:0]) * 3 + 32'(node)));
-      SRC_CTX:     tree_prob = path_prob_q[tree_index_q];
+      SRC_CTX:     tree_prob = pq_data_q[active_base_q+PQ_PTR_W'(tree_index_q)];
       SRC_SEG:     tree_prob = seg_prob_i[node[2:0]];
       default:     tree_prob = 8'd128;
     endcase
@@ -653,7 +777,7 @@ module wv_bsw_sym_exp
         gen_valid         = 1'b1;
         gen_cmd.bit_value = tree_bit_q[tree_index_q];
         gen_cmd.prob      = tree_prob;
-        gen_last          = (tree_index_q + 3'd1 == tree_len_q) && (extra_len_q == '0) && !sign_q;
+        gen_last          = (tree_index_q + 1'b1 == tree_len_q) && (extra_len_q == '0) && !sign_q;
       end
       PH_EXTRA: begin
         gen_valid         = 1'b1;
@@ -717,7 +841,7 @@ module wv_bsw_sym_exp
           end
         end
         PH_TREE: begin
-          if (tree_index_q + 3'd1 == tree_len_q) begin
+          if (tree_index_q + 1'b1 == tree_len_q) begin
             phase_q <= (extra_len_q != '0) ? PH_EXTRA : (sign_q ? PH_SIGN : PH_IDLE);
           end
           tree_index_q <= tree_index_q + 1'b1;
@@ -743,9 +867,6 @@ module wv_bsw_sym_exp
     if (load) begin
       rec_ctx_q   <= head_rec.ctx[6:0];
       slot_prob_q <= {8'd0, load_slot_prob};
-      for (int i = 0; i < PATH_MAX; i++) begin
-        path_prob_q[i] <= pq_data_q[pq_rd_ptr_q+PQ_PTR_W'(i)];
-      end
       pre_bits_q    <= {1'b0, load_pre_bits};
       pre_mask_q    <= {1'b0, load_pre_mask};
       tree_src_q    <= (head_rec.kind == SYM_COEF) ? SRC_PARETO : load_src;
@@ -757,6 +878,23 @@ module wv_bsw_sym_exp
       extra_value_q <= {2'b00, load_extra};
       sign_q        <= load_sign;
       sign_bit_q    <= head_rec.ctx[11];
+    end
+  end
+
+  // Entries of the record being coded, freed one a bin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q      <= '0;
+      active_base_q <= '0;
+    end else if (clear_i) begin
+      active_q      <= '0;
+      active_base_q <= '0;
+    end else if (load) begin
+      active_q      <= head_tree ? head_reads : '0;
+      active_base_q <= pq_rd_ptr_q;
+    end else if (!tile_start_i && !marker_q && out_take && (phase_q == PH_TREE) &&
+                 (active_q != '0)) begin
+      active_q <= active_q - 1'b1;
     end
   end
 

@@ -220,6 +220,21 @@ struct BoolDecoder {
 const int8_t kIntraModeTree[18] = {0, 2, -9, 4, -1, 6, 8, 12, -2, 10, -4, -5, -3, 14, -8, 16, -6, -7};
 const int8_t kPartitionTree[6] = {0, 2, -1, 4, -2, -3};
 const int8_t kSegmentTree[14] = {2, 4, 6, 8, 10, 12, 0, -1, -2, -3, -4, -5, -6, -7};
+// Inter modes numbered NEARESTMV 0, NEARMV 1, ZEROMV 2, NEWMV 3
+const int8_t kInterModeTree[6] = {-2, 2, 0, 4, -1, -3};
+const int8_t kMvJointTree[6] = {0, 2, -1, 4, -2, -3};
+const int8_t kMvClassTree[20] = {0, 2, -1, 4, 6, 8, -2, -3, 10, 12, -4, -5, -6, 14, 16, 18, -7, -8, -9, -10};
+const int8_t kMvFpTree[6] = {0, 2, -1, 4, -2, -3};
+
+// Inter symbols decoded over all frames: reference, inter mode, joint, and
+// class by sign of each component
+struct InterSeen {
+  bool ref[4] = {};
+  bool mode[4] = {};
+  bool joint[4] = {};
+  bool component[2][11][2] = {};
+};
+InterSeen g_inter_seen;
 
 int g_errors = 0;
 
@@ -232,6 +247,27 @@ int g_code_classes = 0;  // bit per code length seen: 5, 6, 8, 10 and 11 bits
 void fail(const std::string &what) {
   if (g_errors < 10) std::printf("bsw_ref: %s\n", what.c_str());
   g_errors++;
+}
+
+// A vector component as the decoder reads it with allow_high_precision_mv 0
+int read_mv_component(BoolDecoder &d, int comp) {
+  int sign = d.read(g_probs[VP9T_OFS_MV_SIGN + comp]);
+  int mv_class = d.tree(kMvClassTree, &g_probs[VP9T_OFS_MV_CLASS + 10 * comp]);
+  int magnitude;
+  if (mv_class) {
+    int integer = 0;
+    for (int bit = 0; bit < mv_class; bit++) {
+      integer |= d.read(g_probs[VP9T_OFS_MV_BITS + 10 * comp + bit]) << bit;
+    }
+    int fraction = d.tree(kMvFpTree, &g_probs[VP9T_OFS_MV_FP + 3 * comp]);
+    magnitude = ((integer << 3) | (fraction << 1) | 1) + (8 << mv_class);
+  } else {
+    int integer = d.read(g_probs[VP9T_OFS_MV_CLASS0 + comp]);
+    int fraction = d.tree(kMvFpTree, &g_probs[VP9T_OFS_MV_CLASS0_FP + 6 * comp + 3 * integer]);
+    magnitude = (integer << 3) | (fraction << 1) | 1;
+  }
+  g_inter_seen.component[comp][mv_class][sign] = true;
+  return sign ? -(magnitude + 1) : magnitude + 1;
 }
 
 // Coefficient token as the decoder reads it, returning the level
@@ -329,6 +365,29 @@ void check_tile(int tile, const uint8_t *data, size_t size) {
       case 10:
         got = d.read(g_probs[VP9T_OFS_INTRA_INTER + (ctx & 3)]);
         value &= 1;
+        break;
+      case 11: {
+        int node0 = d.read(g_probs[VP9T_OFS_SINGLE_REF + 2 * (ctx & 7)]);
+        got = 1;
+        if (node0) got = d.read(g_probs[VP9T_OFS_SINGLE_REF + 2 * ((ctx >> 3) & 7) + 1]) ? 3 : 2;
+        value &= 3;
+        g_inter_seen.ref[got] = true;
+        break;
+      }
+      case 12:
+        got = d.tree(kInterModeTree, &g_probs[VP9T_OFS_INTER_MODE + 3 * (ctx & 7)]);
+        value &= 3;
+        g_inter_seen.mode[got] = true;
+        break;
+      case 13:
+        if ((ctx & 3) == 0) {
+          got = d.tree(kMvJointTree, &g_probs[VP9T_OFS_MV_JOINT]);
+          value &= 3;
+          g_inter_seen.joint[got] = true;
+        } else {
+          got = read_mv_component(d, (ctx & 3) - 1);
+          value = int16_t(value);
+        }
         break;
       case 5: {
         static const uint8_t tree_probs[7] = {128, 128, 128, 128, 128, 128, 128};
@@ -611,6 +670,20 @@ extern "C" int bsw_ref_check() {
 }
 
 // Updates read from every compressed header so far
+// Inter symbols that no frame has decoded yet: references, inter modes,
+// joints and class 0 to 10 by sign of each component
+extern "C" int bsw_ref_inter_missing() {
+  int missing = 0;
+  for (int ref = 1; ref < 4; ref++) missing += !g_inter_seen.ref[ref];
+  for (int v = 0; v < 4; v++) missing += !g_inter_seen.mode[v] + !g_inter_seen.joint[v];
+  for (int comp = 0; comp < 2; comp++) {
+    for (int mv_class = 0; mv_class < 11; mv_class++) {
+      for (int sign = 0; sign < 2; sign++) missing += !g_inter_seen.component[comp][mv_class][sign];
+    }
+  }
+  return missing;
+}
+
 extern "C" int bsw_ref_updates() { return g_updates; }
 extern "C" int bsw_ref_code_classes() { return g_code_classes; }
 

@@ -38,6 +38,7 @@ module tb_bsw_frame;
   import "DPI-C" function int bsw_ref_check();
   import "DPI-C" function int bsw_ref_updates();
   import "DPI-C" function int bsw_ref_code_classes();
+  import "DPI-C" function int bsw_ref_inter_missing();
   import "DPI-C" function int prob_ref_default(input int index);
   import "DPI-C" function void per_set_pre(
     input int index,
@@ -434,8 +435,47 @@ module tb_bsw_frame;
     end
   endtask
 
+  // A vector component of class 0 to 10 in eighth pels, even and nonzero
+  function automatic logic [15:0] mv_component(input int mv_class, input bit negative);
+    int integer_part;
+    int magnitude;
+    integer_part = (mv_class == 0) ? $urandom_range(1) : $urandom_range((1 << mv_class) - 1);
+    magnitude = ((mv_class == 0) ? 0 : (8 << mv_class)) +
+        ((integer_part << 3) | ($urandom_range(3) << 1) | 1) + 1;
+    return negative ? 16'(-magnitude) : 16'(magnitude);
+  endfunction
+
+  // Records of one inter block: reference, inter mode, and for NEWMV the
+  // joint and its components. Without a given class, the class of each
+  // component walks through 0 to 10 and the sign flips every eleven.
+  int class_cursor[2];
+
+  task automatic inter_block(input int tile, input int mv_class = -1);
+    int mode;
+    int joint;
+    mode = $urandom_range(1) ? 3 : $urandom_range(2);
+    records[tile].push_back(rec(SYM_REF_FRAME, {$urandom_range(4), 3'($urandom_range(4))},
+                                $urandom_range(3, 1)));
+    records[tile].push_back(rec(SYM_INTER_MODE, $urandom_range(6), mode));
+    if (mode == 3) begin
+      joint = (mv_class >= 0) ? 3 : $urandom_range(3);
+      records[tile].push_back(rec(SYM_MV, 0, joint));
+      for (int comp = 0; comp < 2; comp++) begin
+        if (joint[1-comp] && mv_class >= 0) begin
+          records[tile].push_back(rec(SYM_MV, 1 + comp, mv_component(mv_class,
+                                                                     1'($urandom_range(1)))));
+        end else if (joint[1-comp]) begin
+          records[tile].push_back(rec(SYM_MV, 1 + comp, mv_component(
+                                      class_cursor[comp] % 11, 1'((class_cursor[comp] / 11) % 2))));
+          class_cursor[comp]++;
+        end
+      end
+    end
+  endtask
+
   // Any record sequence the writer can code, with extreme coefficient levels.
-  // Inter frames code y modes by size group and intra_inter bins.
+  // Inter frames code y modes by size group, intra_inter bins and the records
+  // of inter blocks.
   task automatic random_tile(input int tile, input int count, input bit seg);
     bit inter;
     inter = (cfg.frame_type == FRAME_INTER);
@@ -448,6 +488,7 @@ module tb_bsw_frame;
       ctx    = $urandom_range(575, 0);
       sign   = 1'($urandom_range(1));
       no_eob = 1'($urandom_range(1));
+      if (inter && $urandom_range(99) < 12) inter_block(tile);
       if (pick < 40) begin
         int level;
         level = $urandom_range(99) < 10 ? $urandom_range(16450, 67) :
@@ -760,6 +801,28 @@ module tb_bsw_frame;
         errors++;
         $display("fewer than 0.95 bins a cycle on mode paths");
       end
+    end
+    ready_percent = 70;
+
+    // Vector components of the largest classes hold up to 21 probabilities
+    // each and must keep the expander near one bin a cycle as well
+    ready_percent = 100;
+    set_cfg(FRAME_INTER, 64, 64, 0, 1'b0);
+    for (int i = 0; i < 150; i++) inter_block(0, 7 + $urandom_range(3));
+    load_symbols(1);
+    run_frame("inter frame of 150 blocks with vectors of classes 7 to 10");
+    begin
+      longint unsigned span;
+      span = exp_last - exp_first + 1;
+      $display("vector records: %0d bins in %0d cycles", exp_bins, span);
+      if (longint'(exp_bins) * 100 < span * 95) begin
+        errors++;
+        $display("fewer than 0.95 bins a cycle on vector records");
+      end
+    end
+    if (bsw_ref_inter_missing() != 0) begin
+      errors++;
+      $display("%0d inter symbols were never decoded", bsw_ref_inter_missing());
     end
     ready_percent = 70;
 
