@@ -430,7 +430,8 @@ MV classes) takes one cycle a word. With a pipeline of about 25 stages the
 frame end takes about 4,460 cycles. In trial synthesis at the slow corner
 (``make synth``, wv_prob, cost tables included) the unit meets the 1,667 ps
 clock by 169 ps in the synthesis estimate, with 41,357 cells. The longest
-path is a divider stage.
+path is a divider stage. These figures were taken before the inter entries of section 7
+were added, and synthesis has not been run on the unit since.
 
 4.8 Segment tree probabilities
 ------------------------------

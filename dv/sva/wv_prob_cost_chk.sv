@@ -18,7 +18,7 @@ module wv_prob_cost_chk
     input logic         tq_cost_en_i
 );
 
-  localparam int unsigned JOBS = COEF_SLICES * COEF_BANDS * COEF_CTXS + 1 + 16 + 10 + 100;
+  localparam int unsigned JOBS = COEF_SLICES * COEF_BANDS * COEF_CTXS + 1 + 16 + 10 + 100 + INTER_JOBS;
 
   // Build in progress from the load's end to the last write
   logic        building_q;

@@ -43,6 +43,10 @@ module wv_prob_cost
 
   typedef logic [MODE_ENTRIES-1:0][MODE_COST_W-1:0] mode_word_t;
 
+  function automatic logic inter_job(input wv_cost_job_e kind);
+    return !(kind inside {JOB_COEF, JOB_SKIP, JOB_PART, JOB_UV, JOB_Y});
+  endfunction
+
   // ===========================================================================
   // Copy of the working set, even and odd words
   // ===========================================================================
@@ -91,6 +95,10 @@ module wv_prob_cost
   logic         [BYTE_OFS_W-1:0] ofs_next;
   wv_cost_job_t                  job_issued;
 
+  logic [$clog2(INTER_JOBS)-1:0] inter_next;
+
+  assign inter_next = $clog2(INTER_JOBS)'(job_q.index + 1'b1);
+
   always_comb begin
     job_next = job_q;
     ofs_next = ofs_q;
@@ -133,15 +141,27 @@ module wv_prob_cost
       end
       // Inter frames read one size group in every row, intra frames the
       // keyframe table
+      JOB_Y: begin
+        job_next.index = job_q.index + 1'b1;
+        if (job_q.index == 7'(Y_CTXS - 1)) begin
+          job_next.kind  = INTER_JOB_TABLE[0].kind;
+          job_next.index = '0;
+          ofs_next       = INTER_JOB_TABLE[0].offset;
+        end
+      end
       default: begin
         job_next.index = job_q.index + 1'b1;
+        if (job_q.index != 7'(INTER_JOBS - 1)) begin
+          job_next.kind = INTER_JOB_TABLE[inter_next].kind;
+          ofs_next      = INTER_JOB_TABLE[inter_next].offset;
+        end
       end
     endcase
   end
 
   always_comb begin
     job_issued      = job_q;
-    job_issued.last = (job_q.kind == JOB_Y) && (job_q.index == 7'(Y_CTXS - 1));
+    job_issued.last = inter_job(job_q.kind) && (job_q.index == 7'(INTER_JOBS - 1));
   end
 
   assign job_issue = run_q;
@@ -229,8 +249,16 @@ module wv_prob_cost
     kf_bytes = '0;
     for (int node = 0; node < TREE_BYTES; node++) begin
       unique case (read_job_q.kind)
-        JOB_Y:   kf_bytes[node] = kf_y_mode_prob(kf_y_base + 10'(node));
-        JOB_UV:  kf_bytes[node] = kf_uv_mode_prob(kf_uv_base + 7'(node));
+        JOB_Y: begin
+          if (node < 9) begin
+            kf_bytes[node] = kf_y_mode_prob(kf_y_base + 10'(node));
+          end
+        end
+        JOB_UV: begin
+          if (node < 9) begin
+            kf_bytes[node] = kf_uv_mode_prob(kf_uv_base + 7'(node));
+          end
+        end
         JOB_PART: begin
           if (node < 3) begin
             kf_bytes[node] = kf_partition_prob(kf_part_base + 6'(node));
@@ -285,6 +313,8 @@ module wv_prob_cost
       for (int node = 0; node < TREE_NODES; node++) begin
         if (prob_job_q.kind == JOB_COEF) begin
           node_prob_q[node] <= (node < 3) ? prob_q[node] : pareto_prob({prob_q[2], 3'(node - 3)});
+        end else if (prob_job_q.kind == JOB_SREF) begin
+          node_prob_q[node] <= (node < 5) ? prob_q[2*node] : 8'd128;
         end else begin
           node_prob_q[node] <= (node < TREE_BYTES) ? prob_q[node] : 8'd128;
         end
@@ -330,12 +360,14 @@ module wv_prob_cost
       JOB_Y:    mode_waddr = MODE_WADDR_W'(WORD_Y) + MODE_WADDR_W'(sum_job.index);
       JOB_UV:   mode_waddr = MODE_WADDR_W'(WORD_UV) + MODE_WADDR_W'(sum_job.index);
       JOB_PART: mode_waddr = MODE_WADDR_W'(WORD_PART) + MODE_WADDR_W'(sum_job.index);
-      default:  mode_waddr = MODE_WADDR_W'(WORD_SKIP);
+      JOB_SKIP: mode_waddr = MODE_WADDR_W'(WORD_SKIP);
+      default:  mode_waddr = MODE_WADDR_W'(WORD_INTER) + MODE_WADDR_W'(sum_job.index);
     endcase
   end
 
+  // Inter entries read as zero on intra frames
   assign mode_we = sum_valid && (sum_job.kind != JOB_COEF);
-  assign mode_wdata = sum_entry;
+  assign mode_wdata = (intra_q && inter_job(sum_job.kind)) ? '0 : sum_entry;
   assign coef_we    = sum_valid && (sum_job.kind == JOB_COEF) &&
                       (sum_job.coef_ctx == 3'(COEF_CTXS - 1));
   assign band_wdata = {sum_coef, band_q};
@@ -367,6 +399,45 @@ module wv_prob_cost
   logic       [      COST_W-1:0] md_cost_q;
   logic       [            10:0] md_offset;
 
+  // Word, entry and hit of an MV component entry, at offset r of component c
+  function automatic logic [MODE_WADDR_W+4:0] mv_entry(input logic component,
+                                                       input logic [5:0] offset);
+    logic [MODE_WADDR_W-1:0] word;
+    logic [3:0] entry;
+    logic hit;
+    word  = '0;
+    entry = '0;
+    hit   = 1'b1;
+    if (offset < 6'd2) begin
+      word  = MODE_WADDR_W'(WORD_INTER + JOB_MV_SIGN);
+      entry = {2'b00, component, offset[0]};
+    end else if (offset < 6'd12) begin
+      word  = MODE_WADDR_W'(WORD_INTER + JOB_MV_CLASS) + MODE_WADDR_W'({component, 1'b0});
+      entry = 4'(offset - 6'd2);
+    end else if (offset == 6'd12) begin
+      word  = MODE_WADDR_W'(WORD_INTER + JOB_MV_CLASS) + MODE_WADDR_W'({component, 1'b1});
+      entry = 4'd0;
+    end else if (offset < 6'd15) begin
+      word  = MODE_WADDR_W'(WORD_INTER + JOB_MV_CLASS0);
+      entry = {2'b00, component, (offset == 6'd14)};
+    end else if ((offset >= 6'd16) && (offset < 6'd24)) begin
+      word  = MODE_WADDR_W'(WORD_INTER + JOB_MV_CLASS0_FP) + MODE_WADDR_W'(component);
+      entry = 4'(offset - 6'd16);
+    end else if ((offset >= 6'd24) && (offset < 6'd28)) begin
+      word  = MODE_WADDR_W'(WORD_INTER + JOB_MV_FP);
+      entry = {1'b0, component, offset[1:0]};
+    end else if ((offset >= 6'd32) && (offset < 6'd42)) begin
+      word  = MODE_WADDR_W'(WORD_INTER + JOB_MV_BITS) + MODE_WADDR_W'({component, 1'b0});
+      entry = 4'(offset - 6'd32);
+    end else if ((offset >= 6'd42) && (offset < 6'd52)) begin
+      word  = MODE_WADDR_W'(WORD_INTER + JOB_MV_BITS) + MODE_WADDR_W'({component, 1'b1});
+      entry = 4'(offset - 6'd42);
+    end else begin
+      hit = 1'b0;
+    end
+    return {word, entry, hit};
+  endfunction
+
   always_comb begin
     md_word   = '0;
     md_entry  = '0;
@@ -396,6 +467,29 @@ module wv_prob_cost
       md_offset = 11'(md_cost_addr_i - ADDR_EDGE);
       md_word   = MODE_WADDR_W'(WORD_PART) + MODE_WADDR_W'(md_offset[5:2]);
       md_entry  = {2'b01, md_offset[1:0]};
+      md_hit    = 1'b1;
+    end else if ((md_cost_addr_i >= ADDR_INTER_MODE) && (md_cost_addr_i < ADDR_INTER_MODE + 16'd28)) begin
+      md_offset = 11'(md_cost_addr_i - ADDR_INTER_MODE);
+      md_word   = MODE_WADDR_W'(WORD_INTER) + MODE_WADDR_W'(md_offset[4:2]);
+      md_entry  = {2'b00, md_offset[1:0]};
+      md_hit    = 1'b1;
+    end else if ((md_cost_addr_i >= ADDR_MV_JOINT) && (md_cost_addr_i < ADDR_MV_JOINT + 16'd4)) begin
+      md_offset = 11'(md_cost_addr_i - ADDR_MV_JOINT);
+      md_word   = MODE_WADDR_W'(WORD_INTER + JOB_MV_JOINT);
+      md_entry  = {2'b00, md_offset[1:0]};
+      md_hit    = 1'b1;
+    end else if ((md_cost_addr_i >= ADDR_MV_COMP) && (md_cost_addr_i < ADDR_MV_COMP + 16'd128)) begin
+      md_offset = 11'(md_cost_addr_i - ADDR_MV_COMP);
+      {md_word, md_entry, md_hit} = mv_entry(md_offset[6], md_offset[5:0]);
+    end else if ((md_cost_addr_i >= ADDR_INTRA_INTER) && (md_cost_addr_i < ADDR_INTRA_INTER + 16'd8)) begin
+      md_offset = 11'(md_cost_addr_i - ADDR_INTRA_INTER);
+      md_word   = MODE_WADDR_W'(WORD_INTER + JOB_INTRA_INTER);
+      md_entry  = md_offset[3:0];
+      md_hit    = 1'b1;
+    end else if ((md_cost_addr_i >= ADDR_SREF_NODE0) && (md_cost_addr_i < ADDR_SREF_NODE1 + 16'd10)) begin
+      md_offset = 11'(md_cost_addr_i - ADDR_SREF_NODE0);
+      md_word   = MODE_WADDR_W'(WORD_INTER + JOB_SREF_NODE0) + MODE_WADDR_W'(md_offset >= 11'd10);
+      md_entry  = (md_offset >= 11'd10) ? 4'(md_offset - 11'd10) : md_offset[3:0];
       md_hit    = 1'b1;
     end
   end

@@ -70,6 +70,14 @@ module wv_prob_cost_tree
     sum_t coef_cat4;   // n8=0 n9=1
     sum_t coef_cat5;   // n8=1 n10=0
     sum_t coef_cat6;   // n8=1 n10=1
+    sum_t chain_low;   // n3=1 n4=0, second chain of a job
+    sum_t chain_high;  // n3=1 n4=1
+    sum_t class_2;     // n2=0 n3=0
+    sum_t class_3;     // n2=0 n3=1
+    sum_t class_45;    // n2=1 n4=0
+    sum_t class_high;  // n2=1 n4=1
+    sum_t class_78;    // n6=1 n7=0
+    sum_t class_910;   // n6=1 n7=1
   } pair_t;
 
   logic                          pair_valid_q;
@@ -114,6 +122,14 @@ module wv_prob_cost_tree
       pair_q.coef_cat4  <= add2(zero_q[8], one_q[9]);
       pair_q.coef_cat5  <= add2(one_q[8], zero_q[10]);
       pair_q.coef_cat6  <= add2(one_q[8], one_q[10]);
+      pair_q.chain_low  <= add2(one_q[3], zero_q[4]);
+      pair_q.chain_high <= add2(one_q[3], one_q[4]);
+      pair_q.class_2    <= add2(zero_q[2], zero_q[3]);
+      pair_q.class_3    <= add2(zero_q[2], one_q[3]);
+      pair_q.class_45   <= add2(one_q[2], zero_q[4]);
+      pair_q.class_high <= add2(one_q[2], one_q[4]);
+      pair_q.class_78   <= add2(one_q[6], zero_q[7]);
+      pair_q.class_910  <= add2(one_q[6], one_q[7]);
     end
   end
 
@@ -156,6 +172,44 @@ module wv_prob_cost_tree
           entry_d[2*ctx]   = sum_t'(pair_zero_q[ctx]);
           entry_d[2*ctx+1] = sum_t'(pair_one_q[ctx]);
         end
+      end
+      JOB_BINARY, JOB_SREF: begin
+        for (int node = 0; node < 5; node++) begin
+          entry_d[2*node]   = sum_t'(pair_zero_q[node]);
+          entry_d[2*node+1] = sum_t'(pair_one_q[node]);
+        end
+      end
+      // NEARESTMV, NEARMV, ZEROMV, NEWMV
+      JOB_INTER_MODE: begin
+        entry_d[0] = pair_q.part_horz;
+        entry_d[1] = mode_prefix + sum_t'(pair_zero_q[2]);
+        entry_d[2] = sum_t'(pair_zero_q[0]);
+        entry_d[3] = mode_prefix + sum_t'(pair_one_q[2]);
+      end
+      JOB_CHAIN: begin
+        entry_d[0] = sum_t'(pair_zero_q[0]);
+        entry_d[1] = pair_q.part_horz;
+        entry_d[2] = mode_prefix + sum_t'(pair_zero_q[2]);
+        entry_d[3] = mode_prefix + sum_t'(pair_one_q[2]);
+        entry_d[4] = sum_t'(pair_zero_q[3]);
+        entry_d[5] = pair_q.chain_low;
+        entry_d[6] = pair_q.chain_high + sum_t'(pair_zero_q[5]);
+        entry_d[7] = pair_q.chain_high + sum_t'(pair_one_q[5]);
+      end
+      JOB_CLASS: begin
+        entry_d[0] = sum_t'(pair_zero_q[0]);
+        entry_d[1] = pair_q.part_horz;
+        entry_d[2] = mode_prefix + pair_q.class_2;
+        entry_d[3] = mode_prefix + pair_q.class_3;
+        entry_d[4] = mode_prefix + pair_q.class_45 + sum_t'(pair_zero_q[5]);
+        entry_d[5] = mode_prefix + pair_q.class_45 + sum_t'(pair_one_q[5]);
+        entry_d[6] = mode_prefix + pair_q.class_high + sum_t'(pair_zero_q[6]);
+        entry_d[7] = mode_prefix + pair_q.class_high + pair_q.class_78 + sum_t'(pair_zero_q[8]);
+        entry_d[8] = mode_prefix + pair_q.class_high + pair_q.class_78 + sum_t'(pair_one_q[8]);
+        entry_d[9] = mode_prefix + pair_q.class_high + pair_q.class_910 + sum_t'(pair_zero_q[9]);
+      end
+      JOB_CLASS_TOP: begin
+        entry_d[0] = mode_prefix + pair_q.class_high + pair_q.class_910 + sum_t'(pair_one_q[9]);
       end
       default: begin
         entry_d = '0;

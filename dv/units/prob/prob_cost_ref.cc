@@ -15,6 +15,16 @@ constexpr int kOfsSkip = 1740;
 constexpr int kOfsYMode = 1796;
 constexpr int kOfsUvMode = 1832;
 constexpr int kOfsPartition = 1922;
+constexpr int kOfsInterMode = 1743;
+constexpr int kOfsIntraInter = 1772;
+constexpr int kOfsSingleRef = 1781;
+constexpr int kOfsMvJoint = 1970;
+constexpr int kOfsMvSign = 1973;
+constexpr int kOfsMvClass = 1975;
+constexpr int kOfsMvClass0 = 1995;
+constexpr int kOfsMvBits = 1997;
+constexpr int kOfsMvClass0Fp = 2017;
+constexpr int kOfsMvFp = 2029;
 
 uint8_t g_ctx[2048];
 bool g_intra = true;
@@ -86,6 +96,76 @@ void PartitionProbs(int ctx, uint8_t* probs) {
   }
 }
 
+// Trees of four leaves on a chain of three nodes (joint, class0_fp, fp)
+int ChainCost(const uint8_t* probs, int leaf) {
+  static const Step kLeaf[4][3] = {{{0, 0}}, {{0, 1}, {1, 0}}, {{0, 1}, {1, 1}, {2, 0}}, {{0, 1}, {1, 1}, {2, 1}}};
+  static const int kLen[4] = {1, 2, 3, 3};
+  return PathCost(probs, kLeaf[leaf], kLen[leaf]);
+}
+
+// Inter mode tree, NEARESTMV 0, NEARMV 1, ZEROMV 2, NEWMV 3
+int InterModeCost(const uint8_t* probs, int mode) {
+  static const int kLeaf[4] = {1, 2, 0, 3};
+  return ChainCost(probs, kLeaf[mode]);
+}
+
+// MV class tree
+int ClassCost(const uint8_t* probs, int mv_class) {
+  static const Step kPaths[11][7] = {
+      {{0, 0}},
+      {{0, 1}, {1, 0}},
+      {{0, 1}, {1, 1}, {2, 0}, {3, 0}},
+      {{0, 1}, {1, 1}, {2, 0}, {3, 1}},
+      {{0, 1}, {1, 1}, {2, 1}, {4, 0}, {5, 0}},
+      {{0, 1}, {1, 1}, {2, 1}, {4, 0}, {5, 1}},
+      {{0, 1}, {1, 1}, {2, 1}, {4, 1}, {6, 0}},
+      {{0, 1}, {1, 1}, {2, 1}, {4, 1}, {6, 1}, {7, 0}, {8, 0}},
+      {{0, 1}, {1, 1}, {2, 1}, {4, 1}, {6, 1}, {7, 0}, {8, 1}},
+      {{0, 1}, {1, 1}, {2, 1}, {4, 1}, {6, 1}, {7, 1}, {9, 0}},
+      {{0, 1}, {1, 1}, {2, 1}, {4, 1}, {6, 1}, {7, 1}, {9, 1}},
+  };
+  static const int kLen[11] = {1, 2, 4, 4, 5, 5, 5, 7, 7, 7, 7};
+  return PathCost(probs, kPaths[mv_class], kLen[mv_class]);
+}
+
+int BinCost(int prob, int bit) { return bit ? One(prob) : Zero(prob); }
+
+// Entries of the inter map, written from the address table of the document
+int InterEntry(int addr) {
+  if (addr >= 20352 && addr < 20380) {
+    int ctx = (addr - 20352) / 4;
+    return InterModeCost(&g_ctx[kOfsInterMode + 3 * ctx], (addr - 20352) % 4);
+  }
+  if (addr >= 20384 && addr < 20388) return ChainCost(&g_ctx[kOfsMvJoint], addr - 20384);
+  if (addr >= 20416 && addr < 20544) {
+    int comp = (addr - 20416) / 64;
+    int r = (addr - 20416) % 64;
+    if (r < 2) return BinCost(g_ctx[kOfsMvSign + comp], r);
+    if (r < 13) return ClassCost(&g_ctx[kOfsMvClass + 10 * comp], r - 2);
+    if (r < 15) return BinCost(g_ctx[kOfsMvClass0 + comp], r - 13);
+    if (r >= 16 && r < 24) {
+      int d = (r - 16) / 4;
+      return ChainCost(&g_ctx[kOfsMvClass0Fp + 6 * comp + 3 * d], (r - 16) % 4);
+    }
+    if (r >= 24 && r < 28) return ChainCost(&g_ctx[kOfsMvFp + 3 * comp], r - 24);
+    if (r >= 32 && r < 52) {
+      int bit = (r - 32) / 2;
+      return BinCost(g_ctx[kOfsMvBits + 10 * comp + bit], (r - 32) % 2);
+    }
+    return 0;
+  }
+  if (addr >= 20544 && addr < 20552) {
+    return BinCost(g_ctx[kOfsIntraInter + (addr - 20544) / 2], (addr - 20544) % 2);
+  }
+  if (addr >= 20552 && addr < 20562) {
+    return BinCost(g_ctx[kOfsSingleRef + 2 * ((addr - 20552) / 2)], (addr - 20552) % 2);
+  }
+  if (addr >= 20562 && addr < 20572) {
+    return BinCost(g_ctx[kOfsSingleRef + 2 * ((addr - 20562) / 2) + 1], (addr - 20562) % 2);
+  }
+  return 0;
+}
+
 }  // namespace
 
 extern "C" void prob_cost_ref_set(int index, int value) {
@@ -141,6 +221,7 @@ extern "C" int prob_cost_ref_md(int addr) {
     int node = (edge < 2) ? 1 : 2;
     return (edge & 1) ? One(probs[node]) : Zero(probs[node]);
   }
+  if (addr >= 20352) return g_intra ? 0 : InterEntry(addr);
   return 0;
 }
 

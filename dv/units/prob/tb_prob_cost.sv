@@ -21,9 +21,9 @@ module tb_prob_cost;
 
   localparam int unsigned FRAMES = 8;
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
-  localparam int unsigned BUILD_CYCLES = 709;  // load end to the last write
+  localparam int unsigned BUILD_CYCLES = 733;  // load end to the last write
   localparam int unsigned MD_FIRST = 18000;
-  localparam int unsigned MD_LAST = 20400;
+  localparam int unsigned MD_LAST = 20600;
 
   logic                          clk;
   logic                          rst_n;

@@ -11,7 +11,7 @@ module tb_prob_ctx;
 
   localparam int unsigned FRAMES = 160;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
-  localparam int unsigned SETUP_CYCLES = 839;  // load and cost table build
+  localparam int unsigned SETUP_CYCLES = 863;  // load and cost table build
   localparam int DEFAULT_ID = -1;
 
   logic                                 clk;
