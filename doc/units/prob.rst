@@ -592,7 +592,7 @@ The ports are listed below.
      - Cost reads (section 7.4)
 
 7 Bit-cost tables
-================
+=================
 
 7.1 Cost of a bit
 -----------------
