@@ -196,7 +196,8 @@ the cost port may be read at any time between pipe start and the frame's
 done pulse.
 
 Every transform request carries nz_ctx (section 12) and is_inter, which is
-0 for every block this revision codes.
+1 for the transform blocks of an inter block (section 20.7). The ports to
+the motion estimation unit are listed in section 20.11.
 
 3. Partition tree and frame edges
 =================================
@@ -733,7 +734,8 @@ block.above_mode   mode context above of positions 0 to 3, [0] for a block
 block.left_mode    mode context left likewise
 block.tx_size      luma transform size
 block.uv_mode      chroma mode
-block.ref_frame    REF_INTRA, with mv 0
+block.ref_frame    REF_INTRA for an intra block, section 20.9 for the
+                   inter fields
 block.seg_id       segment of the block (section 3.5)
 txb.row4, col4     4x4 position inside the SB plane (0 to 15 luma, 0 to 7
                    chroma)
@@ -755,7 +757,8 @@ levels.
 --------------------------------------
 
 Each of the 64 8x8 units of the SB holds a wv_lf_mi_t in raster order, with
-level = cfg.lf_level, skip_inter = 0, the luma transform size and the size
+level = cfg.lf_level, ref_frame, mv and skip_inter of section 20.9, the
+luma transform size and the size
 of the block that covers it (for sub-8x8 blocks, BLOCK_8X4, BLOCK_4X8 or
 BLOCK_4X4). Units outside the frame hold no defined value. The recon store
 has the layout of a source bank. Every pixel of a coded transform block is
@@ -959,3 +962,403 @@ list compare the stream and the recon of every frame with the encoder
 model's, byte for byte, over exhaustive, pruned and guarded settings,
 partial SBs at both frame edges, odd mi counts, two tile columns and two
 memory timings.
+
+20. Inter blocks
+================
+
+20.1 Design
+-----------
+
+On an inter frame every block of 8x8 or larger can be coded as an inter
+block with one reference and one vector. Sub-8x8 blocks stay intra. The
+inter candidates of a block are ranked in the first tier by the luma SAD of
+their motion-compensated prediction plus their rate. In the second tier the
+best inter candidate and the best intra candidate each go through the
+transform unit in luma, and the winner of the two then goes through it in
+chroma. The prediction is formed by the motion compensation engine
+(wv_md_mc), which reads the reference through the span port of wv_me and
+applies the decoder's 8-tap filters. Keyframes and intra-only frames are
+coded as before, and nothing in this section applies to them.
+
+A reference R (1 LAST, 2 GOLDEN, 3 ALTREF) is enabled when the frame is an
+inter frame and bit R - 1 of cfg.ref_enable is set. Its entries of the
+motion estimation candidate table are then valid. On an inter frame with no
+enabled reference every block is intra.
+
+20.2 Candidates
+---------------
+
+For every enabled reference, in the order LAST, GOLDEN, ALTREF, a block has
+the four candidates below, in this order. The vectors are (row, column) in
+eighth pels. Every vector that occurs has both components even, because
+allow_high_precision_mv is 0 and the motion estimation vectors are in
+quarter pels.
+
+============  ================================================================
+Mode          Vector
+============  ================================================================
+NEARESTMV     nearest[R] of the reference MV list of the block for R
+NEARMV        near[R] of that list
+ZEROMV        (0, 0)
+NEWMV         mv_row and mv_col of the candidate table entry of R for the
+              block's shape and position (Motion Estimation Unit document,
+              section 8)
+============  ================================================================
+
+nearest[R] and near[R] are the vectors that the decoder gives a NEARESTMV
+and a NEARMV block of that size, position and reference, after its clamp
+and precision lowering, and mode_ctx[R] is the decoder's inter mode
+context. They are built by the reference MV list (wv_md_mvref) from the
+mode information of the neighbours and of the previous frame's MV field.
+The decoder's best vector of a block of 8x8 or larger is nearest[R], so a
+NEWMV candidate codes ``mvd = v - nearest[R]``.
+
+A candidate is removed when an earlier candidate of the same reference has
+the same vector (merging), so a NEWMV equal to NEARESTMV is always removed.
+A candidate whose prediction reads a pixel outside the window of section
+20.4 is then removed too. What remains is the inter list of the block, with
+0 to 12 candidates in the order above.
+
+20.3 Motion compensation
+------------------------
+
+The prediction of a block of w x h luma pixels at frame position (X, Y)
+with vector v is the decoder's regular 8-tap prediction (interp_filter
+EIGHTTAP). For a plane with subsampling s (0 luma, 1 chroma) the block is
+``w >> s`` by ``h >> s`` at ``(X >> s, Y >> s)``. With the phase unit
+``u = 8 << s`` (in sixteenths of a pixel of the plane, v is in units of
+``1 / u`` pixels), the integer part and phase of each component are
+
+* ``ix = (X >> s) + (v.col >> (3 + s))``, ``fx = (v.col << (1 - s)) & 15``,
+* ``iy = (Y >> s) + (v.row >> (3 + s))``, ``fy = (v.row << (1 - s)) & 15``,
+
+with arithmetic shifts. Luma phases are therefore 0, 4, 8 and 12, and
+chroma phases are even. Every pixel is formed in two passes, horizontal
+first, over the rows ``iy - 3`` to ``iy + (h >> s) + 3``:
+
+``H(i, j) = clip((sum over t of F[fx][t] * P(ix + j + t - 3, iy + i) + 64) >> 7)``
+
+``Pred(i, j) = clip((sum over t of F[fy][t] * H(i + t - 3, j) + 64) >> 7)``
+
+for i from 0 to ``(h >> s) - 1`` and j from 0 to ``(w >> s) - 1``, where t
+runs from 0 to 7, clip limits to 0 to 255 and P reads the reference plane
+with the clamp of the Motion Estimation Unit document, section 3.5 (luma to
+ref_width and ref_height, chroma to ``ceil(ref_width / 2)`` and
+``ceil(ref_height / 2)``). The decoder skips a pass whose phase is 0, and
+phase 0 has the single tap 128, so the two-pass form gives the decoder's
+pixels for every phase. The taps F of the regular filter are given in the
+following table.
+
+=====  ==============================
+Phase  Taps 0 to 7
+=====  ==============================
+0      0, 0, 0, 128, 0, 0, 0, 0
+1      0, 1, -5, 126, 8, -3, 1, 0
+2      -1, 3, -10, 122, 18, -6, 2, 0
+3      -1, 4, -13, 118, 27, -9, 3, -1
+4      -1, 4, -16, 112, 37, -11, 4, -1
+5      -1, 5, -18, 105, 48, -14, 4, -1
+6      -1, 5, -19, 97, 58, -16, 5, -1
+7      -1, 6, -19, 88, 68, -18, 5, -1
+8      -1, 6, -19, 78, 78, -19, 6, -1
+9      -1, 5, -18, 68, 88, -19, 6, -1
+10     -1, 5, -16, 58, 97, -19, 5, -1
+11     -1, 4, -14, 48, 105, -18, 5, -1
+12     -1, 4, -11, 37, 112, -16, 4, -1
+13     -1, 3, -9, 27, 118, -13, 4, -1
+14     0, 2, -6, 18, 122, -10, 3, -1
+15     0, 1, -3, 8, 126, -5, 1, 0
+=====  ==============================
+
+The whole block is predicted, also where it lies past the frame edge. The
+prediction of a transform block is the part of its block's prediction that
+it covers.
+
+20.4 Window
+-----------
+
+Mode decision reads the reference only through the span port, which serves
+the strips and slot rows of the SB it holds. For SB (r, k) and reference
+R, with REACH, MARGIN and the luma rows of the Motion Estimation Unit
+document, section 3.1, and ``C = ceil(ref_width / 64)``, the window is
+
+* luma columns ``64 * max(0, k - REACH)`` to ``64 * min(C - 1, k + REACH) + 63``,
+* luma rows ``64 * r - MARGIN`` to ``64 * r - MARGIN + rows - 1``,
+* chroma pairs ``32 * max(0, k - REACH)`` to ``32 * min(C - 1, k + REACH) + 31``,
+* chroma rows ``32 * r - MARGIN / 2`` to ``32 * r - MARGIN / 2 + rows / 2 - 1``.
+
+The read region of a plane is the set of pixels that its span reads
+(section 20.12) cover: the rows ``iy - 3`` to ``iy + (h >> s) + 3`` and, in
+each, the luma columns ``ix - 3`` to ``ix + 68``, or the chroma pairs
+``ix - 3`` to ``ix + 32`` (``ix + 48`` for a block 64 pixels wide), whatever
+the phases and the block width. A candidate lies inside the window when, in
+both planes, the clamped first and last column and the clamped first and
+last row of its read region lie inside the window of that plane. The clamp
+is that of section 20.3, so a region that lies wholly past a frame edge is
+inside whenever the edge pixel is. The spans are counted whole because the
+span port requires every byte that the clamp does not replace to lie in the
+SB's strips.
+
+20.5 Rates
+----------
+
+The cost entries of inter syntax are listed in the following table. They
+are read from the cost port, in 1/256 bit, and are 0 on intra frames. B is
+``20416 + 64 * c`` for MV component c (0 row, 1 column).
+
+==========================  ====================================
+Term                        Entry
+==========================  ====================================
+intra_inter v at ctx        20320 + ctx * 2 + v
+single_ref node 0 bit b     20328 + ref_p1_ctx * 2 + b
+single_ref node 1 bit b     20338 + ref_p2_ctx * 2 + b
+inter mode m                20352 + mode_ctx * 4 + m
+MV joint j                  20384 + j
+sign s                      B + s
+class k                     B + 2 + k
+class0 bit d                B + 13 + d
+class0_fp f after d         B + 16 + 4 * d + f
+fp f                        B + 24 + f
+bit j of value b            B + 32 + 2 * j + b
+==========================  ====================================
+
+The rate of an inter candidate with reference R, mode m and vector v is
+
+``Ri = II(1) + REF(R) + MODE(m) + (m is NEWMV ? MVR(v - nearest[R]) : 0)``
+
+where II(v) is the intra_inter term at the block's ctx_ii (section 20.8),
+MODE(m) the inter mode term at mode_ctx[R], and REF(R) the node 0 bit
+``R != LAST`` at ref_p1_ctx plus, when R is not LAST, the node 1 bit
+``R == ALTREF`` at ref_p2_ctx.
+
+MVR(d) is the joint term of ``j = 2 * (d.row != 0) + (d.col != 0)`` plus,
+for each nonzero component c of d with value x, in the order row then
+column, the terms below. With ``z = |x| - 1``, the class k is 0 for z below
+16, and otherwise the bit length of ``z >> 3`` (k up to 10). The offset is
+``o = z`` for class 0 and ``o = z - (16 << (k - 1))`` otherwise.
+
+* sign s = 1 when x is negative,
+* class k,
+* for class 0: class0 bit ``d = o >> 3`` and class0_fp ``f = (o >> 1) & 3``
+  after d,
+* for class 1 and up: bit j of value ``(o >> (3 + j)) & 1`` for j from 0 to
+  k - 1, then fp ``f = (o >> 1) & 3``.
+
+No hp term is charged, because the decoder does not read it. Every term is
+16 bits and every sum of terms 24 bits.
+
+On an inter frame every intra candidate and every intra block also carries
+II(0). It is added to the block's R of section 4.3 and to Ry of section
+20.7, and it does not change the first-tier order of the intra candidates.
+
+20.6 First tier
+---------------
+
+The intra candidates are ranked as in section 5. Every candidate of the
+inter list is predicted in luma (section 20.3) and its cost is
+
+``C1 = (SAD << 8) + satd_lambda * Ri``
+
+with SAD the sum of absolute differences of its prediction and the source
+over the whole block, w x h pixels, where the source bank replicates the
+pixels past the frame edge (20 bits), and C1 34 bits. The candidate of
+least C1 is the best inter candidate, and a tie goes to the earlier one in
+the list order of section 20.2.
+
+20.7 Second tier
+----------------
+
+A block with an empty inter list follows section 6, with II(0) in its rate
+on inter frames. Otherwise the best intra candidate, which is the luma
+winner of section 5 (all positions), and the best inter candidate are each
+passed through the transform unit in luma. Each of the two passes starts
+from the state at the block's start (section 7.1) and predicts its
+transform blocks as the decoder would for that choice, so the inter pass
+sees no pixel and no nonzero flag of the intra pass and the reverse. For
+kind K the luma cost is
+
+``Jy(K) = ((Ry(K) * rdmult + 128) >> 8) + (Dy(K) << 7)``
+
+with Dy the sum of the luma ``sse`` results (32 bits), and Ry the sum of the
+luma rate fields and the mode term of K: ``II(0)`` plus the Y mode terms of
+section 4.2 for intra, and Ri for inter (24 bits). The product is 47 bits
+and Jy 48 bits. The inter candidate wins when its Jy is strictly less, and
+the intra candidate wins a tie.
+
+The winner's luma pass is the block's luma, and the winner then goes
+through the transform unit in chroma: an intra winner with the chroma
+winner of section 5 (y the luma winner of position 3), an inter winner with
+the motion-compensated chroma of its vector. skip, D, R and J then follow
+sections 4.3 and 6, with R made up of the winner's mode terms (``II(0)`` and
+the Y and UV mode terms for intra, Ri for inter), the skip term and, when
+skip is 0, the rate fields of every coded transform block of the winner.
+
+Every transform request of an inter block has is_inter 1 and tx_type
+TX_DCT_DCT in all three planes, with the transform sizes of section 3.3 and
+the nz_ctx of section 12. The fixed-partition mode (section 10) codes
+intra blocks only, on every frame type.
+
+20.8 Contexts
+-------------
+
+Beside the contexts of section 12, the unit keeps for every mi column of
+the frame an above pair (inter, ref_frame) and for every mi row of the SB a
+left pair, reset with the other above and left arrays to not inter. After a
+block both arrays over its mi extent take its pair, with ref_frame
+REF_INTRA for an intra block. have_a is 1 when the block's mi row is above
+0, and have_l when its mi column is past the first mi column of its tile.
+Let a and l be the above and left pairs of the block's top-left mi, and
+``a.intra`` be 1 for an intra neighbour. The contexts below are the
+decoder's for single-reference coding.
+
+ctx_ii of intra_inter:
+
+* have_a and have_l: 3 when both are intra, else 1 when one is intra, else 0,
+* only one of them: 2 when that neighbour is intra, else 0,
+* neither: 0.
+
+ref_p1_ctx, with ``L(n) = (n.ref_frame == LAST)``:
+
+* both present and inter: ``2 * L(a) + 2 * L(l)``,
+* exactly one present and inter (the other missing or intra), call it e:
+  ``4 * L(e)``,
+* otherwise 2.
+
+ref_p2_ctx, with ``G(n) = (n.ref_frame == GOLDEN)``:
+
+* have_a and have_l, both intra: 2,
+* have_a and have_l, one intra and the other n inter: 3 when L(n), else
+  ``4 * G(n)``,
+* have_a and have_l, both inter: when L(a) and L(l) 3, when L(a) only
+  ``4 * G(l)``, when L(l) only ``4 * G(a)``, else ``2 * G(a) + 2 * G(l)``,
+* only one present, n: 2 when n is intra or L(n), else ``4 * G(n)``,
+* neither: 2.
+
+The item fields above_inter and left_inter are ``have_a and a is inter``
+and ``have_l and l is inter``. An inter block sets the above and left
+mode contexts of section 12 over its extent to DC_PRED, and its skip,
+partition and nonzero contexts as any block does.
+
+20.9 Items and mode information
+-------------------------------
+
+The ITEM_BLOCK of an inter block carries the fields in the following table.
+An intra block on an inter frame carries ref_frame REF_INTRA, mvd 0,
+inter_mode 0, mode_ctx 0, ref_p1_ctx 0, ref_p2_ctx 0 and the above_inter
+and left_inter of section 20.8.
+
+=============  ==============================================================
+Field          Value
+=============  ==============================================================
+ref_frame      R of the winner
+inter_mode     its mode (IMODE_NEAREST 0 to IMODE_NEW 3)
+mode_ctx       mode_ctx[R]
+ref_p1_ctx     section 20.8
+ref_p2_ctx     section 20.8, written also when R is LAST
+above_inter    section 20.8
+left_inter     section 20.8
+mvd            ``v - nearest[R]`` for NEWMV, else 0
+sub_mode       0
+above_mode     0
+left_mode      0
+uv_mode        0
+tx_size        largest luma transform of the block (section 3.3)
+skip           section 6
+=============  ==============================================================
+
+Each 8x8 unit covered by the block holds, in the mode information of
+section 13.3, ref_frame R, mv v and skip_inter = skip, and REF_INTRA, mv 0
+and skip_inter 0 for an intra block. The mode-information store of the
+reference MV list (wv_md_mi) takes ref_frame and mv of every coded block
+as it is coded.
+
+20.10 Guard units
+-----------------
+
+On an inter frame with n enabled references (n of 1 to 3), a block of 8x8
+or larger charges, beside the units of section 9.1,
+
+``Ui = 16 * n * (h + 7) + Ly + 4 * (h / 2 + 7) * (w == 64 ? 2 : 1)``
+
+with Ly the sum of the latencies of section 9.1 over its coded luma
+transform blocks. The three terms are the first-tier predictions of four
+candidates a reference at four cycles a row, the inter luma pass and the
+chroma prediction. They are charged whatever the merging, the window and
+the winner, so U still depends only on the node's position.
+
+20.11 Ports to motion estimation
+--------------------------------
+
+The ports of wv_md to wv_me are listed in the following table. They are
+used on inter frames only and are quiet on the other frames.
+
+==========================  ===  ==================  ==========================================================
+Port                        Dir  Type                Meaning
+==========================  ===  ==================  ==========================================================
+me_md_cand_valid_i          in   logic               a candidate bank of wv_me is full
+me_md_cand_bank_i           in   logic               that bank
+md_me_cand_done_o           out  logic               release of the bank, pulse
+md_me_cand_en_o             out  logic               entry read enable
+md_me_cand_addr_o           out  [10:0]              {bank, reference 0 to 2, index}
+me_md_cand_data_i           in   wv_me_cand_t        entry, one cycle after the enable
+md_me_win_rd_valid_o        out  logic               span request
+me_md_win_rd_ready_i        in   logic               span request taken
+md_me_win_rd_o              out  wv_me_span_req_t    reference, plane, x and y
+me_md_win_rd_valid_i        in   logic               span data valid, six cycles after the take
+me_md_win_rd_data_i         in   [71:0][7:0]         72 clamped bytes
+md_me_win_done_o            out  logic               the SB's windows are released, pulse
+md_me_pmv_en_o              out  logic               previous-frame MV read enable
+md_me_pmv_addr_o            out  [6:0]               {bank, 8 * mi row in SB + mi column in SB}
+me_md_pmv_data_i            in   [63:0]              entry, one cycle after the enable
+==========================  ===  ==================  ==========================================================
+
+On an inter frame an SB starts when it holds a source bank, an intra
+candidate bank, a motion estimation candidate bank and a free output bank,
+and ME banks are taken in ring order like the intra ones. The SB reads
+only the bank it holds, and its previous-frame MV entries under the same
+bank index. md_me_cand_done_o pulses with md_ie_cand_done_o when the SB
+releases its banks, and md_me_win_done_o pulses in the same cycle, once per
+SB, after the last span read of the SB has returned. A span request is held
+with its fields stable until it is taken.
+
+20.12 Motion compensation engine
+--------------------------------
+
+wv_md_mc predicts one block and plane at a time. It issues one span
+request for every row of the read region, luma rows ``iy - 3`` to
+``iy + h + 3`` and chroma rows ``iy - 3`` to ``iy + h / 2 + 3``, at ``x =
+ix - 3`` (chroma ``x = 2 * (ix - 3)``). A chroma row of a 64-wide block
+needs 39 pairs, more than the 36 of a span, so it is read and filtered as
+two halves of 16 pairs, at pairs ``ix - 3`` and ``ix + 13``. Requests are
+issued back to back, one per port cycle, and each data row enters a four
+cycle pass that filters 16 lanes a cycle horizontally, shifts the results
+into a history of eight filtered rows and, from the eighth row on, filters
+16 lanes a cycle vertically. The engine puts out one beat of 16 predicted
+pixels a cycle while a row is being filtered, in raster order of the block
+(luma quarter rows, or for chroma the U then the V lanes of each half
+row). The filter stages are given in the following table.
+
+=====  ========================================================
+Stage  Work
+=====  ========================================================
+1      span data registered
+2      horizontal products and half sums of taps 0 to 3 and 4 to 7, 16 lanes
+3      sum, round and clip, shift into the history
+4      vertical products and half sums, 16 lanes
+5      sum, round and clip, output beat
+=====  ========================================================
+
+The span port takes one request in four cycles, so the engine's rate is one
+row of the read region every four cycles: a w x h block costs
+``4 * (h + 7)`` cycles in luma and ``4 * (h / 2 + 7)`` (twice that for a
+width of 64) in chroma, which is w / 4 predicted luma pixels a cycle, 16 at
+best. A 64x64 candidate takes 284 cycles in luma. The pipeline adds a
+latency of about 14 cycles from the first request, which the next block's
+requests overlap. The first tier of an exhaustive SB with four candidates
+on each of three references would take about 170,000 cycles at this rate,
+far beyond the stage's budget of 8,000, so the search of inter frames
+relies on the guard (section 20.10). The rate is raised by giving mode
+decision more cycles of the window port schedule, by reading two rows a
+request, or by copying the part of the windows that an SB can reach into a
+local store of mode decision that feeds 128 samples a cycle, as the plan of
+the stage assumes.
