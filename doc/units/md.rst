@@ -963,220 +963,6 @@ model's, byte for byte, over exhaustive, pruned and guarded settings,
 partial SBs at both frame edges, odd mi counts, two tile columns and two
 memory timings.
 
-
-20.1 Mode-info store
---------------------
-
-wv_md_mi holds the mode information that the MV reference list and the
-inter contexts read, one entry per 8x8 unit. The entry is given in the
-following table.
-
-============  =======  ========================================================
-Field         Bits     Meaning
-============  =======  ========================================================
-ref_frame     31:30    REF_INTRA, REF_LAST, REF_GOLDEN or REF_ALTREF
-inter_mode    29:28    IMODE_NEAREST to IMODE_NEW, 0 for an intra block
-mv            27:0     the block's vector, row in 27:14, column in 13:0, eighth
-                       pels, 0 for an intra block
-============  =======  ========================================================
-
-The kind of mode that the mode context needs is intra when ref_frame is
-REF_INTRA and the inter mode otherwise. The store is made of four areas.
-Positions are given in mi units relative to the SB origin (row, col).
-
-===========  ==================  =============================================
-Area         Positions           Source
-===========  ==================  =============================================
-SB           rows 0 to 7,        block writes of the walk in progress
-             cols 0 to 7
-above        rows -3 to -1,      line buffer, read at SB start
-             cols 0 to 7
-corner       rows -3 to -1,      the above area of the SB to the left, latched
-             cols -3 to -1       at that SB's end
-left         rows 0 to 7,        the SB area of the SB to the left, columns 5
-             cols -3 to -1       to 7, latched at that SB's end
-===========  ==================  =============================================
-
-The line buffer holds mi rows 8r-3 to 8r-1 for every SB column, three
-words of 256 bits (eight entries, column 0 in bits 31:0) per SB column at
-word ``3 * sb_col + row``, 192 words for 4096 columns, through the
-single-port RAM wrapper. At the end of an SB its rows 5 to 7 are written
-to its own column, after the SB read that column at its start. The corner
-area is latched at the same moment, so the next SB still sees the row
-above that the write replaces. An SB with have_top 0 reads nothing and
-sees zero entries above, and an SB with have_left 0 sees zero entries in
-the left and corner areas. These zeros are never used, because the list
-treats such positions as outside the frame or tile.
-
-A block write stores one entry over the block's extent inside the SB
-(at least one unit for blocks smaller than 8x8). Both walks write every
-block they evaluate or code, in decode order. The write of a block must
-precede the list request of every later block, and the best copy taken
-when the block's option becomes the least cost.
-
-The search walk's copies follow wv_md_sctx (section 1.1) with one
-difference. For levels 1 to 3 the store keeps a best copy of the node's
-square (16, 4 and 1 entries), taken on copy.best_save and written back on
-copy.best_load. No start copy is kept and copy.start_save and
-copy.start_load are ignored. Every position that a block reads lies above
-or to the left of it in decode order, so inside its own node it reads only
-units that an earlier block of the same option has written, and an option
-never sees what an earlier option of its node left behind. For the same
-reason the coding walk needs no load at the SB start. The unit testbench
-restores its own reference state at the start of every option, so a read
-that broke this rule would show as a mismatch.
-
-The ports are listed in the following table.
-
-==================  ===  ======================  ================================================
-Port                Dir  Type                    Meaning
-==================  ===  ======================  ================================================
-clk_i               in   logic                   clock
-rst_ni              in   logic                   asynchronous reset, active low
-sb_start_i          in   logic                   SB start, pulse
-sb_col_i            in   [SB_COL_W-1:0]          SB column of that start
-have_top_i          in   logic                   an SB row above in the frame
-have_left_i         in   logic                   an SB to the left in the tile
-sb_end_i            in   logic                   SB end, pulse, after the last write of the coding walk
-ready_o             out  logic                   no line buffer transfer pending or running
-copy_i              in   wv_md_copy_t            best copies of the search walk
-write_i             in   logic                   block write
-write_shape_i       in   wv_md_shape_t           the block
-write_entry_i       in   wv_md_mi_entry_t        its entry
-read_pos_i          in   wv_md_mi_pos_t [9:0]    read positions
-read_entry_o        out  wv_md_mi_entry_t [9:0]  entries, in the same cycle
-==================  ===  ======================  ================================================
-
-An end pulse writes three words in the three following cycles. A start
-pulse reads three words, one a cycle, and ready_o rises in the cycle after
-the last data arrives, four cycles after the pulse when no write is
-pending. A start that comes while the writes of the previous end run is
-held until they finish. No write, copy or list request is allowed while
-ready_o is low. A write, best_save or best_load in cycle t changes the
-entries seen from cycle t + 1. When a write and a best_save fall in the same
-cycle, the copy takes the entries before the write.
-
-20.2 MV reference list
-----------------------
-
-wv_md_mvref forms, for one block of 8x8 or larger, the decoder's candidate
-list of each of LAST, GOLDEN and ALTREF, and the inter contexts of the
-block. Sub-8x8 sizes take the 8x8 positions. The candidate positions are
-given in the following table as (column, row) offsets in mi units from the
-block's top-left unit, in search order.
-
-=========  =====================================================================
-Size       Positions 0 to 7
-=========  =====================================================================
-64x64      (3,-1) (-1,3) (4,-1) (-1,4) (-1,-1) (0,-1) (-1,0) (6,-1)
-64x32      (0,-1) (-1,0) (4,-1) (-1,2) (-1,-1) (0,-3) (-3,0) (2,-1)
-32x64      (-1,0) (0,-1) (-1,4) (2,-1) (-1,-1) (-3,0) (0,-3) (-1,2)
-32x32      (1,-1) (-1,1) (2,-1) (-1,2) (-1,-1) (0,-3) (-3,0) (-3,-3)
-32x16      (0,-1) (-1,0) (2,-1) (-1,-1) (-1,1) (0,-3) (-3,0) (-3,-3)
-16x32      (-1,0) (0,-1) (-1,2) (-1,-1) (1,-1) (-3,0) (0,-3) (-3,-3)
-16x16      (0,-1) (-1,0) (1,-1) (-1,1) (-1,-1) (0,-3) (-3,0) (-3,-3)
-16x8       (0,-1) (-1,0) (1,-1) (-1,-1) (0,-2) (-2,0) (-2,-1) (-1,-2)
-8x16       (-1,0) (0,-1) (-1,1) (-1,-1) (-2,0) (0,-2) (-1,-2) (-2,-1)
-8x8        (0,-1) (-1,0) (-1,-1) (0,-2) (-2,0) (-1,-2) (-2,-1) (-2,-2)
-=========  =====================================================================
-
-A position at frame unit (R, C) is inside when ``R >= 0``, ``R < mi_rows``,
-``C >= tile_col_start`` and ``C < mi_cols``. Every position of a block
-placed on the SB grid falls into one of the four store areas. The
-previous frame's entry at the block's own unit (mi_row, mi_col) is read
-through the md_me_pmv port when use_prev_mvs is 1, and counts as intra
-otherwise.
-
-For a reference F the candidates are taken in the following order:
-
-1. every inside position, 0 to 7, whose ref_frame is F;
-2. the previous frame's entry when its ref_frame is F;
-3. every inside position, 0 to 7, whose ref_frame is another reference
-   (not intra), with its vector unchanged because every sign bias is 0;
-4. the previous frame's entry when its ref_frame is another reference.
-
-The first candidate is list entry 0. List entry 1 is the first later
-candidate whose vector differs from entry 0, compared before clamping.
-A missing entry is the zero vector. Each entry is then clamped to the
-block's borders, in eighth pels, with bw and bh the block's width and
-height in mi units (1 below 8x8):
-
-* column from ``-(128 + 64 * mi_col)`` to ``128 + 64 * (mi_cols - mi_col - bw)``
-* row from ``-(128 + 64 * mi_row)`` to ``128 + 64 * (mi_rows - mi_row - bh)``
-
-and lowered to quarter-pel precision (allow_high_precision_mv 0): an odd
-component moves one step toward zero. NEARESTMV is entry 0, NEARMV is
-entry 1, and the best vector (BestMv, the base of the NEWMV difference)
-equals NEARESTMV.
-
-The inter mode context counts positions 0 and 1 when inside: intra adds
-9, NEWMV 1, ZEROMV 3, and NEARESTMV or NEARMV 0. The sum gives the
-context in the following table. The context does not depend on the
-reference, so one value serves all three.
-
-=====  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
-Sum    0   1   2   3   4   6   9   10  12  18
-=====  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
-Ctx    2   3   4   1   3   0   5   5   5   6
-=====  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
-
-The single_ref contexts read the above unit (mi_row - 1, mi_col), present
-when mi_row > 0, and the left unit (mi_row, mi_col - 1), present when
-mi_col > tile_col_start. above_inter and left_inter are 1 when that unit is
-present and not intra. With A and L the reference of a present inter
-neighbour, the contexts are given in the following table.
-
-===================================  ========================  =================================
-Neighbours                           ref_p1_ctx (node 0)       ref_p2_ctx (node 1)
-===================================  ========================  =================================
-none present                         2                         2
-one present, intra                   2                         2
-one present, inter with A            4 if A is LAST, else 0    2 if A is LAST, 4 if GOLDEN,
-                                                               else 0
-both present, both intra             2                         2
-both present, one intra, other A     4 if A is LAST, else 0    3 if A is LAST, 4 if GOLDEN,
-                                                               else 0
-both present, both inter             2 * (A is LAST) +         3 if both LAST; if one is LAST,
-                                     2 * (L is LAST)           4 if the other is GOLDEN, else
-                                                               0; otherwise 2 * (A is GOLDEN)
-                                                               + 2 * (L is GOLDEN)
-===================================  ========================  =================================
-
-The ports are listed in the following table.
-
-==================  ===  ======================  ================================================
-Port                Dir  Type                    Meaning
-==================  ===  ======================  ================================================
-clk_i               in   logic                   clock
-rst_ni              in   logic                   asynchronous reset, active low
-mi_rows_i           in   [MI_ROW_W-1:0]          frame height in mi units
-mi_cols_i           in   [MI_COL_W-1:0]          frame width in mi units
-use_prev_mvs_i      in   logic                   the previous frame's field is used
-req_valid_i         in   logic                   list request
-req_i               in   wv_md_mvref_req_t       block, tile start, candidate bank and tag
-mi_pos_o            out  wv_md_mi_pos_t [9:0]    store read positions
-mi_entry_i          in   wv_md_mi_entry_t [9:0]  store entries, same cycle
-md_me_pmv_en_o      out  logic                   previous-frame entry read enable
-md_me_pmv_addr_o    out  [6:0]                   {bank, 8 * mi row in SB + mi col in SB}
-me_md_pmv_data_i    in   [63:0]                  entry, one cycle after the enable
-res_valid_o         out  logic                   result
-res_o               out  wv_md_mvref_res_t       lists and contexts, with the request's tag
-==================  ===  ======================  ================================================
-
-Read positions 0 to 7 are the candidate positions of the table above,
-8 is the above unit and 9 the left unit. The request carries mi_row and
-mi_col of the block in the frame, bsize, tile_col_start in mi units, the
-candidate bank of the SB and a 4-bit tag. The result holds nearest, near
-and best for LAST, GOLDEN and ALTREF (index 0 to 2), mode_ctx, ref_p1_ctx,
-ref_p2_ctx, above_inter and left_inter.
-
-The list is a pipeline of five stages and takes a request in every cycle.
-A request in cycle t reads the store and sends the previous-frame read in
-cycle t + 1, picks entry 0 in cycle t + 2, entry 1 in cycle t + 3, clamps
-and lowers in cycle t + 4, and presents its result with res_valid_o in
-cycle t + 5. Up to five lists are in flight. A request sees every store
-write made in its own cycle or earlier.
-=======
 20. Inter blocks
 ================
 
@@ -1577,5 +1363,218 @@ request, or by copying the part of the windows that an SB can reach into a
 local store of mode decision that feeds 128 samples a cycle, as the plan of
 the stage assumes.
 
-20. Mode information and MV reference list
-===================================
+21. Mode information and MV reference list
+==========================================
+
+21.1 Mode-info store
+--------------------
+
+wv_md_mi holds the mode information that the MV reference list and the
+inter contexts read, one entry per 8x8 unit. The entry is given in the
+following table.
+
+============  =======  ========================================================
+Field         Bits     Meaning
+============  =======  ========================================================
+ref_frame     31:30    REF_INTRA, REF_LAST, REF_GOLDEN or REF_ALTREF
+inter_mode    29:28    IMODE_NEAREST to IMODE_NEW, 0 for an intra block
+mv            27:0     the block's vector, row in 27:14, column in 13:0, eighth
+                       pels, 0 for an intra block
+============  =======  ========================================================
+
+The kind of mode that the mode context needs is intra when ref_frame is
+REF_INTRA and the inter mode otherwise. The store is made of four areas.
+Positions are given in mi units relative to the SB origin (row, col).
+
+===========  ==================  =============================================
+Area         Positions           Source
+===========  ==================  =============================================
+SB           rows 0 to 7,        block writes of the walk in progress
+             cols 0 to 7
+above        rows -3 to -1,      line buffer, read at SB start
+             cols 0 to 7
+corner       rows -3 to -1,      the above area of the SB to the left, latched
+             cols -3 to -1       at that SB's end
+left         rows 0 to 7,        the SB area of the SB to the left, columns 5
+             cols -3 to -1       to 7, latched at that SB's end
+===========  ==================  =============================================
+
+The line buffer holds mi rows 8r-3 to 8r-1 for every SB column, three
+words of 256 bits (eight entries, column 0 in bits 31:0) per SB column at
+word ``3 * sb_col + row``, 192 words for 4096 columns, through the
+single-port RAM wrapper. At the end of an SB its rows 5 to 7 are written
+to its own column, after the SB read that column at its start. The corner
+area is latched at the same moment, so the next SB still sees the row
+above that the write replaces. An SB with have_top 0 reads nothing and
+sees zero entries above, and an SB with have_left 0 sees zero entries in
+the left and corner areas. These zeros are never used, because the list
+treats such positions as outside the frame or tile.
+
+A block write stores one entry over the block's extent inside the SB
+(at least one unit for blocks smaller than 8x8). Both walks write every
+block they evaluate or code, in decode order. The write of a block must
+precede the list request of every later block, and the best copy taken
+when the block's option becomes the least cost.
+
+The search walk's copies follow wv_md_sctx (section 1.1) with one
+difference. For levels 1 to 3 the store keeps a best copy of the node's
+square (16, 4 and 1 entries), taken on copy.best_save and written back on
+copy.best_load. No start copy is kept and copy.start_save and
+copy.start_load are ignored. Every position that a block reads lies above
+or to the left of it in decode order, so inside its own node it reads only
+units that an earlier block of the same option has written, and an option
+never sees what an earlier option of its node left behind. For the same
+reason the coding walk needs no load at the SB start. The unit testbench
+restores its own reference state at the start of every option, so a read
+that broke this rule would show as a mismatch.
+
+The ports are listed in the following table.
+
+==================  ===  ======================  ================================================
+Port                Dir  Type                    Meaning
+==================  ===  ======================  ================================================
+clk_i               in   logic                   clock
+rst_ni              in   logic                   asynchronous reset, active low
+sb_start_i          in   logic                   SB start, pulse
+sb_col_i            in   [SB_COL_W-1:0]          SB column of that start
+have_top_i          in   logic                   an SB row above in the frame
+have_left_i         in   logic                   an SB to the left in the tile
+sb_end_i            in   logic                   SB end, pulse, after the last write of the coding walk
+ready_o             out  logic                   no line buffer transfer pending or running
+copy_i              in   wv_md_copy_t            best copies of the search walk
+write_i             in   logic                   block write
+write_shape_i       in   wv_md_shape_t           the block
+write_entry_i       in   wv_md_mi_entry_t        its entry
+read_pos_i          in   wv_md_mi_pos_t [9:0]    read positions
+read_entry_o        out  wv_md_mi_entry_t [9:0]  entries, in the same cycle
+==================  ===  ======================  ================================================
+
+An end pulse writes three words in the three following cycles. A start
+pulse reads three words, one a cycle, and ready_o rises in the cycle after
+the last data arrives, four cycles after the pulse when no write is
+pending. A start that comes while the writes of the previous end run is
+held until they finish. No write, copy or list request is allowed while
+ready_o is low. A write, best_save or best_load in cycle t changes the
+entries seen from cycle t + 1. When a write and a best_save fall in the same
+cycle, the copy takes the entries before the write.
+
+21.2 MV reference list
+----------------------
+
+wv_md_mvref forms, for one block of 8x8 or larger, the decoder's candidate
+list of each of LAST, GOLDEN and ALTREF, and the inter contexts of the
+block. Sub-8x8 sizes take the 8x8 positions. The candidate positions are
+given in the following table as (column, row) offsets in mi units from the
+block's top-left unit, in search order.
+
+=========  =====================================================================
+Size       Positions 0 to 7
+=========  =====================================================================
+64x64      (3,-1) (-1,3) (4,-1) (-1,4) (-1,-1) (0,-1) (-1,0) (6,-1)
+64x32      (0,-1) (-1,0) (4,-1) (-1,2) (-1,-1) (0,-3) (-3,0) (2,-1)
+32x64      (-1,0) (0,-1) (-1,4) (2,-1) (-1,-1) (-3,0) (0,-3) (-1,2)
+32x32      (1,-1) (-1,1) (2,-1) (-1,2) (-1,-1) (0,-3) (-3,0) (-3,-3)
+32x16      (0,-1) (-1,0) (2,-1) (-1,-1) (-1,1) (0,-3) (-3,0) (-3,-3)
+16x32      (-1,0) (0,-1) (-1,2) (-1,-1) (1,-1) (-3,0) (0,-3) (-3,-3)
+16x16      (0,-1) (-1,0) (1,-1) (-1,1) (-1,-1) (0,-3) (-3,0) (-3,-3)
+16x8       (0,-1) (-1,0) (1,-1) (-1,-1) (0,-2) (-2,0) (-2,-1) (-1,-2)
+8x16       (-1,0) (0,-1) (-1,1) (-1,-1) (-2,0) (0,-2) (-1,-2) (-2,-1)
+8x8        (0,-1) (-1,0) (-1,-1) (0,-2) (-2,0) (-1,-2) (-2,-1) (-2,-2)
+=========  =====================================================================
+
+A position at frame unit (R, C) is inside when ``R >= 0``, ``R < mi_rows``,
+``C >= tile_col_start`` and ``C < mi_cols``. Every position of a block
+placed on the SB grid falls into one of the four store areas. The
+previous frame's entry at the block's own unit (mi_row, mi_col) is read
+through the md_me_pmv port when use_prev_mvs is 1, and counts as intra
+otherwise.
+
+For a reference F the candidates are taken in the following order:
+
+1. every inside position, 0 to 7, whose ref_frame is F;
+2. the previous frame's entry when its ref_frame is F;
+3. every inside position, 0 to 7, whose ref_frame is another reference
+   (not intra), with its vector unchanged because every sign bias is 0;
+4. the previous frame's entry when its ref_frame is another reference.
+
+The first candidate is list entry 0. List entry 1 is the first later
+candidate whose vector differs from entry 0, compared before clamping.
+A missing entry is the zero vector. Each entry is then clamped to the
+block's borders, in eighth pels, with bw and bh the block's width and
+height in mi units (1 below 8x8):
+
+* column from ``-(128 + 64 * mi_col)`` to ``128 + 64 * (mi_cols - mi_col - bw)``
+* row from ``-(128 + 64 * mi_row)`` to ``128 + 64 * (mi_rows - mi_row - bh)``
+
+and lowered to quarter-pel precision (allow_high_precision_mv 0): an odd
+component moves one step toward zero. NEARESTMV is entry 0, NEARMV is
+entry 1, and the best vector (BestMv, the base of the NEWMV difference)
+equals NEARESTMV.
+
+The inter mode context counts positions 0 and 1 when inside: intra adds
+9, NEWMV 1, ZEROMV 3, and NEARESTMV or NEARMV 0. The sum gives the
+context in the following table. The context does not depend on the
+reference, so one value serves all three.
+
+=====  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
+Sum    0   1   2   3   4   6   9   10  12  18
+=====  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
+Ctx    2   3   4   1   3   0   5   5   5   6
+=====  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
+
+The single_ref contexts read the above unit (mi_row - 1, mi_col), present
+when mi_row > 0, and the left unit (mi_row, mi_col - 1), present when
+mi_col > tile_col_start. above_inter and left_inter are 1 when that unit is
+present and not intra. With A and L the reference of a present inter
+neighbour, the contexts are given in the following table.
+
+===================================  ========================  =================================
+Neighbours                           ref_p1_ctx (node 0)       ref_p2_ctx (node 1)
+===================================  ========================  =================================
+none present                         2                         2
+one present, intra                   2                         2
+one present, inter with A            4 if A is LAST, else 0    2 if A is LAST, 4 if GOLDEN,
+                                                               else 0
+both present, both intra             2                         2
+both present, one intra, other A     4 if A is LAST, else 0    3 if A is LAST, 4 if GOLDEN,
+                                                               else 0
+both present, both inter             2 * (A is LAST) +         3 if both LAST; if one is LAST,
+                                     2 * (L is LAST)           4 if the other is GOLDEN, else
+                                                               0; otherwise 2 * (A is GOLDEN)
+                                                               + 2 * (L is GOLDEN)
+===================================  ========================  =================================
+
+The ports are listed in the following table.
+
+==================  ===  ======================  ================================================
+Port                Dir  Type                    Meaning
+==================  ===  ======================  ================================================
+clk_i               in   logic                   clock
+rst_ni              in   logic                   asynchronous reset, active low
+mi_rows_i           in   [MI_ROW_W-1:0]          frame height in mi units
+mi_cols_i           in   [MI_COL_W-1:0]          frame width in mi units
+use_prev_mvs_i      in   logic                   the previous frame's field is used
+req_valid_i         in   logic                   list request
+req_i               in   wv_md_mvref_req_t       block, tile start, candidate bank and tag
+mi_pos_o            out  wv_md_mi_pos_t [9:0]    store read positions
+mi_entry_i          in   wv_md_mi_entry_t [9:0]  store entries, same cycle
+md_me_pmv_en_o      out  logic                   previous-frame entry read enable
+md_me_pmv_addr_o    out  [6:0]                   {bank, 8 * mi row in SB + mi col in SB}
+me_md_pmv_data_i    in   [63:0]                  entry, one cycle after the enable
+res_valid_o         out  logic                   result
+res_o               out  wv_md_mvref_res_t       lists and contexts, with the request's tag
+==================  ===  ======================  ================================================
+
+Read positions 0 to 7 are the candidate positions of the table above,
+8 is the above unit and 9 the left unit. The request carries mi_row and
+mi_col of the block in the frame, bsize, tile_col_start in mi units, the
+candidate bank of the SB and a 4-bit tag. The result holds nearest, near
+and best for LAST, GOLDEN and ALTREF (index 0 to 2), mode_ctx, ref_p1_ctx,
+ref_p2_ctx, above_inter and left_inter.
+
+The list is a pipeline of five stages and takes a request in every cycle.
+A request in cycle t reads the store and sends the previous-frame read in
+cycle t + 1, picks entry 0 in cycle t + 2, entry 1 in cycle t + 3, clamps
+and lowers in cycle t + 4, and presents its result with res_valid_o in
+cycle t + 5. Up to five lists are in flight. A request sees every store
+write made in its own cycle or earlier.
