@@ -34,7 +34,6 @@ package wv_md_mi_pkg;
   // Reference list
   // ===========================================================================
   localparam int unsigned MVREF_TAG_W   = 4;
-  localparam int unsigned MVREF_LATENCY = 5;
 
   typedef struct packed {
     logic [MVREF_TAG_W-1:0] tag;
@@ -48,9 +47,9 @@ package wv_md_mi_pkg;
   // Index 0 LAST, 1 GOLDEN, 2 ALTREF
   typedef struct packed {
     logic [MVREF_TAG_W-1:0]   tag;
-    wv_mv_t [MV_REFS-1:0]     best;
-    wv_mv_t [MV_REFS-1:0]     near;
-    wv_mv_t [MV_REFS-1:0]     nearest;
+    wv_mv_t [MV_REFS-1:0]     best_mv;
+    wv_mv_t [MV_REFS-1:0]     near_mv;
+    wv_mv_t [MV_REFS-1:0]     nearest_mv;
     logic [2:0]               mode_ctx;
     logic [2:0]               ref_p1_ctx;
     logic [2:0]               ref_p2_ctx;
