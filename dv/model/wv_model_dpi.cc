@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "wv_model.h"
+#include "wv_model_inter.h"
 
 extern "C" {
 
@@ -126,6 +127,112 @@ int wv_model_rc_log(long long x) {
 
 long long wv_model_rc_exp(int l) {
     return static_cast<long long>(wv::rc_exp(l));
+}
+
+// ----------------------------------------------------------------------------
+// Reference MV list and single_ref contexts on a mode info grid
+// ----------------------------------------------------------------------------
+
+namespace {
+
+struct MvRefState {
+    wv::MiGrid grid;
+    wv::MiGrid prev;
+    int use_prev_mvs = 0;
+};
+
+MvRefState &mvref_state() {
+    static MvRefState state;
+    return state;
+}
+
+bool mvref_unit_inside(int mi_row, int mi_col) {
+    const wv::MiGrid &grid = mvref_state().grid;
+    return mi_row >= 0 && mi_row < grid.mi_rows && mi_col >= 0 && mi_col < grid.mi_cols;
+}
+
+}  // namespace
+
+// Starts a frame of mi_rows x mi_cols 8x8 units. Every unit of the frame and
+// of the previous frame's MV field is intra until set.
+void wv_model_mvref_frame(int mi_rows, int mi_cols, int use_prev_mvs) {
+    mvref_state().grid.init(mi_rows, mi_cols);
+    mvref_state().prev.init(mi_rows, mi_cols);
+    mvref_state().use_prev_mvs = use_prev_mvs ? 1 : 0;
+}
+
+// One unit of the frame: ref_frame 0 intra, 1 LAST, 2 GOLDEN, 3 ALTREF;
+// inter_mode 0 NEARESTMV, 1 NEARMV, 2 ZEROMV, 3 NEWMV; vector in eighth pels.
+// Returns 1 for a unit outside the frame, which is ignored.
+int wv_model_mvref_set_mi(int mi_row, int mi_col, int ref_frame, int inter_mode, int mv_row,
+                          int mv_col) {
+    if (!mvref_unit_inside(mi_row, mi_col) || ref_frame < 0 || ref_frame > 3 || inter_mode < 0 ||
+        inter_mode > 3) {
+        return 1;
+    }
+    wv::MiInfo &info = mvref_state().grid.at(mi_row, mi_col);
+    info.ref_frame = ref_frame;
+    info.inter_mode = inter_mode;
+    info.mv.row = mv_row;
+    info.mv.col = mv_col;
+    return 0;
+}
+
+// One entry of the previous frame's MV field
+int wv_model_mvref_set_prev(int mi_row, int mi_col, int ref_frame, int mv_row, int mv_col) {
+    if (!mvref_unit_inside(mi_row, mi_col) || ref_frame < 0 || ref_frame > 3) {
+        return 1;
+    }
+    wv::MiInfo &info = mvref_state().prev.at(mi_row, mi_col);
+    info.ref_frame = ref_frame;
+    info.mv.row = mv_row;
+    info.mv.col = mv_col;
+    return 0;
+}
+
+// List of a block of width x height luma pixels (8 to 64, the inter shapes)
+// at (mi_row, mi_col) for ref_frame 1 to 3, in a tile of mi columns
+// [tile_start, tile_end). nearest and near are the decoder's NEARESTMV and
+// NEARMV (clamped, odd components lowered toward zero), so nearest is also
+// the NEWMV base. Returns the number of distinct candidates found (0 to 2),
+// or -1 for an invalid query.
+int wv_model_mvref_list(int tile_start, int tile_end, int mi_row, int mi_col, int width,
+                        int height, int ref_frame, int *nearest_row, int *nearest_col,
+                        int *near_row, int *near_col, int *mode_ctx) {
+    const MvRefState &state = mvref_state();
+    const bool shape_ok = (width == 8 || width == 16 || width == 32 || width == 64) &&
+                          (height == 8 || height == 16 || height == 32 || height == 64) &&
+                          width <= 2 * height && height <= 2 * width;
+    if (!shape_ok || !mvref_unit_inside(mi_row, mi_col) || ref_frame < 1 || ref_frame > 3 ||
+        tile_start < 0 || tile_end > state.grid.mi_cols || mi_col < tile_start ||
+        mi_col >= tile_end) {
+        return -1;
+    }
+    wv::MvRefQuery query;
+    query.mi_row = mi_row;
+    query.mi_col = mi_col;
+    query.width = width;
+    query.height = height;
+    query.ref_frame = ref_frame;
+    query.tile_mi_col_start = tile_start;
+    query.tile_mi_col_end = tile_end;
+    wv::MvRefList list;
+    wv::find_mv_refs(state.grid, state.use_prev_mvs ? &state.prev : nullptr, query, list);
+    *nearest_row = list.nearest.row;
+    *nearest_col = list.nearest.col;
+    *near_row = list.near.row;
+    *near_col = list.near.col;
+    *mode_ctx = list.mode_ctx;
+    return list.found;
+}
+
+// single_ref contexts of a block whose top-left unit is (mi_row, mi_col)
+int wv_model_mvref_ref_ctx(int tile_start, int mi_row, int mi_col, int *p1_ctx, int *p2_ctx) {
+    if (!mvref_unit_inside(mi_row, mi_col) || mi_col < tile_start) {
+        return -1;
+    }
+    wv::single_ref_contexts(mvref_state().grid, tile_start, mi_row, mi_col, *p1_ctx, *p2_ctx);
+    return 0;
 }
 
 }
