@@ -1,0 +1,28 @@
+# =============================================================================
+# mvref.mk : mode-info store and MV reference list unit tests
+# =============================================================================
+
+# The model's sources are listed after the unit lists are read, so the C
+# sources are expanded when a test runs
+MVREF_FILES := dv/units/md/mvref/tb_mvref.f
+MVREF_TOP   := tb_mvref
+
+define mvref_case
+TESTS += mvref_$(1)
+mvref_$(1)_FILES := $(MVREF_FILES)
+mvref_$(1)_TOP   := $(MVREF_TOP)
+mvref_$(1)_CSRC   = $$(MODEL_DPI_SRCS)
+mvref_$(1)_ARGS  := $(2)
+mvref_$(1)_SEED  := $(3)
+endef
+
+# Random frames up to 512x256 with tiles, in raster and tile order
+$(eval $(call mvref_case,rand,+case=rand +frames=6,1))
+# Small frames: partial SBs, one SB row or column, odd mi counts
+$(eval $(call mvref_case,small,+case=rand +frames=12 +max_width=136 +max_height=136,2))
+# No previous-frame field, with garbage on its port
+$(eval $(call mvref_case,noprev,+case=noprev +frames=3,3))
+# 4096 wide: the last SB columns of the line buffer and the widest borders
+$(eval $(call mvref_case,wide,+case=wide +frames=1 +max_height=64,4))
+# The 32x32 block at mi (8,16) whose NEARESTMV lies three mi rows up
+$(eval $(call mvref_case,review,+case=review,5))
