@@ -1578,3 +1578,42 @@ cycle t + 1, picks entry 0 in cycle t + 2, entry 1 in cycle t + 3, clamps
 and lowers in cycle t + 4, and presents its result with res_valid_o in
 cycle t + 5. Up to five lists are in flight. A request sees every store
 write made in its own cycle or earlier.
+
+21.3 Verification
+-----------------
+
+The unit testbench (tb_mvref) drives the store and the list together. For
+each SB it emulates both walks: the search walk tries a random subset of
+the legal options of every node in random order with random costs and
+random mode information, pulses the copies as section 1.1 gives them, and
+the coding walk then codes the winners again. Every block of 8x8 or larger
+asks for its list before its write, at times in the same cycle as the
+previous block's write and at times repeated back to back, so that up to
+five lists are in flight. The previous frame's field is served from a
+two-bank store one cycle after the enable, and the port carries garbage
+when it is not enabled.
+
+Every result is compared with the encoder model's reference MV list and
+single_ref contexts, called through DPI on the mode information that the
+decoder would see. The testbench restores that state at the start of every
+option, so a read of a unit left behind by a losing option shows as a
+mismatch. above_inter and left_inter are not part of the model's interface
+and are formed by the testbench from the same state. The tests are listed
+in the following table.
+
+================  ==============================================================
+Test              Stimulus
+================  ==============================================================
+mvref_rand        six random frames up to 512x256, raster and tile order
+mvref_small       twelve frames up to 136x136 (partial SBs, one SB row or column)
+mvref_tiles       frames 512 to 1032 wide with the most tile columns allowed
+mvref_noprev      use_prev_mvs 0
+mvref_wide        a 4096-wide frame, SB columns up to 63 and up to eight tiles
+mvref_review      the 32x32 block at mi (8,16) whose NEARESTMV on LAST comes
+                  from mi row 5, checked to be set up as such on the model
+================  ==============================================================
+
+Assertions in wv_md_mi_chk and wv_md_mvref_chk cover the store's
+sequencing (no write, copy or end while the line buffer is busy, blocks
+inside the SB), the position range of every read, the fixed latency of the
+list, the context ranges, and the quarter-pel precision of every vector.

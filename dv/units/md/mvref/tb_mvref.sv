@@ -32,6 +32,8 @@ module tb_mvref;
   localparam int MAX_MI_COLS = 512;
   localparam longint WATCHDOG_CYCLES = 64'd20_000_000;
 
+  localparam int TILE_LOG2_MAX = 3;
+
   localparam int OPT_NONE = 0;
   localparam int OPT_HORZ = 1;
   localparam int OPT_VERT = 2;
@@ -137,6 +139,7 @@ module tb_mvref;
 
   int frame_rows;
   int frame_cols;
+  int intra_percent;
   int frame_prev;
   int tile_start;
   int tile_end;
@@ -204,8 +207,8 @@ module tb_mvref;
     wv_md_mi_entry_t entry;
     int              pick;
     entry = '0;
-    pick  = $urandom_range(99);
-    if (pick < 25) return entry;
+    if ($urandom_range(99) < intra_percent) return entry;
+    pick = $urandom_range(99);
     entry.ref_frame  = wv_ref_frame_e'($urandom_range(3, 1));
     entry.inter_mode = wv_inter_mode_e'($urandom_range(3));
     if (entry.inter_mode == IMODE_ZERO) return entry;
@@ -538,11 +541,13 @@ module tb_mvref;
           if (level == 3) begin
             do_block(row, col, 4, 4, entries[0]);
           end else begin
+            // Scaled to the range of a leaf option, so that every depth wins at times
             option_cost = 0;
             for (int child = 0; child < 4; child++) begin
               search_node(level + 1, row + half * (child / 2), col + half * (child % 2), child_cost);
               option_cost += child_cost;
             end
+            option_cost = option_cost / 4;
           end
         end
       endcase
@@ -672,14 +677,17 @@ module tb_mvref;
     frame_cols = (width + 7) / 8;
     frame_rows = (height + 7) / 8;
     frame_prev = prev_on;
+
+    // Many intra neighbours push the list out to its later positions
+    intra_percent = (review) ? 0 : 15 + 25 * $urandom_range(3);
     sb_cols    = (frame_cols + 7) / 8;
     sb_rows    = (frame_rows + 7) / 8;
     tiles      = 1 << tile_log2;
     for (int tile = 0; tile <= tiles; tile++) begin
       tile_sb[tile] = (tile * sb_cols) >> tile_log2;
     end
-    $display("frame %0dx%0d mi %0dx%0d tiles %0d prev %0d %s order", width, height, frame_cols,
-             frame_rows, tiles, prev_on, raster ? "raster" : "tile");
+    $display("frame %0dx%0d mi %0dx%0d tiles %0d prev %0d intra %0d%% %s order", width, height,
+             frame_cols, frame_rows, tiles, prev_on, intra_percent, raster ? "raster" : "tile");
 
     wv_model_mvref_frame(frame_rows, frame_cols, prev_on);
     for (int row = 0; row < frame_rows; row++) begin
@@ -751,6 +759,7 @@ module tb_mvref;
     int    height;
     int    max_log2;
     int    tile_log2;
+    bit    most_tiles;
 
     idle_inputs();
     mi_write_shape = '0;
@@ -767,6 +776,7 @@ module tb_mvref;
     if (!$value$plusargs("frames=%d", frames)) frames = 4;
     if (!$value$plusargs("max_width=%d", max_width)) max_width = 512;
     if (!$value$plusargs("max_height=%d", max_height)) max_height = 256;
+    most_tiles = $test$plusargs("most_tiles");
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -785,13 +795,16 @@ module tb_mvref;
         if (test_case == "wide") begin
           width  = 4096;
           height = 8 * $urandom_range(max_height / 8, 1);
+        end else if (most_tiles) begin
+          width  = 2 * $urandom_range(max_width / 2, 256);
+          height = 2 * $urandom_range(max_height / 2, 8);
         end else begin
           width  = 2 * $urandom_range(max_width / 2, 8);
           height = 2 * $urandom_range(max_height / 2, 8);
         end
         max_log2 = 0;
-        while ((((width + 63) / 64) >> (max_log2 + 1)) >= 4) max_log2++;
-        tile_log2 = $urandom_range(max_log2);
+        while ((((width + 63) / 64) >> (max_log2 + 1)) >= 4 && max_log2 < TILE_LOG2_MAX) max_log2++;
+        tile_log2 = most_tiles ? max_log2 : $urandom_range(max_log2);
         run_frame(width, height, tile_log2, (test_case == "noprev") ? 0 : $urandom_range(3) != 0,
                   $urandom_range(1));
       end
