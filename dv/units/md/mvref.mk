@@ -19,7 +19,7 @@ endef
 # Random frames up to 512x256, in raster and tile order
 $(eval $(call mvref_case,rand,+case=rand +frames=6,1))
 # Small frames: partial SBs, one SB row or column, odd mi counts
-$(eval $(call mvref_case,small,+case=rand +frames=12 +max_width=136 +max_height=136,2))
+$(eval $(call mvref_case,small,+case=rand +frames=30 +max_width=200 +max_height=200,2))
 # Two to four tile columns at 512 to 1032 wide, left edges inside the frame
 $(eval $(call mvref_case,tiles,+case=rand +frames=3 +most_tiles +max_width=1032 +max_height=136,6))
 # No previous-frame field, with garbage on its port
