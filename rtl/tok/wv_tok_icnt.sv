@@ -27,7 +27,11 @@ module wv_tok_icnt
   localparam int unsigned WORD_JOINT = CNT_BASE_MV_JOINT - CNT_BASE_SINGLE_REF;
   localparam int unsigned WORD_COMP = CNT_BASE_MV_COMP - CNT_BASE_SINGLE_REF;
 
-  typedef logic [CNT_W-1:0] count_t;
+  // A block adds at most one to each counter, and a frame holds at most
+  // 147,456 blocks of 8x8, so 18 bits are enough here.
+  localparam int unsigned ICNT_W = 18;
+
+  typedef logic [ICNT_W-1:0] count_t;
 
   // ===========================================================================
   // Decode stage
@@ -225,7 +229,7 @@ module wv_tok_icnt
   // ===========================================================================
   // Count words as the store lays them out
   // ===========================================================================
-  logic [CNT_INTER_WORDS-1:0][CNT_FIELDS-1:0][CNT_W-1:0] words;
+  logic [CNT_INTER_WORDS-1:0][CNT_FIELDS-1:0][ICNT_W-1:0] words;
 
   always_comb begin
     words = '0;
@@ -275,7 +279,10 @@ module wv_tok_icnt
 
   always_ff @(posedge clk_i) begin
     if (rd_en_i) begin
-      rd_data_q <= (word_index < CNT_ADDR_W'(CNT_INTER_WORDS)) ? words[word_index[5:0]] : '0;
+      for (int field = 0; field < CNT_FIELDS; field++) begin
+        rd_data_q[field*CNT_W+:CNT_W] <= (word_index < CNT_ADDR_W'(CNT_INTER_WORDS)) ?
+            CNT_W'(words[word_index[5:0]][field]) : '0;
+      end
     end
   end
 
