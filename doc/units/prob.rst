@@ -431,7 +431,10 @@ frame end takes about 4,460 cycles. In trial synthesis at the slow corner
 (``make synth``, wv_prob, cost tables included) the unit meets the 1,667 ps
 clock by 169 ps in the synthesis estimate, with 41,357 cells. The longest
 path is a divider stage. These figures were taken before the inter entries of section 7
-were added, and synthesis has not been run on the unit since.
+were added, and synthesis has not been run on the whole unit since. With
+them, wv_prob_cost alone (``make build/syn/wv_prob_cost/run.json``) takes
+22,694 cells and has a worst slack of 211 ps (262 ps in the layout
+estimate).
 
 4.8 Segment tree probabilities
 ------------------------------
