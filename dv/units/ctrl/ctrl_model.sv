@@ -30,6 +30,7 @@ package ctrl_model_pkg;
     int          recon_buf;
     int          mvf_wr;
     int          mvf_rd;
+    bit          use_prev;
     bit          sym_half;
     bit          served;
     bit          seg_enable;
@@ -304,6 +305,10 @@ package ctrl_model_pkg;
       f.mvf_wr = -1;
       for (int i = 0; i < MVF_BUFS; i++) if (!mheld[i] && f.mvf_wr < 0) f.mvf_wr = i;
       f.mvf_rd = v.mvf_last;
+      // The decoder's use of the previous frame's vectors: an inter frame
+      // without error resilience whose previous frame was shown and had its size
+      f.use_prev = inter && !f.error_res && v.valid && v.last_show && (v.last_w == f.width)
+          && (v.last_h == f.height);
       f.sym_half = v.sym_half;
       f.seg_enable = roi_en && roi[3] && (roi[2:0] != 0);
       f.served = key && (kf_pend || fc[16]);
@@ -495,6 +500,8 @@ package ctrl_model_pkg;
         fail($sformatf("tag %0d recon buffer %0d != %0d", f.tag(), cfg.recon_buf, f.recon_buf));
       if (int'(cfg.mvf_wr_buf) != f.mvf_wr) fail("mvf_wr_buf");
       if (int'(cfg.mvf_rd_buf) != f.mvf_rd) fail("mvf_rd_buf");
+      if (cfg.use_prev_mvs != f.use_prev)
+        fail($sformatf("tag %0d use_prev_mvs %0d != %0d", f.tag(), cfg.use_prev_mvs, f.use_prev));
       if (int'(cfg.width) != f.width || int'(cfg.height) != f.height) fail("size");
       if (int'(cfg.mi_cols) != (f.width + 7) / 8 || int'(cfg.mi_rows) != (f.height + 7) / 8)
         fail("mi size");
