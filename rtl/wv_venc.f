@@ -5,6 +5,7 @@ rtl/rc/wv_rc_pkg.sv
 rtl/mem/wv_mem_pkg.sv
 rtl/ie/wv_intra_pred_pkg.sv
 rtl/ie/wv_ie_pkg.sv
+rtl/me/wv_me_pkg.sv
 rtl/md/wv_md_pkg.sv
 rtl/common/wv_scan_pkg.sv
 rtl/tq/wv_tq_tables_pkg.sv
@@ -51,6 +52,19 @@ rtl/ie/wv_ie_satd.sv
 rtl/ie/wv_ie_cost.sv
 rtl/ie/wv_ie_seq.sv
 rtl/ie/wv_ie.sv
+rtl/me/wv_me_fill.sv
+rtl/me/wv_me_win.sv
+rtl/me/wv_me_ref.sv
+rtl/me/wv_me_span.sv
+rtl/me/wv_me_src.sv
+rtl/me/wv_me_sad.sv
+rtl/me/wv_me_csel.sv
+rtl/me/wv_me_fsel.sv
+rtl/me/wv_me_srch.sv
+rtl/me/wv_me_subpel.sv
+rtl/me/wv_me_cand.sv
+rtl/me/wv_me_mdrd.sv
+rtl/me/wv_me.sv
 rtl/md/wv_md_edge_copy.sv
 rtl/md/wv_md_edge.sv
 rtl/md/wv_md_kept.sv
@@ -96,6 +110,7 @@ rtl/tq/wv_tq.sv
 rtl/lf/wv_lf_lane.sv
 rtl/lf/wv_lf_mask.sv
 rtl/lf/wv_lf_param.sv
+rtl/lf/wv_lf_mvf.sv
 rtl/lf/wv_lf.sv
 rtl/tok/wv_tok_walk.sv
 rtl/tok/wv_tok_cnt.sv

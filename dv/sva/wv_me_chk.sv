@@ -14,7 +14,11 @@ module wv_me_chk
     input logic                      mem_mvf_rd_cmd_ready_i,
     input wv_dma_cmd_t               mvf_mem_rd_cmd_o,
     input logic                      mem_mvf_rd_valid_i,
-    input logic                      mvf_pending_q,
+    input logic      [PMV_BEAT_W:0]  mvf_beats_q,
+    input logic                      md_me_pmv_en_i,
+    input logic     [PMV_ADDR_W-1:0] md_me_pmv_addr_i,
+    input logic                      me_md_cand_bank_o,
+    input logic                      bank_done,
     input logic                      mem_me_src_valid_i,
     input logic                      me_mem_src_done_o,
     input logic                      me_mem_src_en_o,
@@ -33,13 +37,19 @@ module wv_me_chk
   endclocking
   default disable iff (!rst_ni);
 
-  // MV field command held until taken, one beat, and beats only when awaited
+  // MV field command held until taken, one mi row of four beats, and beats
+  // only when awaited
   assert property (mvf_mem_rd_cmd_valid_o && !mem_mvf_rd_cmd_ready_i && !fctl_me_stop_i
                    |=> mvf_mem_rd_cmd_valid_o && $stable(
       mvf_mem_rd_cmd_o
   ));
-  assert property (mvf_mem_rd_cmd_valid_o |-> mvf_mem_rd_cmd_o.beats == DMA_BEATS_W'(1));
-  assert property (mem_mvf_rd_valid_i |-> mvf_pending_q);
+  assert property (mvf_mem_rd_cmd_valid_o |-> mvf_mem_rd_cmd_o.beats == DMA_BEATS_W'(PMV_ROW_BEATS));
+  assert property (mem_mvf_rd_valid_i |-> mvf_beats_q != '0);
+
+  // The MV field store is read only in the bank mode decision holds, and a
+  // bank is handed over only with its MV field complete
+  assert property (md_me_pmv_en_i |-> me_md_cand_valid_o && md_me_pmv_addr_i[6] == me_md_cand_bank_o);
+  assert property (bank_done |-> mvf_beats_q == '0);
 
   // Source bank: read and released only while held
   assert property (me_mem_src_en_o |-> mem_me_src_valid_i);

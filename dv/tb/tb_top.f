@@ -6,6 +6,7 @@
 -f dv/sva/lf_sva.f
 -f dv/sva/md_sva.f
 -f dv/sva/mem_sva.f
+-f dv/sva/me_sva.f
 -f dv/sva/prob_sva.f
 -f dv/sva/tok_sva.f
 -f dv/sva/tq_sva.f

@@ -297,7 +297,12 @@ module tb_top #(
     $finish;
   endtask
 
+  int unsigned mvf_pipe_starts = 0;
+  int unsigned mvf_passes_checked = 0;
+
   task automatic pass();
+    if (mvf_pipe_starts != 0 && mvf_passes_checked == 0) note_error("no frame's MV field was checked");
+    $display("MV field: %0d frames checked", mvf_passes_checked);
     if (error_count != 0) fail($sformatf("%s (%0d errors)", first_error, error_count));
     if (!finished) begin
       finished = 1'b1;
@@ -356,6 +361,114 @@ module tb_top #(
       if (m_axi_rvalid && m_axi_rready && m_axi_rresp != 2'b00) axi_r_err <= axi_r_err + 1;
       if (m_axi_bvalid && m_axi_bready) axi_b <= axi_b + 1;
       if (m_axi_bvalid && m_axi_bready && m_axi_bresp != 2'b00) axi_b_err <= axi_b_err + 1;
+    end
+  end
+
+  // ===========================================================================
+  // MV field buffer checks
+  // ===========================================================================
+  // An encode pass runs from a pipeline start to its frame end, or to a stop.
+  // Its MV field writes (write ID 1) must stay inside one buffer of the pool,
+  // never the one its MV field reads (read ID 4) come from, and by the frame
+  // end every entry of the frame's SBs must have been written exactly once.
+  // Entries are 64 bits: vector row and column, then the reference frame.
+  localparam int MVF_WRITE_ID = 1;
+  localparam int MVF_READ_ID = 4;
+
+  bit              mvf_pass_open = 1'b0;
+  int              mvf_pass_buf;
+  int              mvf_read_buf;
+  wv_pkg::wv_frame_cfg_t mvf_pass_cfg;
+  bit              mvf_beat_written[longint];
+
+  function automatic int mvf_buffer(longint unsigned addr, output longint unsigned offset);
+    longint unsigned size = longint'(mvf_pass_cfg.mvf_buf_size);
+    if (addr < longint'(mvf_pass_cfg.mvf_base) || size == 0) return -1;
+    offset = (addr - longint'(mvf_pass_cfg.mvf_base)) % size;
+    return int'((addr - longint'(mvf_pass_cfg.mvf_base)) / size);
+  endfunction
+
+  task automatic mvf_check_pass();
+    int              sb_cols_pass = int'(mvf_pass_cfg.sb_cols);
+    int              sb_rows_pass = int'(mvf_pass_cfg.sb_rows);
+    longint unsigned base;
+    int              bad = 0;
+    if (mvf_beat_written.size() != sb_cols_pass * sb_rows_pass * 32) begin
+      note_error($sformatf("MV field: %0d of %0d beats written in the frame", mvf_beat_written.size(),
+                           sb_cols_pass * sb_rows_pass * 32));
+      return;
+    end
+    base = longint'(mvf_pass_cfg.mvf_base) + longint'(mvf_pass_buf) * longint'(mvf_pass_cfg.mvf_buf_size);
+    for (int mi_row = 0; mi_row < 8 * sb_rows_pass; mi_row++) begin
+      for (int mi_col = 0; mi_col < 8 * sb_cols_pass; mi_col++) begin
+        logic [63:0] entry;
+        bit          in_frame = (mi_row < int'(mvf_pass_cfg.mi_rows)) && (mi_col < int'(mvf_pass_cfg.mi_cols));
+        for (int i = 0; i < 8; i++) begin
+          entry[8*i+:8] = u_mem.read_byte(base + longint'(mi_row * 8 * sb_cols_pass + mi_col) * 8 + i);
+        end
+        if (entry[63:34] != '0 || (!in_frame && entry != '0) ||
+            (mvf_pass_cfg.frame_type != wv_pkg::FRAME_INTER && entry != '0)) begin
+          if (bad++ < 4) note_error($sformatf("MV field entry mi (%0d, %0d) is %h", mi_row, mi_col, entry));
+        end
+      end
+    end
+    mvf_passes_checked++;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      mvf_pass_open = 1'b0;
+    end else begin
+      longint unsigned offset;
+      int              buffer;
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid == MVF_WRITE_ID) begin
+        buffer = mvf_buffer(m_axi_awaddr, offset);
+        if (!mvf_pass_open) begin
+          note_error($sformatf("MV field write at %h outside an encode pass", m_axi_awaddr));
+        end else if (buffer < 0 || buffer > 2 || offset % 16 != 0 || offset + 16 * (m_axi_awlen + 1) >
+                     longint'(mvf_pass_cfg.sb_cols) * mvf_pass_cfg.sb_rows * 512) begin
+          note_error($sformatf("MV field write at %h outside the buffers' used areas", m_axi_awaddr));
+        end else begin
+          if (mvf_pass_buf < 0) mvf_pass_buf = buffer;
+          if (buffer != mvf_pass_buf) begin
+            note_error($sformatf("MV field writes of one frame to buffers %0d and %0d", mvf_pass_buf, buffer));
+          end
+          if (buffer == mvf_read_buf) begin
+            note_error($sformatf("MV field write to buffer %0d, which the frame reads", buffer));
+          end
+          for (int beat = 0; beat <= int'(m_axi_awlen); beat++) begin
+            longint key = longint'(offset / 16) + beat;
+            if (mvf_beat_written.exists(key)) begin
+              note_error($sformatf("MV field beat %h written twice in the frame", m_axi_awaddr + 16 * beat));
+            end
+            mvf_beat_written[key] = 1'b1;
+          end
+        end
+      end
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid == MVF_READ_ID && mvf_pass_open) begin
+        buffer = mvf_buffer(m_axi_araddr, offset);
+        if (buffer < 0 || buffer > 2 || (mvf_read_buf >= 0 && buffer != mvf_read_buf)) begin
+          note_error($sformatf("MV field read at %h outside one buffer", m_axi_araddr));
+        end
+        if (buffer == mvf_pass_buf) begin
+          note_error($sformatf("MV field read from buffer %0d, which the frame writes", buffer));
+        end
+        mvf_read_buf = buffer;
+      end
+      if (u_dut.fctl_stop) begin
+        mvf_pass_open = 1'b0;
+      end else if (u_dut.fctl_prob_end && mvf_pass_open) begin
+        mvf_check_pass();
+        mvf_pass_open = 1'b0;
+      end
+      if (u_dut.fctl_pipe_start) begin
+        mvf_pass_open = 1'b1;
+        mvf_pass_cfg  = u_dut.fctl_enc_cfg;
+        mvf_pass_buf  = -1;
+        mvf_read_buf  = -1;
+        mvf_beat_written.delete();
+        mvf_pipe_starts++;
+      end
     end
   end
 

@@ -42,11 +42,14 @@ module wv_fctl
     output logic                                              fctl_prob_setup_o,
     input  logic                                              prob_fctl_setup_done_i,
     output logic                                              fctl_pipe_start_o,
+    output logic                                              fctl_me_pipe_start_o,
+    output logic                                              fctl_me_en_o,
     input  logic                                              mem_fctl_done_i,
     input  logic                                              ie_fctl_done_i,
     input  logic                                              md_fctl_done_i,
     input  logic                                              lf_fctl_done_i,
     input  logic                                              tok_fctl_done_i,
+    input  logic                                              me_fctl_done_i,
     input  logic                                              mem_fctl_enc_wr_idle_i,
     output logic                                              fctl_prob_end_o,
     input  logic                                              prob_fctl_end_done_i,
@@ -109,7 +112,7 @@ module wv_fctl
     S_YOUNG = 2'd3
   } stop_state_e;
 
-  localparam int unsigned STAGES = 5;
+  localparam int unsigned STAGES = 6;
   localparam int unsigned STOP_SETTLE = 4;
   localparam int unsigned SETTLE_W = 3;
 
@@ -130,6 +133,7 @@ module wv_fctl
   logic                             enc_quant_valid_q;
   logic            [          31:0] enc_cycles_q;
   logic                             enc_fail_q;
+  logic                             enc_inter;
   wv_outcome_e                      enc_fail_outcome_q;
   logic            [    STAGES-1:0] done_q;
 
@@ -162,6 +166,8 @@ module wv_fctl
   logic                             rc_req_q;
   logic                             prob_setup_q;
   logic                             pipe_start_q;
+  logic                             me_start_q;
+  logic                             me_en_q;
   logic                             prob_end_q;
   logic                             bsw_start_q;
   logic                             rc_bytes_valid_q;
@@ -433,14 +439,19 @@ module wv_fctl
   end
 
   // Stage done flags
+  assign enc_inter = (enc_res_q.frame_type == FRAME_INTER);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_q <= '0;
-    end else if (stop_go || ((enc_state_q == E_SETUP) && prob_fctl_setup_done_i)) begin
+    end else if (stop_go) begin
       done_q <= '0;
+    end else if ((enc_state_q == E_SETUP) && prob_fctl_setup_done_i) begin
+      // Motion estimation takes no part in keyframes and intra-only frames
+      done_q <= {!enc_inter, (STAGES - 1)'(0)};
     end else if (enc_state_q == E_PIPE) begin
-      done_q <= done_q | {tok_fctl_done_i, lf_fctl_done_i, md_fctl_done_i, ie_fctl_done_i,
-                          mem_fctl_done_i};
+      done_q <= done_q | {me_fctl_done_i, tok_fctl_done_i, lf_fctl_done_i, md_fctl_done_i,
+                          ie_fctl_done_i, mem_fctl_done_i};
     end
   end
 
@@ -763,6 +774,8 @@ module wv_fctl
       rc_req_q         <= 1'b0;
       prob_setup_q     <= 1'b0;
       pipe_start_q     <= 1'b0;
+      me_start_q       <= 1'b0;
+      me_en_q          <= 1'b0;
       prob_end_q       <= 1'b0;
       bsw_start_q      <= 1'b0;
       rc_bytes_valid_q <= 1'b0;
@@ -772,6 +785,10 @@ module wv_fctl
       rc_req_q <= resolve && !res.cfg_error;
       prob_setup_q <= (enc_state_q == E_RC) && rc_fctl_ack_i && !stop_go;
       pipe_start_q <= (enc_state_q == E_SETUP) && prob_fctl_setup_done_i && !stop_go;
+      me_start_q <= (enc_state_q == E_SETUP) && prob_fctl_setup_done_i && !stop_go && enc_inter;
+      if ((enc_state_q == E_SETUP) && prob_fctl_setup_done_i && !stop_go) begin
+        me_en_q <= enc_inter;
+      end
       prob_end_q <= (enc_state_q == E_PIPE) && stages_done && !stop_go;
       bsw_start_q <= transfer;
       rc_bytes_valid_q <= (wr_state_q == W_BYTES) && mem_fctl_wr_wr_idle_i && !stop_go;
@@ -794,6 +811,8 @@ module wv_fctl
   assign fctl_rc_req_o = rc_req_q;
   assign fctl_prob_setup_o = prob_setup_q;
   assign fctl_pipe_start_o = pipe_start_q;
+  assign fctl_me_pipe_start_o = me_start_q;
+  assign fctl_me_en_o = me_en_q;
   assign fctl_prob_end_o = prob_end_q;
   assign fctl_bsw_start_o = bsw_start_q;
   assign fctl_rc_bytes_valid_o = rc_bytes_valid_q;

@@ -13,4 +13,5 @@ rtl/lf/wv_lf_pkg.sv
 rtl/lf/wv_lf_lane.sv
 rtl/lf/wv_lf_mask.sv
 rtl/lf/wv_lf_param.sv
+rtl/lf/wv_lf_mvf.sv
 rtl/lf/wv_lf.sv

@@ -28,7 +28,14 @@ module wv_lf
     // recon words to the memory engine
     output logic                           lf_mem_rec_valid_o,
     input  logic                           mem_lf_rec_ready_i,
-    output wv_rec_word_t                   lf_mem_rec_o
+    output wv_rec_word_t                   lf_mem_rec_o,
+    // MV field writes to the memory engine
+    output logic                           mvf_mem_wr_cmd_valid_o,
+    input  logic                           mem_mvf_wr_cmd_ready_i,
+    output wv_dma_cmd_t                    mvf_mem_wr_cmd_o,
+    output logic                           mvf_mem_wr_valid_o,
+    input  logic                           mem_mvf_wr_ready_i,
+    output wv_dma_wdata_t                  mvf_mem_wr_data_o
 );
 
   // ===========================================================================
@@ -146,6 +153,8 @@ module wv_lf
   logic        [          6:0] mi_idx_q;
   logic                        mi_rd_q;
   logic        [          5:0] mi_pos_q;
+  logic                        mvf_room;
+  logic                        mvf_idle;
   logic                        load_plane;
   logic signed [          7:0] load_row;
   logic signed [          3:0] load_col;
@@ -169,7 +178,7 @@ module wv_lf
 
   assign lf_md_rec_en_o = load_issue && !load_lb_phase_q;
   assign lf_md_rec_addr_o = {bank_q, SRC_WADDR_W'(load_idx_q)};
-  assign lf_md_mi_en_o = (state_q == ST_LOAD) && !mi_idx_q[6];
+  assign lf_md_mi_en_o = (state_q == ST_LOAD) && !mi_idx_q[6] && mvf_room;
   assign lf_md_mi_addr_o = {bank_q, mi_idx_q[5:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -210,6 +219,28 @@ module wv_lf
       end
     end
   end
+
+  // ===========================================================================
+  // MV field writer
+  // ===========================================================================
+  wv_lf_mvf u_mvf (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .stop_i                (fctl_lf_stop_i),
+      .start_i               (fctl_lf_pipe_start_i),
+      .cfg_i                 (fctl_lf_enc_cfg_i),
+      .mi_valid_i            (mi_rd_q),
+      .mi_pos_i              (mi_pos_q),
+      .mi_i                  (md_lf_mi_data_i),
+      .room_o                (mvf_room),
+      .idle_o                (mvf_idle),
+      .mvf_mem_wr_cmd_valid_o(mvf_mem_wr_cmd_valid_o),
+      .mem_mvf_wr_cmd_ready_i(mem_mvf_wr_cmd_ready_i),
+      .mvf_mem_wr_cmd_o      (mvf_mem_wr_cmd_o),
+      .mvf_mem_wr_valid_o    (mvf_mem_wr_valid_o),
+      .mem_mvf_wr_ready_i    (mem_mvf_wr_ready_i),
+      .mvf_mem_wr_data_o     (mvf_mem_wr_data_o)
+  );
 
   // ===========================================================================
   // Masks
@@ -745,7 +776,7 @@ module wv_lf
           end
         end
         default: begin
-          if (!lf_mem_rec_valid_o) begin
+          if (!lf_mem_rec_valid_o && mvf_idle) begin
             state_q <= ST_IDLE;
           end
         end
@@ -753,6 +784,6 @@ module wv_lf
     end
   end
 
-  assign lf_fctl_done_o = (state_q == ST_DRAIN) && !lf_mem_rec_valid_o;
+  assign lf_fctl_done_o = (state_q == ST_DRAIN) && !lf_mem_rec_valid_o && mvf_idle;
 
 endmodule : wv_lf

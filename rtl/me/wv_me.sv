@@ -28,7 +28,7 @@ module wv_me
     output wv_dma_cmd_t                                       mvf_mem_rd_cmd_o,
     input  logic                                              mem_mvf_rd_valid_i,
     output logic                                              mvf_mem_rd_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // one beat, whose low eight bytes are the entry
+    /* verilator lint_off UNUSEDSIGNAL */  // the beat's last flag
     input  wv_dma_rdata_t                                     mem_mvf_rd_data_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // source bank
@@ -46,6 +46,9 @@ module wv_me
     input  logic            [        ME_CAND_ADDR_W-1:0]      md_me_cand_addr_i,
     input  logic                                              md_me_cand_en_i,
     output wv_me_cand_t                                       me_md_cand_data_o,
+    input  logic                                              md_me_pmv_en_i,
+    input  logic            [            PMV_ADDR_W-1:0]      md_me_pmv_addr_i,
+    output logic            [           PMV_ENTRY_W-1:0]      me_md_pmv_data_o,
     input  logic                                              md_me_win_rd_valid_i,
     output logic                                              me_md_win_rd_ready_o,
     input  wv_me_span_req_t                                   md_me_win_rd_i,
@@ -94,6 +97,8 @@ module wv_me
   logic      [         31:0]                  mvf_buf_size_q;
   logic                                       use_prev_q;
   logic      [ QINDEX_W-1:0]                  qindex_q;
+  logic      [ MI_ROW_W-1:0]                  mi_rows_q;
+  logic      [ MI_COL_W-1:0]                  mi_cols_q;
   logic      [          2:0]                  setup_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -111,6 +116,8 @@ module wv_me
       mvf_buf_size_q   <= '0;
       use_prev_q       <= 1'b0;
       qindex_q         <= '0;
+      mi_rows_q        <= '0;
+      mi_cols_q        <= '0;
     end else if (fctl_me_pipe_start_i) begin
       for (int ref_idx = 0; ref_idx < ME_REFS; ref_idx++) begin
         enable_q[ref_idx] <= (fctl_me_enc_cfg_i.frame_type == FRAME_INTER)
@@ -128,6 +135,8 @@ module wv_me
       mvf_buf_size_q   <= fctl_me_enc_cfg_i.mvf_buf_size;
       use_prev_q       <= fctl_me_enc_cfg_i.use_prev_mvs;
       qindex_q         <= fctl_me_enc_cfg_i.base_qindex;
+      mi_rows_q        <= fctl_me_enc_cfg_i.mi_rows;
+      mi_cols_q        <= fctl_me_enc_cfg_i.mi_cols;
     end
   end
 
@@ -376,17 +385,35 @@ module wv_me
   assign me_mem_src_done_o = (state_q == ST_COPY) && copy_done;
 
   // ===========================================================================
-  // Co-located vector
+  // MV field of the previous frame
   // ===========================================================================
-  axi_addr_t  mvf_row_q;
-  logic       mvf_pending_q;
-  logic       mvf_cmd_q;
-  logic       col_valid_q;
-  wv_me_vec_t col_vec_q;
+  // Each SB fetches its eight mi rows of the previous frame's field, one
+  // command of four beats a row, into the store beside its candidate bank.
+  // The first beat holds the co-located entry of the predictors.
+  axi_addr_t                  mvf_row_q;
+  axi_addr_t                  mvf_cmd_addr_q;
+  logic      [           3:0] mvf_cmds_q;
+  logic      [PMV_BEAT_W:0]   mvf_beats_q;
+  logic      [PMV_BEAT_W-1:0] mvf_beat_idx_q;
+  logic                       mvf_pending_q;
+  logic                       mvf_beat;
+  logic                       col_valid_q;
+  wv_me_vec_t                 col_vec_q;
+  logic      [           3:0] pmv_rows;
+  logic      [           3:0] pmv_cols;
+  logic      [  MI_ROW_W-1:0] sb_mi_row;
+  logic      [  MI_COL_W-1:0] sb_mi_col;
 
-  assign mvf_mem_rd_cmd_valid_o = mvf_cmd_q;
-  assign mvf_mem_rd_cmd_o = '{addr: mvf_row_q + axi_addr_t'({k_q, 6'b0}), beats: DMA_BEATS_W'(1)};
+  assign mvf_mem_rd_cmd_valid_o = (mvf_cmds_q != '0);
+  assign mvf_mem_rd_cmd_o = '{addr: mvf_cmd_addr_q, beats: DMA_BEATS_W'(PMV_ROW_BEATS)};
   assign mvf_mem_rd_ready_o = 1'b1;
+  assign mvf_beat = mem_mvf_rd_valid_i && (mvf_beats_q != '0);
+
+  // mi rows and columns of the SB inside the frame, for the store's zero rule
+  assign sb_mi_row = MI_ROW_W'({r_q, 3'b000});
+  assign sb_mi_col = MI_COL_W'({k_q, 3'b000});
+  assign pmv_rows  = (mi_rows_q >= sb_mi_row + MI_ROW_W'(PMV_ROWS)) ? 4'd8 : 4'(mi_rows_q - sb_mi_row);
+  assign pmv_cols  = (mi_cols_q >= sb_mi_col + MI_COL_W'(PMV_ROWS)) ? 4'd8 : 4'(mi_cols_q - sb_mi_col);
 
   function automatic logic signed [7:0] full_pel(input logic [15:0] eighth,
                                                  input logic signed [15:0] limit);
@@ -399,25 +426,36 @@ module wv_me
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mvf_cmd_q     <= 1'b0;
-      mvf_pending_q <= 1'b0;
-      col_valid_q   <= 1'b0;
-      col_vec_q     <= '0;
+      mvf_cmds_q     <= '0;
+      mvf_beats_q    <= '0;
+      mvf_beat_idx_q <= '0;
+      mvf_cmd_addr_q <= '0;
+      mvf_pending_q  <= 1'b0;
+      col_valid_q    <= 1'b0;
+      col_vec_q      <= '0;
     end else if (clear) begin
-      mvf_cmd_q     <= 1'b0;
+      mvf_cmds_q    <= '0;
+      mvf_beats_q   <= '0;
       mvf_pending_q <= 1'b0;
     end else begin
-      if (copy_start && use_prev_q && (enable_q != '0)) begin
-        mvf_cmd_q     <= 1'b1;
-        mvf_pending_q <= 1'b1;
-        col_valid_q   <= 1'b0;
-      end else if (copy_start) begin
+      if (copy_start) begin
         col_valid_q <= 1'b0;
       end
-      if (mvf_cmd_q && mem_mvf_rd_cmd_ready_i) begin
-        mvf_cmd_q <= 1'b0;
+      if (copy_start && use_prev_q) begin
+        mvf_cmds_q     <= 4'(PMV_ROWS);
+        mvf_beats_q    <= (PMV_BEAT_W + 1)'(PMV_BEATS);
+        mvf_beat_idx_q <= '0;
+        mvf_cmd_addr_q <= mvf_row_q + axi_addr_t'({k_q, 6'b0});
+        mvf_pending_q  <= 1'b1;
+      end else if (mvf_mem_rd_cmd_valid_o && mem_mvf_rd_cmd_ready_i) begin
+        mvf_cmds_q     <= mvf_cmds_q - 1'b1;
+        mvf_cmd_addr_q <= mvf_cmd_addr_q + (axi_addr_t'(sb_cols_q) << 6);
       end
-      if (mem_mvf_rd_valid_i && mvf_pending_q) begin
+      if (mvf_beat) begin
+        mvf_beats_q    <= mvf_beats_q - 1'b1;
+        mvf_beat_idx_q <= mvf_beat_idx_q + 1'b1;
+      end
+      if (mvf_beat && mvf_pending_q) begin
         mvf_pending_q <= 1'b0;
         col_valid_q   <= (mem_mvf_rd_data_i.data[39:32] != '0);
         col_vec_q.row <= full_pel(mem_mvf_rd_data_i.data[15:0], 16'sd127);
@@ -500,6 +538,11 @@ module wv_me
   logic                                        sp_ref_written;
   logic        [ ME_COST_W-1:0]                sp_cost;
   wv_me_qvec_t                                 sp_vec;
+
+  // The bank goes to mode decision once the SB's MV field has arrived too
+  logic bank_done;
+
+  assign bank_done = (state_q == ST_NEXT) && (mvf_beats_q == '0) && (mvf_cmds_q == '0);
 
   // Every reference's 169 entries are written with the integer results after
   // its search, and its square blocks again once the sub-pel engine is done
@@ -606,13 +649,23 @@ module wv_me
       .write_data_i      (entry),
       .ref_done_i        (ref_written),
       .ref_done_ref_i    (sp_write_ref_q),
-      .bank_done_i       (state_q == ST_NEXT),
+      .bank_done_i       (bank_done),
       .me_md_cand_valid_o(me_md_cand_valid_o),
       .me_md_cand_bank_o (me_md_cand_bank_o),
       .md_me_cand_done_i (md_me_cand_done_i),
       .md_me_cand_addr_i (md_me_cand_addr_i),
       .md_me_cand_en_i   (md_me_cand_en_i),
-      .me_md_cand_data_o (me_md_cand_data_o)
+      .me_md_cand_data_o (me_md_cand_data_o),
+      .pmv_limit_we_i    (copy_start),
+      .pmv_use_i         (use_prev_q),
+      .pmv_rows_i        (pmv_rows),
+      .pmv_cols_i        (pmv_cols),
+      .pmv_we_i          (mvf_beat),
+      .pmv_waddr_i       (mvf_beat_idx_q),
+      .pmv_wdata_i       (mem_mvf_rd_data_i.data),
+      .md_me_pmv_en_i    (md_me_pmv_en_i),
+      .md_me_pmv_addr_i  (md_me_pmv_addr_i),
+      .me_md_pmv_data_o  (me_md_pmv_data_o)
   );
 
   // ===========================================================================
@@ -728,7 +781,7 @@ module wv_me
             sp_write_ref_q <= sp_write_ref_q + 1'b1;
           end
         end
-        ST_NEXT: begin
+        ST_NEXT: if (bank_done) begin
           for (int ref_idx = 0; ref_idx < ME_REFS; ref_idx++) begin
             logic [SLOT_W-1:0] slots;
             slots = (ref_idx == 0) ? SLOT_W'(LAST_SLOTS) : SLOT_W'(ALT_SLOTS);

@@ -101,6 +101,15 @@ package wv_me_pkg;
     wv_mv_t               mv;
   } wv_me_cand_t;
 
+  // Previous-frame MV field of an SB, beside each candidate bank: eight mi
+  // rows of four beats, two 8-byte entries a beat
+  localparam int unsigned PMV_ROWS = 8;
+  localparam int unsigned PMV_ROW_BEATS = 4;
+  localparam int unsigned PMV_BEATS = PMV_ROWS * PMV_ROW_BEATS;
+  localparam int unsigned PMV_BEAT_W = $clog2(PMV_BEATS);
+  localparam int unsigned PMV_ADDR_W = 7;
+  localparam int unsigned PMV_ENTRY_W = 64;
+
   // Sub-pel vector in quarter pels
   localparam int unsigned QMV_W = 12;
   localparam int unsigned ME_SQUARES = 85;

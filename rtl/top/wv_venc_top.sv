@@ -102,6 +102,9 @@ module wv_venc_top
   logic                                                 fctl_prob_setup;
   logic                                                 prob_fctl_setup_done;
   logic                                                 fctl_pipe_start;
+  logic                                                 fctl_me_pipe_start;
+  logic                                                 fctl_me_en;
+  logic                                                 me_fctl_done;
   logic                                                 mem_fctl_done;
   logic                                                 ie_fctl_done;
   logic                                                 md_fctl_done;
@@ -166,11 +169,14 @@ module wv_venc_top
       .fctl_prob_setup_o     (fctl_prob_setup),
       .prob_fctl_setup_done_i(prob_fctl_setup_done),
       .fctl_pipe_start_o     (fctl_pipe_start),
+      .fctl_me_pipe_start_o  (fctl_me_pipe_start),
+      .fctl_me_en_o          (fctl_me_en),
       .mem_fctl_done_i       (mem_fctl_done),
       .ie_fctl_done_i        (ie_fctl_done),
       .md_fctl_done_i        (md_fctl_done),
       .lf_fctl_done_i        (lf_fctl_done),
       .tok_fctl_done_i       (tok_fctl_done),
+      .me_fctl_done_i        (me_fctl_done),
       .mem_fctl_enc_wr_idle_i(mem_fctl_enc_wr_idle),
       .fctl_prob_end_o       (fctl_prob_end),
       .prob_fctl_end_done_i  (prob_fctl_end_done),
@@ -242,6 +248,52 @@ module wv_venc_top
   logic                                                                 mem_md_src_valid;
   logic                   [            SRC_BANK_W-1:0]                  mem_md_src_bank;
   logic                                                                 md_mem_src_done;
+
+  logic                   [SRC_BANK_W+SRC_WADDR_W-1:0]                  me_mem_src_addr;
+  logic                                                                 me_mem_src_en;
+  axi_data_t                                                            mem_me_src_data;
+  logic                                                                 mem_me_src_valid;
+  logic                   [            SRC_BANK_W-1:0]                  mem_me_src_bank;
+  logic                                                                 me_mem_src_done;
+
+  // window fills and MV field
+  logic                   [   wv_me_pkg::ME_REFS-1:0]                  win_mem_rd_cmd_valid;
+  logic                   [   wv_me_pkg::ME_REFS-1:0]                  mem_win_rd_cmd_ready;
+  wv_dma_cmd_t            [   wv_me_pkg::ME_REFS-1:0]                  win_mem_rd_cmd;
+  logic                   [   wv_me_pkg::ME_REFS-1:0]                  mem_win_rd_valid;
+  logic                   [   wv_me_pkg::ME_REFS-1:0]                  win_mem_rd_ready;
+  wv_dma_rdata_t          [   wv_me_pkg::ME_REFS-1:0]                  mem_win_rd_data;
+  logic                                                                 me_mem_mvf_rd_cmd_valid;
+  logic                                                                 mem_me_mvf_rd_cmd_ready;
+  wv_dma_cmd_t                                                          me_mem_mvf_rd_cmd;
+  logic                                                                 mem_me_mvf_rd_valid;
+  logic                                                                 me_mem_mvf_rd_ready;
+  wv_dma_rdata_t                                                        mem_me_mvf_rd_data;
+  logic                                                                 lf_mem_mvf_wr_cmd_valid;
+  logic                                                                 mem_lf_mvf_wr_cmd_ready;
+  wv_dma_cmd_t                                                          lf_mem_mvf_wr_cmd;
+  logic                                                                 lf_mem_mvf_wr_valid;
+  logic                                                                 mem_lf_mvf_wr_ready;
+  wv_dma_wdata_t                                                        lf_mem_mvf_wr_data;
+
+  // motion estimation to mode decision
+  logic                                                                 md_me_win_done;
+  logic                                                                 me_md_cand_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by mode decision once its ports exist
+  logic                                                                 me_md_cand_bank;
+  logic                                                                 md_me_cand_done;
+  logic                   [wv_me_pkg::ME_CAND_ADDR_W-1:0]               md_me_cand_addr;
+  logic                                                                 md_me_cand_en;
+  wv_me_pkg::wv_me_cand_t                                               me_md_cand_data;
+  logic                                                                 md_me_win_rd_valid;
+  logic                                                                 me_md_win_rd_ready;
+  wv_me_pkg::wv_me_span_req_t                                           md_me_win_rd;
+  logic                                                                 me_md_win_rd_valid;
+  logic                   [  wv_me_pkg::MD_SPAN_BYTES-1:0][         7:0] me_md_win_rd_data;
+  logic                                                                 md_me_pmv_en;
+  logic                   [wv_me_pkg::PMV_ADDR_W-1:0]                   md_me_pmv_addr;
+  logic                   [   wv_me_pkg::PMV_ENTRY_W-1:0]               me_md_pmv_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // candidate table
   logic                                                                 ie_md_cand_valid;
@@ -343,8 +395,6 @@ module wv_venc_top
   // ===========================================================================
   // Memory engine (stage F source fetch, recon write, DMA clients)
   // ===========================================================================
-  // The window and MV field clients belong to motion estimation, which is not
-  // built yet, so their commands are tied off and their outputs left open.
   wv_mem u_mem (
       .clk_i                       (clk_i),
       .rst_ni                      (rst_n),
@@ -364,6 +414,13 @@ module wv_venc_top
       .mem_ie_src_valid_o          (mem_ie_src_valid),
       .mem_ie_src_bank_o           (mem_ie_src_bank),
       .ie_mem_src_done_i           (ie_mem_src_done),
+      .fctl_mem_me_en_i            (fctl_me_en),
+      .me_mem_src_addr_i           (me_mem_src_addr),
+      .me_mem_src_en_i             (me_mem_src_en),
+      .mem_me_src_data_o           (mem_me_src_data),
+      .mem_me_src_valid_o          (mem_me_src_valid),
+      .mem_me_src_bank_o           (mem_me_src_bank),
+      .me_mem_src_done_i           (me_mem_src_done),
       .md_mem_src_addr_i           (md_mem_src_addr),
       .md_mem_src_en_i             (md_mem_src_en),
       .mem_md_src_data_o           (mem_md_src_data),
@@ -373,30 +430,30 @@ module wv_venc_top
       .lf_mem_rec_valid_i          (lf_mem_rec_valid),
       .mem_lf_rec_ready_o          (mem_lf_rec_ready),
       .lf_mem_rec_i                (lf_mem_rec),
-      .winlast_mem_rd_cmd_valid_i  (1'b0),
-      .mem_winlast_rd_cmd_ready_o  (),
-      .winlast_mem_rd_cmd_i        ('0),
-      .mem_winlast_rd_valid_o      (),
-      .winlast_mem_rd_ready_i      (1'b1),
-      .mem_winlast_rd_data_o       (),
-      .wingolden_mem_rd_cmd_valid_i(1'b0),
-      .mem_wingolden_rd_cmd_ready_o(),
-      .wingolden_mem_rd_cmd_i      ('0),
-      .mem_wingolden_rd_valid_o    (),
-      .wingolden_mem_rd_ready_i    (1'b1),
-      .mem_wingolden_rd_data_o     (),
-      .winaltref_mem_rd_cmd_valid_i(1'b0),
-      .mem_winaltref_rd_cmd_ready_o(),
-      .winaltref_mem_rd_cmd_i      ('0),
-      .mem_winaltref_rd_valid_o    (),
-      .winaltref_mem_rd_ready_i    (1'b1),
-      .mem_winaltref_rd_data_o     (),
-      .mvf_mem_rd_cmd_valid_i      (1'b0),
-      .mem_mvf_rd_cmd_ready_o      (),
-      .mvf_mem_rd_cmd_i            ('0),
-      .mem_mvf_rd_valid_o          (),
-      .mvf_mem_rd_ready_i          (1'b1),
-      .mem_mvf_rd_data_o           (),
+      .winlast_mem_rd_cmd_valid_i  (win_mem_rd_cmd_valid[0]),
+      .mem_winlast_rd_cmd_ready_o  (mem_win_rd_cmd_ready[0]),
+      .winlast_mem_rd_cmd_i        (win_mem_rd_cmd[0]),
+      .mem_winlast_rd_valid_o      (mem_win_rd_valid[0]),
+      .winlast_mem_rd_ready_i      (win_mem_rd_ready[0]),
+      .mem_winlast_rd_data_o       (mem_win_rd_data[0]),
+      .wingolden_mem_rd_cmd_valid_i(win_mem_rd_cmd_valid[1]),
+      .mem_wingolden_rd_cmd_ready_o(mem_win_rd_cmd_ready[1]),
+      .wingolden_mem_rd_cmd_i      (win_mem_rd_cmd[1]),
+      .mem_wingolden_rd_valid_o    (mem_win_rd_valid[1]),
+      .wingolden_mem_rd_ready_i    (win_mem_rd_ready[1]),
+      .mem_wingolden_rd_data_o     (mem_win_rd_data[1]),
+      .winaltref_mem_rd_cmd_valid_i(win_mem_rd_cmd_valid[2]),
+      .mem_winaltref_rd_cmd_ready_o(mem_win_rd_cmd_ready[2]),
+      .winaltref_mem_rd_cmd_i      (win_mem_rd_cmd[2]),
+      .mem_winaltref_rd_valid_o    (mem_win_rd_valid[2]),
+      .winaltref_mem_rd_ready_i    (win_mem_rd_ready[2]),
+      .mem_winaltref_rd_data_o     (mem_win_rd_data[2]),
+      .mvf_mem_rd_cmd_valid_i      (me_mem_mvf_rd_cmd_valid),
+      .mem_mvf_rd_cmd_ready_o      (mem_me_mvf_rd_cmd_ready),
+      .mvf_mem_rd_cmd_i            (me_mem_mvf_rd_cmd),
+      .mem_mvf_rd_valid_o          (mem_me_mvf_rd_valid),
+      .mvf_mem_rd_ready_i          (me_mem_mvf_rd_ready),
+      .mem_mvf_rd_data_o           (mem_me_mvf_rd_data),
       .sym_mem_rd_cmd_valid_i      (bsw_mem_sym_rd_cmd_valid),
       .mem_sym_rd_cmd_ready_o      (mem_bsw_sym_rd_cmd_ready),
       .sym_mem_rd_cmd_i            (bsw_mem_sym_rd_cmd),
@@ -409,12 +466,12 @@ module wv_venc_top
       .mem_stg_rd_valid_o          (mem_bsw_stg_rd_valid),
       .stg_mem_rd_ready_i          (bsw_mem_stg_rd_ready),
       .mem_stg_rd_data_o           (mem_bsw_stg_rd_data),
-      .mvf_mem_wr_cmd_valid_i      (1'b0),
-      .mem_mvf_wr_cmd_ready_o      (),
-      .mvf_mem_wr_cmd_i            ('0),
-      .mvf_mem_wr_valid_i          (1'b0),
-      .mem_mvf_wr_ready_o          (),
-      .mvf_mem_wr_data_i           ('0),
+      .mvf_mem_wr_cmd_valid_i      (lf_mem_mvf_wr_cmd_valid),
+      .mem_mvf_wr_cmd_ready_o      (mem_lf_mvf_wr_cmd_ready),
+      .mvf_mem_wr_cmd_i            (lf_mem_mvf_wr_cmd),
+      .mvf_mem_wr_valid_i          (lf_mem_mvf_wr_valid),
+      .mem_mvf_wr_ready_o          (mem_lf_mvf_wr_ready),
+      .mvf_mem_wr_data_i           (lf_mem_mvf_wr_data),
       .mem_mvf_wr_idle_o           (),
       .sym_mem_wr_cmd_valid_i      (tok_mem_wr_cmd_valid),
       .mem_sym_wr_cmd_ready_o      (mem_tok_wr_cmd_ready),
@@ -502,6 +559,85 @@ module wv_venc_top
   );
 
   // ===========================================================================
+  // Stage E: motion estimation
+  // ===========================================================================
+  wv_me u_me (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_n),
+      .fctl_me_stop_i        (fctl_stop),
+      .fctl_me_pipe_start_i  (fctl_me_pipe_start),
+      .fctl_me_enc_cfg_i     (fctl_enc_cfg),
+      .me_fctl_done_o        (me_fctl_done),
+      .win_mem_rd_cmd_valid_o(win_mem_rd_cmd_valid),
+      .mem_win_rd_cmd_ready_i(mem_win_rd_cmd_ready),
+      .win_mem_rd_cmd_o      (win_mem_rd_cmd),
+      .mem_win_rd_valid_i    (mem_win_rd_valid),
+      .win_mem_rd_ready_o    (win_mem_rd_ready),
+      .mem_win_rd_data_i     (mem_win_rd_data),
+      .mvf_mem_rd_cmd_valid_o(me_mem_mvf_rd_cmd_valid),
+      .mem_mvf_rd_cmd_ready_i(mem_me_mvf_rd_cmd_ready),
+      .mvf_mem_rd_cmd_o      (me_mem_mvf_rd_cmd),
+      .mem_mvf_rd_valid_i    (mem_me_mvf_rd_valid),
+      .mvf_mem_rd_ready_o    (me_mem_mvf_rd_ready),
+      .mem_mvf_rd_data_i     (mem_me_mvf_rd_data),
+      .mem_me_src_valid_i    (mem_me_src_valid),
+      .mem_me_src_bank_i     (mem_me_src_bank),
+      .me_mem_src_done_o     (me_mem_src_done),
+      .me_mem_src_addr_o     (me_mem_src_addr),
+      .me_mem_src_en_o       (me_mem_src_en),
+      .mem_me_src_data_i     (mem_me_src_data),
+      .md_me_win_done_i      (md_me_win_done),
+      .me_md_cand_valid_o    (me_md_cand_valid),
+      .me_md_cand_bank_o     (me_md_cand_bank),
+      .md_me_cand_done_i     (md_me_cand_done),
+      .md_me_cand_addr_i     (md_me_cand_addr),
+      .md_me_cand_en_i       (md_me_cand_en),
+      .me_md_cand_data_o     (me_md_cand_data),
+      .md_me_pmv_en_i        (md_me_pmv_en),
+      .md_me_pmv_addr_i      (md_me_pmv_addr),
+      .me_md_pmv_data_o      (me_md_pmv_data),
+      .md_me_win_rd_valid_i  (md_me_win_rd_valid),
+      .me_md_win_rd_ready_o  (me_md_win_rd_ready),
+      .md_me_win_rd_i        (md_me_win_rd),
+      .me_md_win_rd_valid_o  (me_md_win_rd_valid),
+      .me_md_win_rd_data_o   (me_md_win_rd_data)
+  );
+
+  // ===========================================================================
+  // Temporary tie of mode decision's motion estimation ports
+  // ===========================================================================
+  // Mode decision does not read the candidates, the previous vectors or the
+  // windows yet. Each SB it finishes (its source bank release) is owed to
+  // wv_me, and the tie releases the SB's candidate bank and windows once wv_me
+  // has handed that bank over, so that wv_me never stalls. The tie is replaced
+  // by mode decision's own ports.
+  localparam int unsigned TIE_OWED_W = 3;
+
+  logic [TIE_OWED_W-1:0] tie_md_sb_owed_q;
+  logic                  tie_md_release;
+
+  assign tie_md_release = (tie_md_sb_owed_q != '0) && me_md_cand_valid;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      tie_md_sb_owed_q <= '0;
+    end else if (fctl_stop) begin
+      tie_md_sb_owed_q <= '0;
+    end else if ((md_mem_src_done && fctl_me_en) != tie_md_release) begin
+      tie_md_sb_owed_q <= tie_md_release ? tie_md_sb_owed_q - 1'b1 : tie_md_sb_owed_q + 1'b1;
+    end
+  end
+
+  assign md_me_cand_done    = tie_md_release;
+  assign md_me_win_done     = tie_md_release;
+  assign md_me_cand_addr    = '0;
+  assign md_me_cand_en      = 1'b0;
+  assign md_me_pmv_en       = 1'b0;
+  assign md_me_pmv_addr     = '0;
+  assign md_me_win_rd_valid = 1'b0;
+  assign md_me_win_rd       = '0;
+
+  // ===========================================================================
   // Stage M: mode decision with transform and reconstruction
   // ===========================================================================
   wv_md #(
@@ -573,7 +709,13 @@ module wv_venc_top
       .md_lf_rec_data_i    (md_lf_rec_data),
       .lf_mem_rec_valid_o  (lf_mem_rec_valid),
       .mem_lf_rec_ready_i  (mem_lf_rec_ready),
-      .lf_mem_rec_o        (lf_mem_rec)
+      .lf_mem_rec_o        (lf_mem_rec),
+      .mvf_mem_wr_cmd_valid_o(lf_mem_mvf_wr_cmd_valid),
+      .mem_mvf_wr_cmd_ready_i(mem_lf_mvf_wr_cmd_ready),
+      .mvf_mem_wr_cmd_o      (lf_mem_mvf_wr_cmd),
+      .mvf_mem_wr_valid_o    (lf_mem_mvf_wr_valid),
+      .mem_mvf_wr_ready_i    (mem_lf_mvf_wr_ready),
+      .mvf_mem_wr_data_o     (lf_mem_mvf_wr_data)
   );
 
   wv_tok u_tok (

@@ -85,7 +85,9 @@ module tb_ctrl_core #(
   logic                                          prob_setup;
   logic                                          prob_setup_done = 1'b0;
   logic                                          pipe_start;
-  logic          [            4:0]               stage_done = '0;
+  logic          [            5:0]               stage_done = '0;
+  logic                                          me_pipe_start;
+  logic                                          me_en;
   logic                                          enc_wr_idle = 1'b1;
   logic                                          prob_end;
   logic                                          prob_end_done = 1'b0;
@@ -149,6 +151,9 @@ module tb_ctrl_core #(
       .md_fctl_done_i        (stage_done[2]),
       .lf_fctl_done_i        (stage_done[3]),
       .tok_fctl_done_i       (stage_done[4]),
+      .me_fctl_done_i        (stage_done[5]),
+      .fctl_me_pipe_start_o  (me_pipe_start),
+      .fctl_me_en_o          (me_en),
       .mem_fctl_enc_wr_idle_i(enc_wr_idle),
       .fctl_prob_end_o       (prob_end),
       .prob_fctl_end_done_i  (prob_end_done),
@@ -216,7 +221,7 @@ module tb_ctrl_core #(
   int unsigned end_count;
   int unsigned bsw_count;
   int unsigned drain_count;
-  int unsigned stage_count          [5];
+  int unsigned stage_count          [6];
   int unsigned mem_busy_count;
 
   function automatic int unsigned delay(int unsigned max);
@@ -227,6 +232,7 @@ module tb_ctrl_core #(
   bit end_pending;
   bit bsw_pending;
   bit stage_pending;
+  bit me_pending;
 
   // A request that arrives while its response is held stays pending until the
   // case releases it.
@@ -240,6 +246,7 @@ module tb_ctrl_core #(
       end_pending = 0;
       bsw_pending = 0;
       stage_pending = 0;
+      me_pending = 0;
       foreach (stage_count[i]) stage_count[i] = 0;
       prob_setup_done <= 1'b0;
       stage_done <= '0;
@@ -258,12 +265,14 @@ module tb_ctrl_core #(
         end_pending = 0;
         bsw_pending = 0;
         stage_pending = 0;
+        me_pending = 0;
         foreach (stage_count[i]) stage_count[i] = 0;
         drain_count = $urandom_range(0, drain_max);
       end else begin
         if (drain_count > 0) drain_count--;
         if (prob_setup) setup_pending = 1;
         if (pipe_start) stage_pending = 1;
+        if (me_pipe_start) me_pending = 1;
         if (prob_end) end_pending = 1;
         if (bsw_start) bsw_pending = 1;
         if (prob_end_done) end_pending = 0;
@@ -278,14 +287,18 @@ module tb_ctrl_core #(
         end else if (setup_count > 1) setup_count--;
 
         // Pipeline stages
-        for (int i = 0; i < 5; i++) begin
-          if (stage_pending && auto_stages) stage_count[i] = delay(stage_delay_max);
+        // Motion estimation runs only on the frames it was started for
+        for (int i = 0; i < 6; i++) begin
+          if ((i < 5 ? stage_pending : me_pending) && auto_stages) stage_count[i] = delay(stage_delay_max);
           else if (stage_count[i] == 1) begin
             stage_done[i] <= 1'b1;
             stage_count[i] = 0;
           end else if (stage_count[i] > 1) stage_count[i]--;
         end
-        if (auto_stages) stage_pending = 0;
+        if (auto_stages) begin
+          stage_pending = 0;
+          me_pending    = 0;
+        end
 
         // Frame end
         if (end_pending && auto_end) begin
@@ -425,6 +438,12 @@ module tb_ctrl_core #(
         model.check_quant(model.enc, enc_cfg);
       end
       if (rc_req) model.check_cfg(model.enc, enc_cfg);
+      if (me_pipe_start && !pipe_start) model.fail("motion estimation start without the pipeline start");
+      if (pipe_start && model.enc != null && (me_pipe_start != (model.enc.frame_type == 1)))
+        model.fail($sformatf("tag %0d motion estimation start %0b on frame type %0d", model.enc.tag(),
+                             me_pipe_start, model.enc.frame_type));
+      if (pipe_start && model.enc != null && (me_en != (model.enc.frame_type == 1)))
+        model.fail("motion estimation enable does not follow the frame type");
       if (discard) discards_seen++;
       if (u_dut.u_reg.read && u_dut.fctl_stat_push) read_at_push++;
       if (u_dut.u_cmdq.fill_write && u_dut.u_cmdq.drain_active_q

@@ -58,6 +58,12 @@ module tb_lf;
   logic                           out_valid;
   logic                           out_ready;
   wv_rec_word_t                   out_word;
+  logic                           mvf_cmd_valid;
+  logic                           mvf_cmd_ready = 1'b0;
+  wv_dma_cmd_t                    mvf_cmd;
+  logic                           mvf_valid;
+  logic                           mvf_ready = 1'b0;
+  wv_dma_wdata_t                  mvf_data;
 
   wv_lf dut (
       .clk_i               (clk),
@@ -77,7 +83,13 @@ module tb_lf;
       .md_lf_rec_data_i    (rec_data),
       .lf_mem_rec_valid_o  (out_valid),
       .mem_lf_rec_ready_i  (out_ready),
-      .lf_mem_rec_o        (out_word)
+      .lf_mem_rec_o        (out_word),
+      .mvf_mem_wr_cmd_valid_o(mvf_cmd_valid),
+      .mem_mvf_wr_cmd_ready_i(mvf_cmd_ready),
+      .mvf_mem_wr_cmd_o      (mvf_cmd),
+      .mvf_mem_wr_valid_o    (mvf_valid),
+      .mem_mvf_wr_ready_i    (mvf_ready),
+      .mvf_mem_wr_data_o     (mvf_data)
   );
 
   // ===========================================================================
@@ -107,6 +119,7 @@ module tb_lf;
   // ===========================================================================
   logic      [AXI_DATA_W-1:0] rec_mem        [2][SRC_BANK_WORDS];
   wv_lf_mi_t                  mi_mem         [2][            64];
+  wv_lf_mi_t                  mvf_expected   [int][64];
   int                         sb_cols;
   int                         sb_rows;
   int                         sbs_total;
@@ -124,6 +137,10 @@ module tb_lf;
     end
     for (int index = 0; index < 64; index++) begin
       mi_mem[sb%2][index] = wv_lf_mi_t'(lf_ref_mi(row, col, index));
+      mi_mem[sb%2][index].ref_frame = wv_ref_frame_e'($urandom_range(0, 3));
+      mi_mem[sb%2][index].mv.row = MV_COMP_W'($urandom);
+      mi_mem[sb%2][index].mv.col = MV_COMP_W'($urandom);
+      mvf_expected[sb][index] = mi_mem[sb%2][index];
     end
   endtask
 
@@ -172,6 +189,82 @@ module tb_lf;
   end
 
   // ===========================================================================
+  // MV field writes
+  // ===========================================================================
+  // The write client takes commands and beats at random and keeps every
+  // 8-byte entry by address. Writes outside the frame's own buffer fail.
+  wv_dma_cmd_t   mvf_cmds   [$];
+  logic [127:0]  mvf_beats  [$];
+  bit   [ 63:0]  mvf_got    [longint];
+  longint        mvf_lo;
+  longint        mvf_hi;
+  int            mvf_ready_percent = 70;
+
+  always @(posedge clk) begin
+    mvf_cmd_ready <= ($urandom % 100) < mvf_ready_percent;
+    mvf_ready     <= ($urandom % 100) < mvf_ready_percent;
+    if (mvf_cmd_valid && mvf_cmd_ready) mvf_cmds.push_back(mvf_cmd);
+    if (mvf_valid && mvf_ready) begin
+      if (mvf_data.strb != '1) fail("MV field beat with a partial strobe");
+      mvf_beats.push_back(mvf_data.data);
+    end
+    while (mvf_cmds.size() != 0 && mvf_beats.size() >= int'(mvf_cmds[0].beats)) begin
+      wv_dma_cmd_t command = mvf_cmds.pop_front();
+      for (int beat = 0; beat < int'(command.beats); beat++) begin
+        logic [127:0] data = mvf_beats.pop_front();
+        for (int half = 0; half < 2; half++) begin
+          longint address = longint'(command.addr) + beat * 16 + half * 8;
+          if (address < mvf_lo || address >= mvf_hi) begin
+            fail($sformatf("MV field write at %0h outside the frame's buffer", address));
+          end else if (mvf_got.exists(address)) begin
+            fail($sformatf("MV field entry at %0h written twice", address));
+          end
+          mvf_got[address] = data[64*half+:64];
+        end
+      end
+    end
+  end
+
+  task automatic set_mvf(input int sb_cols_value, input int sb_rows_value);
+    int buffer = $urandom_range(0, 2);
+    cfg.mvf_base     = axi_addr_t'(40'h40_0000_0000 + 16 * $urandom_range(0, 4095));
+    cfg.mvf_buf_size = 32'(sb_cols_value * sb_rows_value * 512 + 16 * $urandom_range(0, 7));
+    cfg.mvf_wr_buf   = MVF_IDX_W'(buffer);
+    mvf_lo           = longint'(cfg.mvf_base) + longint'(buffer) * longint'(cfg.mvf_buf_size);
+    mvf_hi           = mvf_lo + sb_cols_value * sb_rows_value * 512;
+    mvf_got.delete();
+    mvf_expected.delete();
+    mvf_cmds.delete();
+    mvf_beats.delete();
+  endtask
+
+  // Every entry of the grid, in the layout of the motion estimation's reader
+  task automatic check_mvf(input int mi_cols, input int mi_rows);
+    int bad = 0;
+    if (mvf_cmds.size() != 0 || mvf_beats.size() != 0) fail("MV field writes left over");
+    for (int mi_row = 0; mi_row < sb_rows * 8; mi_row++) begin
+      for (int mi_col = 0; mi_col < sb_cols * 8; mi_col++) begin
+        longint address = mvf_lo + (longint'(mi_row) * sb_cols * 8 + mi_col) * 8;
+        bit [63:0] expected = '0;
+        if (mi_row < mi_rows && mi_col < mi_cols) begin
+          wv_lf_mi_t mi = mvf_expected[(mi_row / 8) * sb_cols + mi_col / 8][(mi_row % 8) * 8 + mi_col % 8];
+          expected[15:0]  = 16'(mi.mv.row);
+          expected[31:16] = 16'(mi.mv.col);
+          expected[39:32] = 8'(mi.ref_frame);
+        end
+        if (!mvf_got.exists(address)) begin
+          if (bad++ < 4) fail($sformatf("MV field entry mi (%0d, %0d) never written", mi_row, mi_col));
+        end else if (mvf_got[address] !== expected) begin
+          if (bad++ < 4) begin
+            fail($sformatf("MV field entry mi (%0d, %0d): got %h expected %h", mi_row, mi_col,
+                           mvf_got[address], expected));
+          end
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Frame runs
   // ===========================================================================
   int done_seen = 0;
@@ -193,6 +286,7 @@ module tb_lf;
     cfg.sb_cols  = (SB_COL_W + 1)'(sb_cols);
     cfg.sb_rows  = (SB_ROW_W + 1)'(sb_rows);
     cfg.lf_level = LF_LEVEL_W'(level);
+    set_mvf(sb_cols, sb_rows);
     got.delete();
     sb_filled = 0;
     sb_head   = 0;
@@ -229,6 +323,7 @@ module tb_lf;
       end
     end
     if (got.size() != sb_cols * 4 * sb_rows * 96) fail("extra words were sent");
+    check_mvf(int'(cfg.mi_cols), int'(cfg.mi_rows));
     if ((level != 0) && (lf_ref_changed() == 0)) fail("the reference filtered nothing");
     $display("frame %0dx%0d level %0d: %0d pixels filtered, %0d cycles a superblock, %0d bad words",
              width, height, level, lf_ref_changed(), (cycle - start_cycle) / sbs_total, bad);
@@ -246,6 +341,7 @@ module tb_lf;
     cfg.sb_cols  = (SB_COL_W + 1)'(2);
     cfg.sb_rows  = (SB_ROW_W + 1)'(2);
     cfg.lf_level = LF_LEVEL_W'(30);
+    set_mvf(2, 2);
     got.delete();
     sb_filled = 0;
     sb_head   = 0;
@@ -264,7 +360,9 @@ module tb_lf;
     repeat (2) @(posedge clk);
     for (int wait_cycle = 0; wait_cycle < 2000; wait_cycle++) begin
       @(posedge clk);
-      if (out_valid || rec_en || mi_en || bank_done) fail("traffic after stop");
+      if (out_valid || rec_en || mi_en || bank_done || mvf_cmd_valid || mvf_valid) begin
+        fail("traffic after stop");
+      end
     end
     if (done_seen != 0) fail("done after stop");
   endtask
@@ -284,9 +382,11 @@ module tb_lf;
     ready_percent = 100;
     run_frame(4, 72, 40, 63);
     ready_percent = 25;
+    mvf_ready_percent = 10;
     for (int seed = 10; seed < 16; seed++) begin
       run_frame(seed, 72, 40, 4 + 9 * (seed - 10));
     end
+    mvf_ready_percent = 70;
     run_frame(20, 40, 24, 30);
     run_frame(21, 24, 136, 17);
     run_frame(5, 128, 128, 0);

@@ -64,7 +64,7 @@ TESTS += me_model_random me_model_smooth me_model_edge
 me_model_random_FILES := dv/units/me/tb_me.f
 me_model_random_TOP   := tb_me
 me_model_random_CSRC  := $(ME_REF_CSRC)
-me_model_random_ARGS  := +model +kind=0 +model_seed=1 +width=192 +height=128 +use_prev=1 +qindex=60
+me_model_random_ARGS  := +model +mvf_buf=1 +kind=0 +model_seed=1 +width=192 +height=128 +use_prev=1 +qindex=60
 me_model_random_SEED  := 5
 
 # 256x192 smooth picture panned per reference, MV field near the LAST pan
@@ -112,7 +112,7 @@ me_refs_none_SEED  := 11
 me_model_refs_FILES := dv/units/me/tb_me.f
 me_model_refs_TOP   := tb_me
 me_model_refs_CSRC  := $(ME_REF_CSRC)
-me_model_refs_ARGS  := +model +refs=5 +kind=1 +model_seed=13 +width=322 +height=136 +use_prev=1 +qindex=90
+me_model_refs_ARGS  := +model +mvf_buf=2 +refs=5 +kind=1 +model_seed=13 +width=322 +height=136 +use_prev=1 +qindex=90
 me_model_refs_SEED  := 12
 
 TESTS += me_model_slow

@@ -109,6 +109,9 @@ module tb_me;
   wv_me_span_req_t                           span_req;
   logic                                      span_valid;
   logic            [ MD_SPAN_BYTES-1:0][7:0] span_data;
+  logic                                      pmv_en;
+  logic            [    PMV_ADDR_W-1:0]      pmv_addr;
+  logic            [   PMV_ENTRY_W-1:0]      pmv_data;
 
   wv_me u_dut (
       .clk_i                 (clk),
@@ -142,6 +145,9 @@ module tb_me;
       .md_me_cand_addr_i     (cand_addr),
       .md_me_cand_en_i       (cand_en),
       .me_md_cand_data_o     (cand_data),
+      .md_me_pmv_en_i        (pmv_en),
+      .md_me_pmv_addr_i      (pmv_addr),
+      .me_md_pmv_data_o      (pmv_data),
       .md_me_win_rd_valid_i  (span_req_valid),
       .me_md_win_rd_ready_o  (span_req_ready),
       .md_me_win_rd_i        (span_req),
@@ -273,7 +279,7 @@ module tb_me;
     end
     for (int mi_row = 0; mi_row < 8 * int'(sb_rows); mi_row++) begin
       for (int mi_col = 0; mi_col < 8 * int'(sb_cols); mi_col++) begin
-        longint unsigned addr = MVF_BASE + longint'(mi_row * 8 * int'(sb_cols) + mi_col) * 8;
+        longint unsigned addr = mvf_addr(mi_row, mi_col);
         me_ref_mvf_entry_dpi(mi_col, mi_row, entry);
         for (int i = 0; i < 8; i++) u_memory.write_byte(addr + longint'(i), entry[8*i+:8]);
       end
@@ -403,6 +409,41 @@ module tb_me;
     cand_en <= 1'b0;
     @(negedge clk);
     data = cand_data;
+  endtask
+
+  // Every entry of the MV field store against the previous frame's field in
+  // memory, zero outside the frame and when the frame does not use it
+  int unsigned mvf_buf = 0;
+  int unsigned pmv_checked = 0;
+  int unsigned pmv_nonzero = 0;
+
+  function automatic longint unsigned mvf_addr(int mi_row, int mi_col);
+    return MVF_BASE + longint'(mvf_buf) * longint'(sb_cols * sb_rows * 512 + 256)
+        + longint'(mi_row * 8 * int'(sb_cols) + mi_col) * 8;
+  endfunction
+
+  task automatic check_pmv(int sb);
+    int k = sb % int'(sb_cols);
+    int r = sb / int'(sb_cols);
+    for (int index = 0; index < 64; index++) begin
+      int mi_row = 8 * r + index / 8;
+      int mi_col = 8 * k + index % 8;
+      bit [63:0] expected = '0;
+      if (use_prev != 0 && mi_row < (int'(height) + 7) / 8 && mi_col < (int'(width) + 7) / 8) begin
+        for (int i = 0; i < 8; i++) expected[8*i+:8] = u_memory.read_byte(mvf_addr(mi_row, mi_col) + i);
+      end
+      pmv_addr <= {cand_bank, 6'(index)};
+      pmv_en   <= 1'b1;
+      @(posedge clk);
+      pmv_en <= 1'b0;
+      @(negedge clk);
+      if (pmv_data !== expected) begin
+        note_error($sformatf("SB %0d MV field store mi (%0d, %0d): got %h expected %h", sb, mi_row,
+                             mi_col, pmv_data, expected));
+      end
+      pmv_checked++;
+      if (expected != '0) pmv_nonzero++;
+    end
   endtask
 
   // Block of an entry index: x, y and size in pixels inside the SB
@@ -578,6 +619,7 @@ module tb_me;
       do @(negedge clk); while (!cand_valid);
       if (use_model) compare_sb(sb);
       else check_sb(sb);
+      check_pmv(sb);
       repeat ($urandom_range(0, 30)) @(posedge clk);
       cand_done <= 1'b1;
       win_done  <= 1'b1;
@@ -662,6 +704,7 @@ module tb_me;
     cand_done <= 1'b0;
     win_done  <= 1'b0;
     cand_en   <= 1'b0;
+    pmv_en    <= 1'b0;
     if (by_reset) begin
       rst_n <= 1'b0;
       @(posedge clk);
@@ -701,6 +744,7 @@ module tb_me;
     void'($value$plusargs("kind=%d", kind));
     void'($value$plusargs("model_seed=%d", model_seed));
     void'($value$plusargs("use_prev=%d", use_prev));
+    void'($value$plusargs("mvf_buf=%d", mvf_buf));
     void'($value$plusargs("subpel=%d", subpel));
     use_model = $test$plusargs("model");
     void'($value$plusargs("case=%s", test_case));
@@ -717,6 +761,8 @@ module tb_me;
     cand_done          = 1'b0;
     cand_en            = 1'b0;
     cand_addr          = '0;
+    pmv_en             = 1'b0;
+    pmv_addr           = '0;
     span_req_valid     = 1'b0;
     span_req           = '0;
     m_src_done         = 1'b0;
@@ -737,7 +783,8 @@ module tb_me;
     cfg.recon_base     = axi_addr_t'(RECON_BASE);
     cfg.recon_buf_size = 32'(buf_size);
     cfg.mvf_base       = axi_addr_t'(MVF_BASE);
-    cfg.mvf_buf_size   = 32'(sb_cols * sb_rows * 512);
+    cfg.mvf_buf_size   = 32'(sb_cols * sb_rows * 512 + 256);
+    cfg.mvf_rd_buf     = MVF_IDX_W'(mvf_buf);
     cfg.use_prev_mvs   = use_prev[0];
     for (int ref_idx = 0; ref_idx < 3; ref_idx++) begin
       cfg.ref_buf[ref_idx]    = RECON_IDX_W'(REF_BUF[ref_idx]);
@@ -762,6 +809,8 @@ module tb_me;
     $display("%0dx%0d: %0d entries checked, %0d cycles per SB in the frame", width, height,
              checked, frame_cycles / (sb_cols * sb_rows));
     if (sb_count != sb_cols * sb_rows) note_error("bank hand-overs do not match the SBs");
+    $display("%0d MV field store entries checked, %0d of them nonzero", pmv_checked, pmv_nonzero);
+    if (use_prev != 0 && pmv_nonzero == 0) note_error("the MV field store held no nonzero entry");
     $display("busy cycles per SB: mean %0d, largest %0d", sb_busy_sum / sb_count, sb_busy_max);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

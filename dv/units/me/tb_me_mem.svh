@@ -56,6 +56,8 @@
   logic                      e_src_valid;
   logic [SRC_BANK_W-1:0]     e_src_bank;
   logic                      e_src_done;
+  logic                      i_src_valid;
+  logic                      i_src_done;
   logic [SRC_BANK_W+SRC_WADDR_W-1:0] m_src_addr;
   logic                      m_src_en;
   axi_data_t                 m_src_data;
@@ -83,12 +85,19 @@
       .mem_fctl_rd_err_o           (),
       .mem_fctl_wr_err_o           (),
       .mem_fctl_err_id_o           (),
-      .ie_mem_src_addr_i           (e_src_addr),
-      .ie_mem_src_en_i             (e_src_en),
-      .mem_ie_src_data_o           (e_src_data),
-      .mem_ie_src_valid_o          (e_src_valid),
-      .mem_ie_src_bank_o           (e_src_bank),
-      .ie_mem_src_done_i           (e_src_done),
+      .ie_mem_src_addr_i           ('0),
+      .ie_mem_src_en_i             (1'b0),
+      .mem_ie_src_data_o           (),
+      .mem_ie_src_valid_o          (i_src_valid),
+      .mem_ie_src_bank_o           (),
+      .ie_mem_src_done_i           (i_src_done),
+      .fctl_mem_me_en_i            (1'b1),
+      .me_mem_src_addr_i           (e_src_addr),
+      .me_mem_src_en_i             (e_src_en),
+      .mem_me_src_data_o           (e_src_data),
+      .mem_me_src_valid_o          (e_src_valid),
+      .mem_me_src_bank_o           (e_src_bank),
+      .me_mem_src_done_i           (e_src_done),
       .md_mem_src_addr_i           (m_src_addr),
       .md_mem_src_en_i             (m_src_en),
       .mem_md_src_data_o           (m_src_data),
@@ -238,3 +247,8 @@
       .s_axi_rvalid (axi_rvalid),
       .s_axi_rready (axi_rready)
   );
+
+  // Intra estimation, the first consumer of each source bank, passes it on
+  always @(posedge clk) begin
+    i_src_done <= i_src_valid && !i_src_done && !mem_stop;
+  end
