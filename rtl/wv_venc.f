@@ -98,7 +98,6 @@ rtl/lf/wv_lf_mask.sv
 rtl/lf/wv_lf_param.sv
 rtl/lf/wv_lf.sv
 rtl/tok/wv_tok_walk.sv
-rtl/tok/wv_tok_icnt.sv
 rtl/tok/wv_tok_cnt.sv
 rtl/tok/wv_tok_wr.sv
 rtl/tok/wv_tok.sv

@@ -16,8 +16,8 @@ awaited.
 
 The records of a superblock go to the symbol region of its tile through the
 memory engine's ``sym`` write client. Records are packed four to a 128-bit
-beat, lane 0 in bits [31:0]. The count store observes the same record
-stream and updates the count words of each record.
+beat, lane 0 in bits [31:0]. The count store takes each record at the head
+of the record queue and updates its count words there.
 
 2 Items and the records they give
 =================================
@@ -447,9 +447,13 @@ the fields of section 2.4.
 
 The decoder also counts hp, as 1 when the bit is not read, which is always
 the case here. The store keeps no hp count, because the hp probabilities are
-never adapted. A component record updates up to eight words at once, so the
-words 629 to 672 are held in registers beside the count RAM, and the read
-port returns them with the same latency.
+never adapted.
+
+Every other record updates one word. A reference record past LAST updates
+two words and a component record up to eight, one a cycle, and the record
+stays at the head of the queue until its last word is updated. Such a
+record therefore takes one cycle a word, at most 960 cycles more in a
+superblock of 64 NEWMV blocks of 8x8 with components of class 9.
 
 The probability engine reads the store through the port below. The read
 data follow one cycle after the enable. The port may be used only while the

@@ -6,7 +6,6 @@ rtl/common/macros/fakeregfile_128x64.sv
 rtl/common/macros/fakeregfile_64x64.sv
 rtl/tok/wv_tok_pkg.sv
 rtl/tok/wv_tok_walk.sv
-rtl/tok/wv_tok_icnt.sv
 rtl/tok/wv_tok_cnt.sv
 rtl/tok/wv_tok_wr.sv
 rtl/tok/wv_tok.sv

@@ -48,6 +48,8 @@ module wv_tok
   wv_tok_elem_t                    walk_elem;
   logic                            elem_valid;
   logic                            elem_ready;
+  logic                            wr_ready;
+  logic                            cnt_last;
   wv_tok_elem_t                    elem;
   logic         [ELEM_LEVEL_W-1:0] elem_level;
   logic                            clear;
@@ -81,20 +83,6 @@ module wv_tok
   );
 
   // ===========================================================================
-  // Counts
-  // ===========================================================================
-  wv_tok_cnt u_cnt (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .clear_i            (fctl_tok_pipe_start_i),
-      .elem_valid_i       (walk_elem_valid),
-      .elem_i             (walk_elem),
-      .prob_tok_cnt_en_i  (prob_tok_cnt_en_i),
-      .prob_tok_cnt_addr_i(prob_tok_cnt_addr_i),
-      .tok_prob_cnt_data_o(tok_prob_cnt_data_o)
-  );
-
-  // ===========================================================================
   // Element queue and region writes
   // ===========================================================================
   wv_fifo #(
@@ -115,14 +103,35 @@ module wv_tok
       .level_o     (elem_level)
   );
 
+  // ===========================================================================
+  // Counts
+  // ===========================================================================
+  // Counted at the queue head, which a record of several count words holds
+  // until its last word, so the writer takes it only then.
+  assign elem_ready = wr_ready && cnt_last;
+
+  wv_tok_cnt u_cnt (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (fctl_tok_pipe_start_i),
+      .flush_i            (clear),
+      .elem_valid_i       (elem_valid),
+      .elem_i             (elem),
+      .elem_pop_i         (elem_valid && elem_ready),
+      .elem_last_o        (cnt_last),
+      .prob_tok_cnt_en_i  (prob_tok_cnt_en_i),
+      .prob_tok_cnt_addr_i(prob_tok_cnt_addr_i),
+      .tok_prob_cnt_data_o(tok_prob_cnt_data_o)
+  );
+
   wv_tok_wr u_wr (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .fctl_tok_pipe_start_i (fctl_tok_pipe_start_i),
       .fctl_tok_enc_cfg_i    (fctl_tok_enc_cfg_i),
       .fctl_tok_stop_i       (fctl_tok_stop_i),
-      .elem_valid_i          (elem_valid),
-      .elem_ready_o          (elem_ready),
+      .elem_valid_i          (elem_valid && cnt_last),
+      .elem_ready_o          (wr_ready),
       .elem_i                (elem),
       .tok_mem_wr_cmd_valid_o(tok_mem_wr_cmd_valid_o),
       .mem_tok_wr_cmd_ready_i(mem_tok_wr_cmd_ready_i),

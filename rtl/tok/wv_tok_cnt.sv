@@ -9,11 +9,14 @@ module wv_tok_cnt
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          clear_i,
-    // record stream
+    input  logic                          flush_i,
+    // record stream, the head of the element queue
     input  logic                          elem_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // frame flags belong to the writer
     input  wv_tok_elem_t                  elem_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                          elem_pop_i,
+    output logic                          elem_last_o,  // the head may leave
     // probability engine read port
     input  logic                          prob_tok_cnt_en_i,
     input  logic         [CNT_ADDR_W-1:0] prob_tok_cnt_addr_i,
@@ -21,7 +24,53 @@ module wv_tok_cnt
 );
 
   // ===========================================================================
-  // Word and fields of a record
+  // Update steps of a record
+  // ===========================================================================
+  // Most records update one word. The reference and the vector components
+  // update several, one a cycle, and hold the queue head until the last.
+  localparam int unsigned STEP_W = 3;
+
+  logic          [    STEP_W-1:0] step_q;
+  logic          [    STEP_W-1:0] steps;
+  wv_mv_fields_t                  mv;
+  logic          [CNT_ADDR_W-1:0] mv_base;
+  logic          [           2:0] mv_bit_words;
+  logic          [           1:0] mv_pair;
+  logic          [           3:0] mv_bits_left;
+  logic                           mv_component;
+  logic                           ref_past_last;
+
+  assign mv            = mv_fields(elem_i.rec.value);
+  assign mv_component  = (elem_i.rec.kind == SYM_MV) && (elem_i.rec.ctx[1:0] != 2'd0);
+  assign mv_base       = CNT_ADDR_W'(CNT_BASE_MV_COMP) + (elem_i.rec.ctx[1] ? 10'd13 : 10'd0);
+  assign mv_bit_words  = 3'((mv.mv_class + 4'd1) >> 1);
+  assign mv_pair       = 2'(mv.integer_part >> {step_q - 3'd2, 1'b0});
+  assign mv_bits_left  = mv.mv_class - {step_q - 3'd2, 1'b0};
+  assign ref_past_last = (elem_i.rec.value[1:0] != 2'(REF_LAST));
+
+  always_comb begin
+    steps = STEP_W'(1);
+    if ((elem_i.rec.kind == SYM_REF_FRAME) && ref_past_last) begin
+      steps = STEP_W'(2);
+    end else if (mv_component) begin
+      steps = (mv.mv_class == 4'd0) ? STEP_W'(4) : STEP_W'(3) + mv_bit_words;
+    end
+  end
+
+  assign elem_last_o = (step_q == steps - 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+    end else if (flush_i || elem_pop_i) begin
+      step_q <= '0;
+    end else if (elem_valid_i && !elem_last_o) begin
+      step_q <= step_q + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Word and fields of a step
   // ===========================================================================
   logic                  update;
   logic [CNT_ADDR_W-1:0] update_addr;
@@ -29,7 +78,7 @@ module wv_tok_cnt
   logic [           3:0] split;
 
   always_comb begin
-    update        = elem_valid_i && elem_i.count;
+    update        = elem_valid_i && elem_i.count && (!elem_last_o || elem_pop_i);
     update_addr   = '0;
     update_fields = '0;
     split         = '0;
@@ -72,6 +121,46 @@ module wv_tok_cnt
         split = split_five({1'b0, elem_i.rec.value[2:0]});
         update_addr = CNT_ADDR_W'(CNT_BASE_SEG) + CNT_ADDR_W'(split[3]);
         update_fields[split[2:0]] = 1'b1;
+      end
+      SYM_REF_FRAME: begin
+        if (step_q == '0) begin
+          update_addr = CNT_ADDR_W'(CNT_BASE_SINGLE_REF) + CNT_ADDR_W'({elem_i.rec.ctx[2:0], 1'b0});
+          update_fields[3'(ref_past_last)] = 1'b1;
+        end else begin
+          update_addr = CNT_ADDR_W'(CNT_BASE_SINGLE_REF) + CNT_ADDR_W'({elem_i.rec.ctx[5:3], 1'b1});
+          update_fields[3'(elem_i.rec.value[1:0] == 2'(REF_ALTREF))] = 1'b1;
+        end
+      end
+      SYM_INTER_MODE: begin
+        update_addr = CNT_ADDR_W'(CNT_BASE_INTER_MODE) + CNT_ADDR_W'(elem_i.rec.ctx[2:0]);
+        update_fields[3'(elem_i.rec.value[1:0])] = 1'b1;
+      end
+      SYM_MV: begin
+        if (!mv_component) begin
+          update_addr = CNT_ADDR_W'(CNT_BASE_MV_JOINT);
+          update_fields[3'(elem_i.rec.value[1:0])] = 1'b1;
+        end else if (step_q == 3'd0) begin
+          update_addr = mv_base;
+          update_fields[3'(mv.sign)] = 1'b1;
+        end else if (step_q == 3'd1) begin
+          split = split_five(mv.mv_class);
+          update_addr = mv_base + 10'd1 + ((mv.mv_class == 4'd10) ? 10'd2 : 10'(split[3]));
+          update_fields[(mv.mv_class == 4'd10) ? 3'd0 : split[2:0]] = 1'b1;
+        end else if (mv.mv_class == 4'd0) begin
+          // class0 bit, then the class0_fp tree of that bit
+          update_addr = (step_q == 3'd2) ? mv_base + 10'd4 :
+              mv_base + 10'd10 + 10'(mv.integer_part[0]);
+          if (step_q == 3'd2) update_fields[3'(mv.integer_part[0])] = 1'b1;
+          else update_fields[3'(mv.fraction)] = 1'b1;
+        end else if (step_q < 3'd2 + mv_bit_words) begin
+          // Two integer bits a word, bit 2w in fields 0 and 1
+          update_addr = mv_base + 10'd5 + 10'(step_q - 3'd2);
+          update_fields[3'(mv_pair[0])] = 1'b1;
+          if (mv_bits_left > 4'd1) update_fields[3'd2+3'(mv_pair[1])] = 1'b1;
+        end else begin
+          update_addr = mv_base + 10'd12;
+          update_fields[3'(mv.fraction)] = 1'b1;
+        end
       end
       default: begin
         update = 1'b0;
@@ -181,36 +270,6 @@ module wv_tok_cnt
       .rdata_o(ram_rdata)
   );
 
-  // ===========================================================================
-  // Inter counts
-  // ===========================================================================
-  logic                  inter_rd;
-  logic                  inter_sel_q;
-  logic [CNT_WORD_W-1:0] inter_rdata;
-
-  assign inter_rd = prob_tok_cnt_en_i &&
-      (prob_tok_cnt_addr_i >= CNT_ADDR_W'(CNT_BASE_SINGLE_REF)) &&
-      (prob_tok_cnt_addr_i < CNT_ADDR_W'(CNT_BASE_SINGLE_REF + CNT_INTER_WORDS));
-
-  wv_tok_icnt u_icnt (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .elem_valid_i(elem_valid_i),
-      .elem_i      (elem_i),
-      .rd_en_i     (inter_rd),
-      .rd_addr_i   (prob_tok_cnt_addr_i),
-      .rd_data_o   (inter_rdata)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inter_sel_q <= 1'b0;
-    end else if (prob_tok_cnt_en_i) begin
-      inter_sel_q <= inter_rd;
-    end
-  end
-
-  assign tok_prob_cnt_data_o = inter_sel_q ? inter_rdata : stored_word;
+  assign tok_prob_cnt_data_o = stored_word;
 
 endmodule : wv_tok_cnt

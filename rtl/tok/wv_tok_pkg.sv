@@ -39,8 +39,6 @@ package wv_tok_pkg;
   localparam int unsigned CNT_BASE_INTER_MODE = 639;
   localparam int unsigned CNT_BASE_MV_JOINT = 646;
   localparam int unsigned CNT_BASE_MV_COMP = 647;
-  localparam int unsigned CNT_MV_COMP_WORDS = 13;
-  localparam int unsigned CNT_INTER_WORDS = 44;  // 629 to 672, held in registers
 
   localparam int unsigned CNT_FIELD_ZERO = 0;
   localparam int unsigned CNT_FIELD_ONE = 1;
@@ -131,7 +129,6 @@ package wv_tok_pkg;
   // ===========================================================================
   // Motion vector components
   // ===========================================================================
-  localparam int unsigned MV_CLASSES = 11;
   localparam int unsigned MV_INT_BITS = 10;
 
   typedef struct packed {
