@@ -67,6 +67,10 @@ module wv_bsw_mv_path
   logic [PROB_ADDR_W-1:0] class0_fp_base;
   logic [PROB_ADDR_W-1:0] fp_base;
 
+  // The class path is seven nodes long, padded to eight for the select
+  logic [MV_CLASS_PATH:0][3:0] class_node_at;
+
+  assign class_node_at = {4'd0, class_nodes};
   assign class_index = 3'(index_i - READS_W'(1));
   assign int_index   = index_i - int_start;
   assign fp_index    = 2'(index_i - fp_start);
@@ -81,7 +85,7 @@ module wv_bsw_mv_path
     if (index_i == '0) begin
       addr_o = PROB_ADDR_W'(PROB_OFS_MV_SIGN) + PROB_ADDR_W'(component_i);
     end else if (index_i < int_start) begin
-      addr_o = class_base + PROB_ADDR_W'(class_nodes[class_index]);
+      addr_o = class_base + PROB_ADDR_W'(class_node_at[class_index]);
     end else if (index_i < fp_start) begin
       addr_o = class0 ? PROB_ADDR_W'(PROB_OFS_MV_CLASS0) + PROB_ADDR_W'(component_i) :
           bits_base + PROB_ADDR_W'(int_index);

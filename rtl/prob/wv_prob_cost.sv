@@ -95,9 +95,9 @@ module wv_prob_cost
   logic         [BYTE_OFS_W-1:0] ofs_next;
   wv_cost_job_t                  job_issued;
 
-  logic [$clog2(INTER_JOBS)-1:0] inter_next;
+  logic [4:0] inter_next;
 
-  assign inter_next = $clog2(INTER_JOBS)'(job_q.index + 1'b1);
+  assign inter_next = 5'(job_q.index + 1'b1);
 
   always_comb begin
     job_next = job_q;
@@ -144,16 +144,16 @@ module wv_prob_cost
       JOB_Y: begin
         job_next.index = job_q.index + 1'b1;
         if (job_q.index == 7'(Y_CTXS - 1)) begin
-          job_next.kind  = INTER_JOB_TABLE[0].kind;
+          job_next.kind  = inter_job_entry(5'd0).kind;
           job_next.index = '0;
-          ofs_next       = INTER_JOB_TABLE[0].offset;
+          ofs_next       = inter_job_entry(5'd0).offset;
         end
       end
       default: begin
         job_next.index = job_q.index + 1'b1;
         if (job_q.index != 7'(INTER_JOBS - 1)) begin
-          job_next.kind = INTER_JOB_TABLE[inter_next].kind;
-          ofs_next      = INTER_JOB_TABLE[inter_next].offset;
+          job_next.kind = inter_job_entry(inter_next).kind;
+          ofs_next      = inter_job_entry(inter_next).offset;
         end
       end
     endcase

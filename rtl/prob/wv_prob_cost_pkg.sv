@@ -89,32 +89,37 @@ package wv_prob_cost_pkg;
     logic [10:0]      offset;
   } wv_inter_job_t;
 
-  localparam wv_inter_job_t INTER_JOB_TABLE[INTER_JOBS] = '{
-      '{JOB_INTER_MODE, 11'd1743},
-      '{JOB_INTER_MODE, 11'd1746},
-      '{JOB_INTER_MODE, 11'd1749},
-      '{JOB_INTER_MODE, 11'd1752},
-      '{JOB_INTER_MODE, 11'd1755},
-      '{JOB_INTER_MODE, 11'd1758},
-      '{JOB_INTER_MODE, 11'd1761},
-      '{JOB_CHAIN, 11'd1970},  // joint
-      '{JOB_BINARY, 11'd1973},  // sign of both components
-      '{JOB_CLASS, 11'd1975},
-      '{JOB_CLASS_TOP, 11'd1975},
-      '{JOB_CLASS, 11'd1985},
-      '{JOB_CLASS_TOP, 11'd1985},
-      '{JOB_BINARY, 11'd1995},  // class0 of both components
-      '{JOB_BINARY, 11'd1997},  // row bits 0 to 4
-      '{JOB_BINARY, 11'd2002},
-      '{JOB_BINARY, 11'd2007},  // column bits 0 to 4
-      '{JOB_BINARY, 11'd2012},
-      '{JOB_CHAIN, 11'd2017},  // row class0_fp after class0 0 and 1
-      '{JOB_CHAIN, 11'd2023},
-      '{JOB_CHAIN, 11'd2029},  // fp of both components
-      '{JOB_BINARY, 11'd1772},  // intra_inter
-      '{JOB_SREF, 11'd1781},
-      '{JOB_SREF, 11'd1782}
-  };
+  function automatic wv_inter_job_t inter_job_entry(input logic [4:0] index);
+    wv_inter_job_t job;
+    unique case (index)
+      5'd0:    job = '{JOB_INTER_MODE,  11'd1743};
+      5'd1:    job = '{JOB_INTER_MODE,  11'd1746};
+      5'd2:    job = '{JOB_INTER_MODE,  11'd1749};
+      5'd3:    job = '{JOB_INTER_MODE,  11'd1752};
+      5'd4:    job = '{JOB_INTER_MODE,  11'd1755};
+      5'd5:    job = '{JOB_INTER_MODE,  11'd1758};
+      5'd6:    job = '{JOB_INTER_MODE,  11'd1761};
+      5'd7:    job = '{JOB_CHAIN,       11'd1970};  // joint
+      5'd8:    job = '{JOB_BINARY,      11'd1973};  // sign of both components
+      5'd9:    job = '{JOB_CLASS,       11'd1975};
+      5'd10:   job = '{JOB_CLASS_TOP,   11'd1975};
+      5'd11:   job = '{JOB_CLASS,       11'd1985};
+      5'd12:   job = '{JOB_CLASS_TOP,   11'd1985};
+      5'd13:   job = '{JOB_BINARY,      11'd1995};  // class0 of both components
+      5'd14:   job = '{JOB_BINARY,      11'd1997};  // row bits 0 to 4
+      5'd15:   job = '{JOB_BINARY,      11'd2002};
+      5'd16:   job = '{JOB_BINARY,      11'd2007};  // column bits 0 to 4
+      5'd17:   job = '{JOB_BINARY,      11'd2012};
+      5'd18:   job = '{JOB_CHAIN,       11'd2017};  // row class0_fp after class0 0 and 1
+      5'd19:   job = '{JOB_CHAIN,       11'd2023};
+      5'd20:   job = '{JOB_CHAIN,       11'd2029};  // fp of both components
+      5'd21:   job = '{JOB_BINARY,      11'd1772};  // intra_inter
+      5'd22:   job = '{JOB_SREF,        11'd1781};
+      5'd23:   job = '{JOB_SREF,        11'd1782};
+      default: job = '{JOB_SREF,        11'd1782};
+    endcase
+    return job;
+  endfunction
 
   // Words of the inter jobs, by their place in the table
   localparam int unsigned JOB_MV_JOINT = 7;
