@@ -31,7 +31,7 @@ module wv_tok_cnt
   localparam int unsigned STEP_W = 3;
 
   logic          [    STEP_W-1:0] step_q;
-  logic          [    STEP_W-1:0] steps;
+  logic          [      STEP_W:0] steps;  // up to eight
   wv_mv_fields_t                  mv;
   logic          [CNT_ADDR_W-1:0] mv_base;
   logic          [           2:0] mv_bit_words;
@@ -49,15 +49,15 @@ module wv_tok_cnt
   assign ref_past_last = (elem_i.rec.value[1:0] != 2'(REF_LAST));
 
   always_comb begin
-    steps = STEP_W'(1);
+    steps = 4'd1;
     if ((elem_i.rec.kind == SYM_REF_FRAME) && ref_past_last) begin
-      steps = STEP_W'(2);
+      steps = 4'd2;
     end else if (mv_component) begin
-      steps = (mv.mv_class == 4'd0) ? STEP_W'(4) : STEP_W'(3) + mv_bit_words;
+      steps = (mv.mv_class == 4'd0) ? 4'd4 : 4'd3 + 4'(mv_bit_words);
     end
   end
 
-  assign elem_last_o = (step_q == steps - 1'b1);
+  assign elem_last_o = ({1'b0, step_q} == steps - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
