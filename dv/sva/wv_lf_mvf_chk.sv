@@ -5,20 +5,20 @@
 module wv_lf_mvf_chk
   import wv_pkg::*;
 (
-    input logic          clk_i,
-    input logic          rst_ni,
-    input logic          stop_i,
-    input logic          mi_valid_i,
-    input logic    [5:0] mi_pos_i,
-    input logic          room_o,
-    input logic    [3:0] beat_level,
-    input logic    [2:0] cmd_level,
-    input logic          mvf_mem_wr_cmd_valid_o,
-    input logic          mem_mvf_wr_cmd_ready_i,
-    input wv_dma_cmd_t   mvf_mem_wr_cmd_o,
-    input logic          mvf_mem_wr_valid_o,
-    input logic          mem_mvf_wr_ready_i,
-    input wv_dma_wdata_t mvf_mem_wr_data_o
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                stop_i,
+    input logic                mi_valid_i,
+    input logic          [5:0] mi_pos_i,
+    input logic                room_o,
+    input logic          [3:0] beat_level,
+    input logic          [2:0] cmd_level,
+    input logic                mvf_mem_wr_cmd_valid_o,
+    input logic                mem_mvf_wr_cmd_ready_i,
+    input wv_dma_cmd_t         mvf_mem_wr_cmd_o,
+    input logic                mvf_mem_wr_valid_o,
+    input logic                mem_mvf_wr_ready_i,
+    input wv_dma_wdata_t       mvf_mem_wr_data_o
 );
 
   default clocking @(posedge clk_i);
@@ -27,9 +27,12 @@ module wv_lf_mvf_chk
 
   // Commands and beats hold until taken, one mi row of four full beats
   assert property (mvf_mem_wr_cmd_valid_o && !mem_mvf_wr_cmd_ready_i
-                   |=> mvf_mem_wr_cmd_valid_o && $stable(mvf_mem_wr_cmd_o));
-  assert property (mvf_mem_wr_valid_o && !mem_mvf_wr_ready_i
-                   |=> mvf_mem_wr_valid_o && $stable(mvf_mem_wr_data_o));
+                   |=> mvf_mem_wr_cmd_valid_o && $stable(
+      mvf_mem_wr_cmd_o
+  ));
+  assert property (mvf_mem_wr_valid_o && !mem_mvf_wr_ready_i |=> mvf_mem_wr_valid_o && $stable(
+      mvf_mem_wr_data_o
+  ));
   assert property (mvf_mem_wr_cmd_valid_o |-> mvf_mem_wr_cmd_o.beats == DMA_BEATS_W'(4));
   assert property (mvf_mem_wr_cmd_valid_o |-> mvf_mem_wr_cmd_o.addr[3:0] == '0);
   assert property (mvf_mem_wr_valid_o |-> mvf_mem_wr_data_o.strb == '1);

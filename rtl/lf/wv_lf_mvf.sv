@@ -5,35 +5,35 @@
 module wv_lf_mvf
   import wv_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  logic          stop_i,
-    input  logic          start_i,
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                stop_i,
+    input  logic                start_i,
     /* verilator lint_off UNUSEDSIGNAL */  // geometry and MV field fields only
-    input  wv_frame_cfg_t cfg_i,
+    input  wv_frame_cfg_t       cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // mode info as the loop filter reads it
-    input  logic          mi_valid_i,
-    input  logic   [ 5:0] mi_pos_i,
+    input  logic                mi_valid_i,
+    input  logic          [5:0] mi_pos_i,
     /* verilator lint_off UNUSEDSIGNAL */  // reference and vector only
-    input  wv_lf_mi_t     mi_i,
+    input  wv_lf_mi_t           mi_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic          room_o,
-    output logic          idle_o,
+    output logic                room_o,
+    output logic                idle_o,
     // write client of the memory engine
-    output logic          mvf_mem_wr_cmd_valid_o,
-    input  logic          mem_mvf_wr_cmd_ready_i,
-    output wv_dma_cmd_t   mvf_mem_wr_cmd_o,
-    output logic          mvf_mem_wr_valid_o,
-    input  logic          mem_mvf_wr_ready_i,
-    output wv_dma_wdata_t mvf_mem_wr_data_o
+    output logic                mvf_mem_wr_cmd_valid_o,
+    input  logic                mem_mvf_wr_cmd_ready_i,
+    output wv_dma_cmd_t         mvf_mem_wr_cmd_o,
+    output logic                mvf_mem_wr_valid_o,
+    input  logic                mem_mvf_wr_ready_i,
+    output wv_dma_wdata_t       mvf_mem_wr_data_o
 );
 
-  localparam int unsigned ENTRY_W      = 64;
-  localparam int unsigned ROW_BEATS    = 4;
-  localparam int unsigned CMD_DEPTH    = 4;
-  localparam int unsigned BEAT_DEPTH   = 8;
-  localparam int unsigned CMD_LEVEL_W  = $clog2(CMD_DEPTH + 1);
+  localparam int unsigned ENTRY_W = 64;
+  localparam int unsigned ROW_BEATS = 4;
+  localparam int unsigned CMD_DEPTH = 4;
+  localparam int unsigned BEAT_DEPTH = 8;
+  localparam int unsigned CMD_LEVEL_W = $clog2(CMD_DEPTH + 1);
   localparam int unsigned BEAT_LEVEL_W = $clog2(BEAT_DEPTH + 1);
 
   // ===========================================================================
@@ -41,11 +41,11 @@ module wv_lf_mvf
   // ===========================================================================
   // The base of buffer 0 to 2 is formed by two adds, in the two cycles after
   // the pipeline start. No mode info reaches stage P that early.
-  axi_addr_t                base_q;
-  logic      [         1:0] setup_q;
-  axi_addr_t                size;
-  axi_addr_t                mi_row_stride;
-  axi_addr_t                sb_row_stride;
+  axi_addr_t       base_q;
+  logic      [1:0] setup_q;
+  axi_addr_t       size;
+  axi_addr_t       mi_row_stride;
+  axi_addr_t       sb_row_stride;
 
   assign size          = axi_addr_t'(cfg_i.mvf_buf_size);
   assign mi_row_stride = axi_addr_t'(cfg_i.sb_cols) << 6;
@@ -121,7 +121,7 @@ module wv_lf_mvf
   // ===========================================================================
   // Units outside the frame are written as zero (intra), so that every entry
   // of the buffer is defined.
-  logic              in_frame;
+  logic               in_frame;
   logic [ENTRY_W-1:0] entry;
   logic [ENTRY_W-1:0] low_q;
 
@@ -146,11 +146,11 @@ module wv_lf_mvf
   // ===========================================================================
   // Command and beat queues
   // ===========================================================================
-  logic                    beat_push;
-  logic [AXI_DATA_W-1:0]   beat_data;
-  logic [BEAT_LEVEL_W-1:0] beat_level;
-  logic [ CMD_LEVEL_W-1:0] cmd_level;
-  wv_dma_cmd_t             row_cmd;
+  logic                           beat_push;
+  logic        [  AXI_DATA_W-1:0] beat_data;
+  logic        [BEAT_LEVEL_W-1:0] beat_level;
+  logic        [ CMD_LEVEL_W-1:0] cmd_level;
+  wv_dma_cmd_t                    row_cmd;
 
   assign beat_push = mi_valid_i && mi_pos_i[0];
   assign row_cmd   = '{addr: row_addr_q, beats: DMA_BEATS_W'(ROW_BEATS)};

@@ -5,6 +5,7 @@ rtl/me/wv_me_ref.sv
 rtl/me/wv_me_span.sv
 rtl/me/wv_me_src.sv
 rtl/me/wv_me_sad.sv
+rtl/me/wv_me_sel_step.sv
 rtl/me/wv_me_csel.sv
 rtl/me/wv_me_fsel.sv
 rtl/me/wv_me_srch.sv

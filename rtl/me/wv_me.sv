@@ -390,19 +390,19 @@ module wv_me
   // Each SB fetches its eight mi rows of the previous frame's field, one
   // command of four beats a row, into the store beside its candidate bank.
   // The first beat holds the co-located entry of the predictors.
-  axi_addr_t                  mvf_row_q;
-  axi_addr_t                  mvf_cmd_addr_q;
-  logic      [           3:0] mvf_cmds_q;
-  logic      [PMV_BEAT_W:0]   mvf_beats_q;
-  logic      [PMV_BEAT_W-1:0] mvf_beat_idx_q;
-  logic                       mvf_pending_q;
-  logic                       mvf_beat;
-  logic                       col_valid_q;
-  wv_me_vec_t                 col_vec_q;
-  logic      [           3:0] pmv_rows;
-  logic      [           3:0] pmv_cols;
-  logic      [  MI_ROW_W-1:0] sb_mi_row;
-  logic      [  MI_COL_W-1:0] sb_mi_col;
+  axi_addr_t                   mvf_row_q;
+  axi_addr_t                   mvf_cmd_addr_q;
+  logic       [           3:0] mvf_cmds_q;
+  logic       [  PMV_BEAT_W:0] mvf_beats_q;
+  logic       [PMV_BEAT_W-1:0] mvf_beat_idx_q;
+  logic                        mvf_pending_q;
+  logic                        mvf_beat;
+  logic                        col_valid_q;
+  wv_me_vec_t                  col_vec_q;
+  logic       [           3:0] pmv_rows;
+  logic       [           3:0] pmv_cols;
+  logic       [  MI_ROW_W-1:0] sb_mi_row;
+  logic       [  MI_COL_W-1:0] sb_mi_col;
 
   assign mvf_mem_rd_cmd_valid_o = (mvf_cmds_q != '0);
   assign mvf_mem_rd_cmd_o = '{addr: mvf_cmd_addr_q, beats: DMA_BEATS_W'(PMV_ROW_BEATS)};
@@ -465,12 +465,38 @@ module wv_me
   end
 
   // ===========================================================================
+  // Selects by reference index
+  // ===========================================================================
+  // The reference loops end at index 3, which selects nothing. The selects
+  // read copies padded to four entries, so that none leaves its array.
+  wv_me_vec_t [ME_REFS-1:0]                           left_vec_q;
+  logic       [ME_REFS-1:0]                           left_valid_q;
+  logic       [ME_REFS-1:0]                           sp_refined;
+  logic       [        3:0]                           enable_by_ref;
+  logic       [        3:0]                           refined_by_ref;
+  logic       [        3:0]                           left_valid_by_ref;
+  wv_me_vec_t [        3:0]                           left_vec_by_ref;
+  logic       [        3:0][ DIM_W-1:0]               width_by_ref;
+  logic       [        3:0][ DIM_W-1:0]               height_by_ref;
+  logic       [        3:0][SLOT_W-1:0]               slot_by_ref;
+  logic       [        3:0][       2:0][ROW_BITS-1:0] luma_by_ref;
+  logic       [        3:0][       3:0][DEC_BITS-1:0] dec_by_ref;
+
+  assign enable_by_ref     = {1'b0, enable_q};
+  assign refined_by_ref    = {1'b0, sp_refined};
+  assign left_valid_by_ref = {1'b0, left_valid_q};
+  assign left_vec_by_ref   = {left_vec_q[2], left_vec_q};
+  assign width_by_ref      = {ref_width_q[2], ref_width_q};
+  assign height_by_ref     = {ref_height_q[2], ref_height_q};
+  assign slot_by_ref       = {slot_k_q[2], slot_k_q};
+  assign luma_by_ref       = {luma_data[2], luma_data};
+  assign dec_by_ref        = {dec_data[2], dec_data};
+
+  // ===========================================================================
   // Predictors of the current reference
   // ===========================================================================
-  wv_me_vec_t [ME_REFS-1:0] left_vec_q;
-  logic       [ME_REFS-1:0] left_valid_q;
-  wv_me_vec_t [        2:0] pred_q;
-  logic       [        1:0] preds_q;
+  wv_me_vec_t [2:0] pred_q;
+  logic       [1:0] preds_q;
 
   function automatic wv_me_vec_t clamp_vec(input wv_me_vec_t vec, input logic is_last);
     wv_me_vec_t out;
@@ -490,10 +516,10 @@ module wv_me
       logic       [2:0] avail;
       wv_me_vec_t [2:0] list;
       logic       [1:0] count;
-      cand[0]  = clamp_vec(left_vec_q[ref_q], ref_q == 2'd0);
+      cand[0]  = clamp_vec(left_vec_by_ref[ref_q], ref_q == 2'd0);
       cand[1]  = clamp_vec(col_vec_q, ref_q == 2'd0);
       cand[2]  = '0;
-      avail[0] = left_valid_q[ref_q] && (k_q != '0);
+      avail[0] = left_valid_by_ref[ref_q] && (k_q != '0);
       avail[1] = col_valid_q;
       avail[2] = 1'b1;
       list     = '0;
@@ -528,7 +554,6 @@ module wv_me
   logic                                        ref_written;
 
   logic                                        srch_busy_q;
-  logic        [   ME_REFS-1:0]                sp_refined;
   logic                                        snap;
   logic        [ME_SQUARES-1:0][ME_COST_W-1:0] square_cost;
   wv_me_vec_t  [ME_SQUARES-1:0]                square_vec;
@@ -540,7 +565,7 @@ module wv_me
   wv_me_qvec_t                                 sp_vec;
 
   // The bank goes to mode decision once the SB's MV field has arrived too
-  logic bank_done;
+  logic                                        bank_done;
 
   assign bank_done = (state_q == ST_NEXT) && (mvf_beats_q == '0) && (mvf_cmds_q == '0);
 
@@ -573,26 +598,26 @@ module wv_me
       .rst_ni              (rst_ni),
       .clear_i             (clear),
       .phase_i             (phase_q),
-      .width_i             (ref_width_q[ref_q]),
-      .height_i            (ref_height_q[ref_q]),
+      .width_i             (width_by_ref[ref_q]),
+      .height_i            (height_by_ref[ref_q]),
       .strips_i            (sb_cols_q),
       .rate_i              (rate_q),
       .start_i             (srch_start),
       .last_ref_i          (ref_q == 2'd0),
       .sb_col_i            (k_q),
       .sb_row_i            (r_q),
-      .slot_i              (slot_k_q[ref_q]),
+      .slot_i              (slot_by_ref[ref_q]),
       .pred_i              (pred_q),
       .preds_i             (preds_q),
       .done_o              (srch_done),
       .srch_win_luma_en_o  (srch_luma_en),
       .srch_win_luma_slot_o(srch_luma_slot),
       .srch_win_luma_row_o (srch_luma_row),
-      .win_srch_luma_data_i(luma_data[ref_q]),
+      .win_srch_luma_data_i(luma_by_ref[ref_q]),
       .srch_win_dec_en_o   (srch_dec_en),
       .srch_win_dec_slot_o (srch_dec_slot),
       .srch_win_dec_row_o  (srch_dec_row),
-      .win_srch_dec_data_i (dec_data[ref_q]),
+      .win_srch_dec_data_i (dec_by_ref[ref_q]),
       .srch_src_en_o       (src_en),
       .srch_src_coarse_o   (src_coarse),
       .srch_src_row_o      (src_row),
@@ -619,7 +644,7 @@ module wv_me
       .sb_row_i          (r_q),
       .snap_i            (snap),
       .snap_ref_i        (ref_q),
-      .snap_slot_i       (slot_k_q[ref_q]),
+      .snap_slot_i       (slot_by_ref[ref_q]),
       .snap_p0_i         (pred_q[0]),
       .snap_cost_i       (square_cost),
       .snap_vec_i        (square_vec),
@@ -735,7 +760,7 @@ module wv_me
           if (ref_q == 2'd3) begin
             state_q        <= ST_SUBPEL_REF;
             sp_write_ref_q <= '0;
-          end else if (enable_q[ref_q]) begin
+          end else if (enable_by_ref[ref_q]) begin
             state_q <= ST_PRED;
           end else begin
             ref_q <= ref_q + 1'b1;
@@ -768,9 +793,9 @@ module wv_me
           sp_square_q <= '0;
           if (sp_write_ref_q == 2'd3) begin
             state_q <= ST_NEXT;
-          end else if (!enable_q[sp_write_ref_q]) begin
+          end else if (!enable_by_ref[sp_write_ref_q]) begin
             sp_write_ref_q <= sp_write_ref_q + 1'b1;
-          end else if (sp_refined[sp_write_ref_q]) begin
+          end else if (refined_by_ref[sp_write_ref_q]) begin
             state_q <= ST_SUBPEL_WRITE;
           end
         end
@@ -781,7 +806,8 @@ module wv_me
             sp_write_ref_q <= sp_write_ref_q + 1'b1;
           end
         end
-        ST_NEXT: if (bank_done) begin
+        ST_NEXT:
+        if (bank_done) begin
           for (int ref_idx = 0; ref_idx < ME_REFS; ref_idx++) begin
             logic [SLOT_W-1:0] slots;
             slots = (ref_idx == 0) ? SLOT_W'(LAST_SLOTS) : SLOT_W'(ALT_SLOTS);

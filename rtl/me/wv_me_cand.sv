@@ -102,7 +102,12 @@ module wv_me_cand
     end
   end
 
-  assign me_md_cand_data_o = (read_ref_q != 2'd3 && searched_q[read_bank_q][read_ref_q]) ? rdata : '0;
+  // Reference index 3 is never searched
+  logic [1:0][3:0] searched_by_ref;
+
+  assign searched_by_ref[0] = {1'b0, searched_q[0]};
+  assign searched_by_ref[1] = {1'b0, searched_q[1]};
+  assign me_md_cand_data_o  = searched_by_ref[read_bank_q][read_ref_q] ? rdata : '0;
 
   // ===========================================================================
   // Previous-frame MV field store
@@ -110,15 +115,15 @@ module wv_me_cand
   // A word holds one beat, two entries of an mi row. Entries of units outside
   // the frame, and every entry of a frame without the previous field, read as
   // zero, which is an intra entry.
-  logic [1:0]                  pmv_use_q;
-  logic [1:0][3:0]             pmv_rows_q;
-  logic [1:0][3:0]             pmv_cols_q;
-  logic                        pmv_half_q;
-  logic                        pmv_zero_q;
-  logic [AXI_DATA_W-1:0]       pmv_rdata;
-  logic                        pmv_bank;
-  logic [2:0]                  pmv_row;
-  logic [2:0]                  pmv_col;
+  logic [           1:0]      pmv_use_q;
+  logic [           1:0][3:0] pmv_rows_q;
+  logic [           1:0][3:0] pmv_cols_q;
+  logic                       pmv_half_q;
+  logic                       pmv_zero_q;
+  logic [AXI_DATA_W-1:0]      pmv_rdata;
+  logic                       pmv_bank;
+  logic [           2:0]      pmv_row;
+  logic [           2:0]      pmv_col;
 
   assign pmv_bank = md_me_pmv_addr_i[6];
   assign pmv_row  = md_me_pmv_addr_i[5:3];

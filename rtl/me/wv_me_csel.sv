@@ -16,9 +16,7 @@ module wv_me_csel
     input  logic                                        sad_sel_valid_i,
     input  logic                                        sad_sel_coarse_i,
     input  logic                                        sad_sel_group_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // coarse passes close block rows 0 and 1
     input  logic        [         2:0]                  sad_sel_block_row_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wv_me_pass_t                                 sad_sel_pass_i,
     input  logic        [GROUPS/2-1:0][BLOCK_SAD_W-1:0] sad_sel_sad_i,
     // best vectors in full pels: the 64x64, then quadrants 0 to 3
@@ -30,6 +28,12 @@ module wv_me_csel
   localparam int unsigned SHAPES = 3;  // left and right quadrant, 64x64
   localparam int unsigned QUAD_W = BLOCK_SAD_W;
   localparam int unsigned FULL_W = BLOCK_SAD_W + 2;
+
+  // No search difference reaches class 11. Classes 11 to 15 repeat the last
+  // rate, so that no select leaves the table.
+  logic [15:0][10:0] rate_by_class;
+
+  assign rate_by_class = {{5{rate_i[10]}}, rate_i};
 
   function automatic logic [3:0] mv_class(input logic signed [9:0] diff);
     logic [8:0] mag;
@@ -43,51 +47,35 @@ module wv_me_csel
   endfunction
 
   // ===========================================================================
-  // Event buffers and the schedule of eight lanes a cycle
+  // Block-row buffers and the schedule of eight lanes a cycle
   // ===========================================================================
-  logic        [1:0][GROUPS/2-1:0][BLOCK_SAD_W-1:0] buf_sad_q;
-  logic        [1:0]                                buf_bottom_q;
-  wv_me_pass_t [1:0]                                buf_pass_q;
-  logic        [1:0]                                pending_q;
-  logic        [2:0]                                step_q;
-  logic                                             step_group;
-  logic        [1:0]                                step_part;
-  logic                                             go;
-  logic                                             capture;
+  logic                                        step_group;
+  logic        [         1:0]                  step_part;
+  /* verilator lint_off UNUSEDSIGNAL */  // coarse passes close block rows 0 and 1
+  logic        [         2:0]                  step_row;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wv_me_pass_t                                 step_pass;
+  logic        [GROUPS/2-1:0][BLOCK_SAD_W-1:0] step_sad;
+  logic                                        go;
+  logic                                        pending;
 
-  assign capture    = sad_sel_valid_i && sad_sel_coarse_i;
-  assign step_group = step_q[2];
-  assign step_part  = step_q[1:0];
-  assign go         = pending_q[step_group];
-
-  always_ff @(posedge clk_i) begin
-    if (capture) begin
-      buf_sad_q[sad_sel_group_i]    <= sad_sel_sad_i;
-      buf_bottom_q[sad_sel_group_i] <= sad_sel_block_row_i[0];
-      buf_pass_q[sad_sel_group_i]   <= sad_sel_pass_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q <= '0;
-      step_q    <= '0;
-    end else if (clear_i || start_i) begin
-      pending_q <= '0;
-      step_q    <= '0;
-    end else begin
-      for (int group = 0; group < 2; group++) begin
-        if (capture && (sad_sel_group_i == 1'(group))) begin
-          pending_q[group] <= 1'b1;
-        end else if (go && (step_group == 1'(group)) && (step_part == 2'd3)) begin
-          pending_q[group] <= 1'b0;
-        end
-      end
-      if (go) begin
-        step_q <= step_q + 1'b1;
-      end
-    end
-  end
+  wv_me_sel_step u_step (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i || start_i),
+      .capture_i  (sad_sel_valid_i && sad_sel_coarse_i),
+      .group_i    (sad_sel_group_i),
+      .block_row_i(sad_sel_block_row_i),
+      .pass_i     (sad_sel_pass_i),
+      .sad_i      (sad_sel_sad_i),
+      .go_o       (go),
+      .group_o    (step_group),
+      .part_o     (step_part),
+      .block_row_o(step_row),
+      .pass_o     (step_pass),
+      .sad_o      (step_sad),
+      .pending_o  (pending)
+  );
 
   // ===========================================================================
   // C1: quadrant and 64x64 SADs, MV classes
@@ -113,7 +101,7 @@ module wv_me_csel
 
   always_ff @(posedge clk_i) begin
     if (go) begin
-      c1_bottom_q <= buf_bottom_q[step_group];
+      c1_bottom_q <= step_row[0];
       for (int lane = 0; lane < STEP_LANES; lane++) begin
         logic [4:0] lane_idx;
         logic [5:0] state_idx;
@@ -122,19 +110,19 @@ module wv_me_csel
         wv_me_vec_t vec;
         lane_idx  = {step_part, 3'(lane)};
         state_idx = {step_group, lane_idx};
-        left      = buf_sad_q[step_group][2*lane_idx];
-        right     = buf_sad_q[step_group][2*lane_idx+1];
-        vec.row   = (buf_pass_q[step_group].base.row + 8'(step_group)) <<< 2;
-        vec.col   = (buf_pass_q[step_group].base.col + 8'(lane_idx)) <<< 2;
+        left      = step_sad[2*lane_idx];
+        right     = step_sad[2*lane_idx+1];
+        vec.row   = (step_pass.base.row + 8'(step_group)) <<< 2;
+        vec.col   = (step_pass.base.col + 8'(lane_idx)) <<< 2;
         c1_vec_q[lane] <= vec;
-        c1_lane_valid_q[lane] <= (6'(lane_idx) < buf_pass_q[step_group].lanes);
+        c1_lane_valid_q[lane] <= (6'(lane_idx) < step_pass.lanes);
         c1_class_row_q[lane] <= mv_class(10'(vec.row) - 10'(p0_i.row));
         c1_class_col_q[lane] <= mv_class(10'(vec.col) - 10'(p0_i.col));
         c1_sad_q[lane][0] <= FULL_W'(left);
         c1_sad_q[lane][1] <= FULL_W'(right);
         c1_sad_q[lane][2]     <= FULL_W'(top_q[state_idx][0]) + FULL_W'(top_q[state_idx][1])
                                + FULL_W'(left) + FULL_W'(right);
-        if (!buf_bottom_q[step_group]) begin
+        if (!step_row[0]) begin
           top_q[state_idx] <= {right, left};
         end
       end
@@ -168,8 +156,8 @@ module wv_me_csel
       m_vec_q        <= c1_vec_q;
       m_sad_q        <= c1_sad_q;
       for (int lane = 0; lane < STEP_LANES; lane++) begin
-        m_mv_cost_q[lane] <= 11'((12'(rate_i[c1_class_row_q[lane]])
-                                + 12'(rate_i[c1_class_col_q[lane]])) >> 2);
+        m_mv_cost_q[lane] <= 11'((12'(rate_by_class[c1_class_row_q[lane]])
+                                + 12'(rate_by_class[c1_class_col_q[lane]])) >> 2);
       end
     end
   end
@@ -310,7 +298,7 @@ module wv_me_csel
     end
   end
 
-  assign busy_o     = (pending_q != '0) || c1_valid_q || m_valid_q || c2_valid_q || c3_valid_q;
+  assign busy_o     = pending || c1_valid_q || m_valid_q || c2_valid_q || c3_valid_q;
   assign best_vec_o = best_vec_q;
 
 endmodule : wv_me_csel

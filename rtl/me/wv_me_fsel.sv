@@ -57,6 +57,12 @@ module wv_me_fsel
     logic [SAD_W-1:0]            acc8_f;
   } lane_state_t;
 
+  // No search difference reaches class 11. Classes 11 to 15 repeat the last
+  // rate, so that no select leaves the table.
+  logic [15:0][10:0] rate_by_class;
+
+  assign rate_by_class = {{5{rate_i[10]}}, rate_i};
+
   function automatic logic [3:0] mv_class(input logic signed [8:0] diff);
     logic [7:0] mag;
     logic [3:0] bits;
@@ -70,51 +76,33 @@ module wv_me_fsel
   endfunction
 
   // ===========================================================================
-  // Event buffers and the lane pair schedule
+  // Block-row buffers and the lane pair schedule
   // ===========================================================================
-  logic        [1:0][GROUPS/2-1:0][BLOCK_SAD_W-1:0] buf_sad_q;
-  logic        [1:0][         2:0]                  buf_row_q;
-  wv_me_pass_t [1:0]                                buf_pass_q;
-  logic        [1:0]                                pending_q;
-  logic        [2:0]                                step_q;
-  logic                                             step_group;
-  logic        [1:0]                                step_pair;
-  logic                                             go;
-  logic                                             capture;
+  logic                                        step_group;
+  logic        [         1:0]                  step_pair;
+  logic        [         2:0]                  step_row;
+  wv_me_pass_t                                 step_pass;
+  logic        [GROUPS/2-1:0][BLOCK_SAD_W-1:0] step_sad;
+  logic                                        go;
+  logic                                        pending;
 
-  assign capture    = sad_sel_valid_i && !sad_sel_coarse_i;
-  assign step_group = step_q[2];
-  assign step_pair  = step_q[1:0];
-  assign go         = pending_q[step_group];
-
-  always_ff @(posedge clk_i) begin
-    if (capture) begin
-      buf_sad_q[sad_sel_group_i]  <= sad_sel_sad_i;
-      buf_row_q[sad_sel_group_i]  <= sad_sel_block_row_i;
-      buf_pass_q[sad_sel_group_i] <= sad_sel_pass_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q <= '0;
-      step_q    <= '0;
-    end else if (clear_i || start_i) begin
-      pending_q <= '0;
-      step_q    <= '0;
-    end else begin
-      for (int group = 0; group < 2; group++) begin
-        if (capture && (sad_sel_group_i == 1'(group))) begin
-          pending_q[group] <= 1'b1;
-        end else if (go && (step_group == 1'(group)) && (step_pair == 2'd3)) begin
-          pending_q[group] <= 1'b0;
-        end
-      end
-      if (go) begin
-        step_q <= step_q + 1'b1;
-      end
-    end
-  end
+  wv_me_sel_step u_step (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i || start_i),
+      .capture_i  (sad_sel_valid_i && !sad_sel_coarse_i),
+      .group_i    (sad_sel_group_i),
+      .block_row_i(sad_sel_block_row_i),
+      .pass_i     (sad_sel_pass_i),
+      .sad_i      (sad_sel_sad_i),
+      .go_o       (go),
+      .group_o    (step_group),
+      .part_o     (step_pair),
+      .block_row_o(step_row),
+      .pass_o     (step_pass),
+      .sad_o      (step_sad),
+      .pending_o  (pending)
+  );
 
   // ===========================================================================
   // P1: row sums of two lanes and their vectors
@@ -142,30 +130,30 @@ module wv_me_fsel
 
   always_ff @(posedge clk_i) begin
     if (go) begin
-      p1_row_q <= buf_row_q[step_group];
+      p1_row_q <= step_row;
       for (int lane = 0; lane < 2; lane++) begin
         logic [2:0] lane_idx;
         wv_me_vec_t vec;
         lane_idx = {step_pair, 1'(lane)};
-        vec.row  = buf_pass_q[step_group].base.row + 8'(step_group);
-        vec.col  = buf_pass_q[step_group].base.col + 8'(lane_idx);
+        vec.row  = step_pass.base.row + 8'(step_group);
+        vec.col  = step_pass.base.col + 8'(lane_idx);
         p1_vec_q[lane]        <= vec;
-        p1_lane_valid_q[lane] <= (6'(lane_idx) < buf_pass_q[step_group].lanes);
+        p1_lane_valid_q[lane] <= (6'(lane_idx) < step_pass.lanes);
         p1_state_idx_q[lane]  <= {step_group, lane_idx};
         p1_class_row_q[lane]  <= mv_class(9'(vec.row) - 9'(p0_i.row));
         p1_class_col_q[lane]  <= mv_class(9'(vec.col) - 9'(p0_i.col));
         for (int col = 0; col < 8; col++) begin
-          p1_s_q[lane][col] <= buf_sad_q[step_group][8*lane_idx+col];
+          p1_s_q[lane][col] <= step_sad[8*lane_idx+col];
         end
         for (int col = 0; col < 4; col++) begin
-          p1_p_q[lane][col] <= (BLOCK_SAD_W + 1)'(buf_sad_q[step_group][8*lane_idx+2*col])
-                             + (BLOCK_SAD_W + 1)'(buf_sad_q[step_group][8*lane_idx+2*col+1]);
+          p1_p_q[lane][col] <= (BLOCK_SAD_W + 1)'(step_sad[8*lane_idx+2*col])
+                             + (BLOCK_SAD_W + 1)'(step_sad[8*lane_idx+2*col+1]);
         end
         for (int col = 0; col < 2; col++) begin
-          p1_q_q[lane][col] <= (BLOCK_SAD_W + 2)'(buf_sad_q[step_group][8*lane_idx+4*col])
-                             + (BLOCK_SAD_W + 2)'(buf_sad_q[step_group][8*lane_idx+4*col+1])
-                             + (BLOCK_SAD_W + 2)'(buf_sad_q[step_group][8*lane_idx+4*col+2])
-                             + (BLOCK_SAD_W + 2)'(buf_sad_q[step_group][8*lane_idx+4*col+3]);
+          p1_q_q[lane][col] <= (BLOCK_SAD_W + 2)'(step_sad[8*lane_idx+4*col])
+                             + (BLOCK_SAD_W + 2)'(step_sad[8*lane_idx+4*col+1])
+                             + (BLOCK_SAD_W + 2)'(step_sad[8*lane_idx+4*col+2])
+                             + (BLOCK_SAD_W + 2)'(step_sad[8*lane_idx+4*col+3]);
         end
       end
     end
@@ -242,8 +230,8 @@ module wv_me_fsel
 
         state_q[p1_state_idx_q[lane]] <= new_state;
         p2_sad_q[lane] <= sad;
-        p2_mv_cost_q[lane]            <= 11'((12'(rate_i[p1_class_row_q[lane]])
-                                            + 12'(rate_i[p1_class_col_q[lane]])) >> 2);
+        p2_mv_cost_q[lane]            <= 11'((12'(rate_by_class[p1_class_row_q[lane]])
+                                            + 12'(rate_by_class[p1_class_col_q[lane]])) >> 2);
       end
     end
   end
@@ -352,7 +340,7 @@ module wv_me_fsel
     end
   end
 
-  assign busy_o = (pending_q != '0) || p1_valid_q || p2_valid_q || p3_valid_q;
+  assign busy_o = pending || p1_valid_q || p2_valid_q || p3_valid_q;
   always_comb begin
     rd_valid_o = 1'b0;
     rd_cost_o  = '0;

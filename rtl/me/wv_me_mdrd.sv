@@ -94,6 +94,22 @@ module wv_me_mdrd
     end
   end
 
+  // Reference index 3, which an assertion refuses, reads as ALTREF, so that
+  // no select leaves its array
+  logic [3:0][   DIM_W-1:0]               width_by_ref;
+  logic [3:0][   DIM_W-1:0]               height_by_ref;
+  logic [3:0][SB_COL_W-1:0]               col_by_ref;
+  logic [3:0][SB_ROW_W-1:0]               row_by_ref;
+  logic [3:0][  SLOT_W-1:0]               slot_by_ref;
+  logic [3:0][         2:0][ROW_BITS-1:0] data_by_ref;
+
+  assign width_by_ref  = {ref_width_i[2], ref_width_i};
+  assign height_by_ref = {ref_height_i[2], ref_height_i};
+  assign col_by_ref    = {md_col_i[2], md_col_i};
+  assign row_by_ref    = {md_row_i[2], md_row_i};
+  assign slot_by_ref   = {md_slot_i[2], md_slot_i};
+  assign data_by_ref   = {win_md_data_i[2], win_md_data_i};
+
   always_ff @(posedge clk_i) begin
     if (a_valid_q) begin
       logic is_last;
@@ -111,10 +127,10 @@ module wv_me_mdrd
       logic signed [COORD_W-1:0] left_pos;
       logic signed [COORD_W-1:0] right_pos;
       is_last     = (a_req_q.ref_idx == 2'd0);
-      width       = $signed(COORD_W'(ref_width_i[a_req_q.ref_idx]));
-      height      = $signed(COORD_W'(ref_height_i[a_req_q.ref_idx]));
+      width       = $signed(COORD_W'(width_by_ref[a_req_q.ref_idx]));
+      height      = $signed(COORD_W'(height_by_ref[a_req_q.ref_idx]));
       strips      = $signed(COORD_W'(strips_i));
-      col         = $signed(COORD_W'(md_col_i[a_req_q.ref_idx]));
+      col         = $signed(COORD_W'(col_by_ref[a_req_q.ref_idx]));
       reach       = is_last ? COORD_W'(LAST_REACH) : COORD_W'(ALT_REACH);
       first_strip = a_req_q.x >>> 6;
       reach_lo    = col - reach;
@@ -132,11 +148,11 @@ module wv_me_mdrd
       y = a_req_q.y;
       if (a_req_q.plane) begin
         if (y > (height >>> 1) - 1) y = (height >>> 1) - 1;
-        top = $signed(COORD_W'({md_row_i[a_req_q.ref_idx], 5'b0})) -
+        top = $signed(COORD_W'({row_by_ref[a_req_q.ref_idx], 5'b0})) -
             (is_last ? COORD_W'(LAST_MARGIN / 2) : COORD_W'(ALT_MARGIN / 2));
       end else begin
         if (y > height - 1) y = height - 1;
-        top = $signed(COORD_W'({md_row_i[a_req_q.ref_idx], 6'b0})) -
+        top = $signed(COORD_W'({row_by_ref[a_req_q.ref_idx], 6'b0})) -
             (is_last ? COORD_W'(LAST_MARGIN) : COORD_W'(ALT_MARGIN));
       end
       if (y < 0) y = 0;
@@ -170,7 +186,7 @@ module wv_me_mdrd
       slots = (s_ref_q == 2'd0) ? COORD_W'(LAST_SLOTS) : COORD_W'(ALT_SLOTS);
       for (int pos = 0; pos < 3; pos++) begin
         logic signed [COORD_W-1:0] slot;
-        slot = $signed(COORD_W'(md_slot_i[s_ref_q])) + s_strip_q[pos];
+        slot = $signed(COORD_W'(slot_by_ref[s_ref_q])) + s_strip_q[pos];
         if (slot < 0) slot = slot + slots;
         if (slot >= slots) slot = slot - slots;
         b_slot_q[pos] <= SLOT_W'(slot);
@@ -227,7 +243,7 @@ module wv_me_mdrd
     if (c_valid_q) begin
       d_chroma_q <= c_chroma_q;
       d_span_q   <= c_span_q;
-      d_strips_q <= win_md_data_i[c_ref_q];
+      d_strips_q <= data_by_ref[c_ref_q];
     end
   end
 

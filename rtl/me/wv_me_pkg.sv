@@ -127,6 +127,18 @@ package wv_me_pkg;
     logic signed [QMV_W-1:0] col;
   } wv_me_qvec_t;
 
+  // Slot row of reference row y after the clamp to rows 0 to rows - 1, for a
+  // slot whose first row is top
+  function automatic logic [SLOT_ROW_W-1:0] slot_row(input logic signed [COORD_W-1:0] y,
+                                                     input logic [DIM_W-1:0] rows,
+                                                     input logic signed [COORD_W-1:0] top);
+    logic signed [COORD_W-1:0] clamped;
+    clamped = y;
+    if (clamped > $signed(COORD_W'(rows)) - 1) clamped = $signed(COORD_W'(rows)) - 1;
+    if (clamped < 0) clamped = 0;
+    return SLOT_ROW_W'(clamped - top);
+  endfunction
+
   // Span read of mode decision: 72 bytes of one row from x, plane 0 luma
   // and 1 chroma, whose x is an even byte
   localparam int unsigned MD_SPAN_BYTES = 72;

@@ -31,12 +31,19 @@ module wv_me_span
     output logic        [            OUT-1:0][7:0] span_o
 );
 
-  logic [POSITIONS-1:0][STRIP-1:0][7:0] by_pos;
+  localparam int unsigned PADDED = 1 << POS_W;
+
+  logic [PADDED-1:0][STRIP-1:0][7:0] by_pos;
   logic [1:0][7:0] left_pixel;
   logic [1:0][7:0] right_pixel;
   logic [SHIFT_W-1:0] right_pair;
 
-  assign by_pos     = strips_i;
+  // Positions past the last repeat it, so that no select leaves the array
+  if (PADDED > POSITIONS) begin : g_pad
+    assign by_pos = {{(PADDED - POSITIONS) {strips_i[POSITIONS*STRIP-1-:STRIP]}}, strips_i};
+  end else begin : g_full
+    assign by_pos = strips_i;
+  end
   assign right_pair = {right_byte_i[SHIFT_W-1:1], 1'b0};
 
   always_comb begin

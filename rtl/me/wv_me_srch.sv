@@ -117,11 +117,19 @@ module wv_me_srch
   logic signed [COORD_W-1:0] y_origin_q;
   wv_me_pass_t               pass_q;
 
+  // The center index never passes the last predictor or coarse vector. The
+  // unused selects repeat the last entry, so that none leaves its array.
+  wv_me_vec_t  [        3:0] pred_by_idx;
+  wv_me_vec_t  [        7:0] center_by_idx;
+
+  assign pred_by_idx   = {pred_q[2], pred_q};
+  assign center_by_idx = {{3{center_q[4]}}, center_q};
+
   always_comb begin
     wv_me_vec_t coarse_center;
-    coarse_center.row = (pred_q[center_idx_q[1:0]].row + 8'sd2) >>> 2;
-    coarse_center.col = (pred_q[center_idx_q[1:0]].col + 8'sd2) >>> 2;
-    center            = fine_q ? center_q[center_idx_q] : coarse_center;
+    coarse_center.row = (pred_by_idx[center_idx_q[1:0]].row + 8'sd2) >>> 2;
+    coarse_center.col = (pred_by_idx[center_idx_q[1:0]].col + 8'sd2) >>> 2;
+    center            = fine_q ? center_by_idx[center_idx_q] : coarse_center;
     pass_base.row     = center.row + dy_first + 8'(pass_idx_q << 1);
     pass_base.col     = center.col + dx_first;
   end
@@ -233,18 +241,15 @@ module wv_me_srch
       logic signed [COORD_W-1:0] top;
       y = y_origin_q + $signed(COORD_W'(t_q));
       if (fine_q) begin
-        if (y > $signed(COORD_W'(height_i)) - 1) y = $signed(COORD_W'(height_i)) - 1;
         top = $signed(COORD_W'({r_q, 6'b0})) -
             (last_q ? COORD_W'(LAST_MARGIN) : COORD_W'(ALT_MARGIN));
       end else begin
-        if (y > $signed(COORD_W'(dec_height)) - 1) y = $signed(COORD_W'(dec_height)) - 1;
         top = $signed(COORD_W'({r_q, 4'b0})) -
             (last_q ? COORD_W'(LAST_MARGIN / 4) : COORD_W'(ALT_MARGIN / 4));
       end
-      if (y < 0) y = 0;
       req_coarse_q <= !fine_q;
       req_t_q      <= t_q;
-      req_row_q    <= SLOT_ROW_W'(y - top);
+      req_row_q    <= slot_row(y, fine_q ? height_i : DIM_W'(dec_height), top);
       req_pass_q   <= pass_q;
       req_span_q   <= span_ctl_q;
     end

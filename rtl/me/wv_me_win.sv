@@ -105,9 +105,18 @@ module wv_me_win
     end
   end
 
+  // Slot numbers past the last repeat it, so that no select leaves the array
+  logic [(1<<SLOT_W)-1:0][ROW_BITS-1:0] slot_by_sel;
+
+  if ((1 << SLOT_W) > SLOTS) begin : g_slot_pad
+    assign slot_by_sel = {{((1 << SLOT_W) - SLOTS) {slot_rdata[SLOTS-1]}}, slot_rdata};
+  end else begin : g_slot_full
+    assign slot_by_sel = slot_rdata;
+  end
+
   for (genvar pos = 0; pos < 3; pos++) begin : g_out
-    assign win_srch_luma_data_o[pos] = slot_rdata[srch_sel_q[pos]];
-    assign win_md_data_o[pos]        = slot_rdata[md_sel_q[pos]];
+    assign win_srch_luma_data_o[pos] = slot_by_sel[srch_sel_q[pos]];
+    assign win_md_data_o[pos]        = slot_by_sel[md_sel_q[pos]];
   end
 
   // ===========================================================================
@@ -144,8 +153,16 @@ module wv_me_win
     end
   end
 
+  logic [(1<<SLOT_W)-1:0][DEC_BITS-1:0] dec_by_sel;
+
+  if ((1 << SLOT_W) > SLOTS) begin : g_dec_pad
+    assign dec_by_sel = {{((1 << SLOT_W) - SLOTS) {dec_rdata[SLOTS-1]}}, dec_rdata};
+  end else begin : g_dec_full
+    assign dec_by_sel = dec_rdata;
+  end
+
   for (genvar pos = 0; pos < 4; pos++) begin : g_dec_out
-    assign win_srch_dec_data_o[pos] = dec_rdata[dec_sel_q[pos]];
+    assign win_srch_dec_data_o[pos] = dec_by_sel[dec_sel_q[pos]];
   end
 
 endmodule : wv_me_win

@@ -46,13 +46,14 @@ module wv_mem_srcbuf
   // estimation its turn is passed on in the cycle the bank reaches it.
   localparam int unsigned CONSUMERS = 3;
 
-  logic [ SRC_BANK_W-1:0]                 prod_bank;
-  logic [  CONSUMERS-1:0]                 cons_done;
-  logic [  CONSUMERS-1:0]                 cons_valid;
-  logic [  CONSUMERS-1:0][SRC_BANK_W-1:0] cons_bank;
+  logic [SRC_BANK_W-1:0]                 prod_bank;
+  logic [ CONSUMERS-1:0]                 cons_done;
+  logic [ CONSUMERS-1:0]                 cons_valid;
+  logic [ CONSUMERS-1:0][SRC_BANK_W-1:0] cons_bank;
 
-  assign cons_done = {md_mem_src_done_i, me_mem_src_done_i || (!me_en_i && cons_valid[1]),
-                      ie_mem_src_done_i};
+  assign cons_done = {
+    md_mem_src_done_i, me_mem_src_done_i || (!me_en_i && cons_valid[1]), ie_mem_src_done_i
+  };
 
   wv_bank_ctrl #(
       .BANKS    (SRC_BANKS),

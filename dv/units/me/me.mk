@@ -135,21 +135,3 @@ me_model_subpel_TOP   := tb_me
 me_model_subpel_CSRC  := $(ME_REF_CSRC)
 me_model_subpel_ARGS  := +model +subpel=1 +kind=1 +model_seed=2 +width=192 +height=128 +use_prev=1
 me_model_subpel_SEED  := 10
-
-# ============================================================================
-# Lint and elaboration of the unit, which the top does not instantiate yet
-# ============================================================================
-lint: lint-unit-me
-elab: elab-unit-me
-
-lint-unit-me: FORCE
-	@echo "lint wv_me (verilator)"
-	@verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(MACRO_F) -f rtl/me/me_unit.f --top-module wv_me
-	@echo "lint wv_me (slang)"
-	@slang -q -f $(MACRO_F) -f rtl/me/me_unit.f --top wv_me
-
-elab-unit-me: FORCE
-	@mkdir -p $(BUILD)/elab
-	@echo "elab wv_me"
-	@$(call synth_lint,wv_me,rtl/me/me_unit.f,,$(MACRO_MODELS)) > $(BUILD)/elab/me.log 2>&1 \
-	  || { cat $(BUILD)/elab/me.log; exit 1; }
