@@ -1169,5 +1169,5 @@ reference_select is never coded. It takes its size from LAST (found_ref 1),
 codes render_and_frame_size_different 0, allow_high_precision_mv 0 and the
 fixed EIGHTTAP filter. In this build every block of an inter frame is an
 intra block. The frame still codes intra_inter for each block and adapts
-the frame context from its counts. It writes no MV field, which no frame
-reads while no block is inter.
+the frame context from its counts. Every frame writes its MV field (section
+7.3), whose entries are all intra while no block is inter.

@@ -55,8 +55,8 @@ The following table lists the failing tests and the targets that the block misse
        synthesized alone only (wv_md_seg meets by 243 ps).
    * - Clock of 600 MHz in the sub-pel engine of motion estimation
      - The motion estimation unit met 1,667 ps by 207 ps without its sub-pel engine
-       (``make build/syn/wv_me/run.json SYNTH_FILES=rtl/me/me_unit.f``). The engine (wv_me_subpel) has not
-       been synthesized. Its filter stages form a 9-bit by 9-bit product and add four of them in one
+       (``make build/syn/wv_me/run.json`` with the unit's former file list). The engine (wv_me_subpel) has
+       not been synthesized. Its filter stages form a 9-bit by 9-bit product and add four of them in one
        cycle, which is the likeliest path to miss.
    * - Stage E cycles with sub-pel refinement
      - The motion estimation unit takes a mean of 7,973 busy cycles per SB in ``me_model_smooth``
@@ -105,17 +105,17 @@ The following features of the requirements are not built yet.
        the transform unit and the sub-8x8 lanes (Partition and Mode Decision Unit document, section 18.1)
        are not built, so the design review rows R3-1 and R3-2, which rely on them for the stage's
        budget, are not met.
-   * - Inter blocks and the MV field
+   * - Inter blocks
      - An inter frame codes intra blocks only (Tokenizer and counts, section 2.3), with its
        uncompressed header, intra_inter and the frame context's mode and partition probabilities.
        Motion-compensated prediction, the reference MV list, inter candidates in mode decision, the
-       syntax of inter blocks, the loop filter's inter rules and the MV field of a frame are not built.
-   * - Motion estimation at the top level
-     - The motion estimation unit (wv_me) holds the windows with their fills and span reads, the
-       integer search, the sub-pel refinement and the candidate table, and is tested as a unit
-       (dv/units/me). It is not instantiated in the top, so the memory engine's window and MV field
-       clients stay tied off there. The unit takes the source bank as a further stage E consumer, which
-       the memory engine's bank controller does not offer yet.
+       syntax of inter blocks and the loop filter's inter rules are not built. Every frame writes its
+       MV field, whose entries are all intra while no block is inter.
+   * - Mode decision's use of motion estimation
+     - wv_me runs in the top on every inter frame, but mode decision has no ports to its candidate
+       table, MV field store and span reads yet. A temporary tie in the top releases each SB's
+       candidate bank and windows once mode decision has released the SB's source bank and wv_me has
+       handed the bank over, so the search results are discarded.
    * - References of the layer pattern
      - The references and refresh flags that a PATTERN word gives reach the inter-frame header at the
        top level (``top_seq_inter_layers_72x40``, whose streams without the upper layers decode too),
@@ -252,14 +252,24 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Motion estimation file length
      - ``rtl/me/wv_me_subpel.sv`` holds 855 lines, above the house limit of about 600, and is not split
        yet.
-   * - Motion estimation selection logic held twice
-     - The candidate selection (wv_me_csel) and the fill selection (wv_me_fsel) share about 24 lines of
-       the same shape, and the integer search and the sub-pel engine about 27. They have not been
-       folded into shared modules.
+   * - Motion estimation logic held twice
+     - The coarse and refined selections share one capture and step module (wv_me_sel_step), and the
+       integer search takes its clamped slot row from wv_me_pkg::slot_row. The sub-pel engine still
+       holds its own copy of the row clamp.
    * - Motion estimation index ranges
-     - Elaboration of the motion estimation unit reports 21 array reads whose index could pass the end
-       of a three- or five-entry array. The sequencing never drives them out of range, and mode
-       decision's reference index 3 is refused by an assertion, but the logic does not guard them.
+     - ``make elab`` reports 9 array reads in the sub-pel engine (wv_me_subpel) whose index could pass
+       the end of a three- or 95-entry array. The sequencing never drives them out of range, but the
+       logic does not guard them. The other motion estimation selects are padded to a power of two.
+   * - Source bank order on inter frames
+     - Each source bank goes to intra estimation, then to motion estimation, then to mode decision, so
+       on inter frames mode decision takes an SB only after wv_me has copied it, and wv_me's pace
+       (up to 8,024 busy cycles per SB in its unit tests) joins stage E's. The SB pace of inter frames
+       with wv_me running has not been measured at the top level on frames larger than one SB.
+   * - MV field checks at the top level
+     - The top-level testbench checks, from the bus alone, that each frame writes every entry of its
+       SBs exactly once into one buffer of the pool that it does not read, and that entries outside
+       the frame and every entry of keyframes and intra-only frames are zero. The vectors of inter
+       blocks are not compared with the model on this branch.
    * - Netlist from power-up
      - The first synthesis run of wv_md warned that, started from unknown values, the netlist can give
        an unknown ``md_prob_cost_en_o``, from registers without reset in the intra predictor

@@ -131,10 +131,11 @@ stages and their mean budgets per SB are listed in the following table.
 =====  ========  =========================  ========================================  ===================
 Stage  SB        Units                      Work                                      Budget (cycles)
 =====  ========  =========================  ========================================  ===================
-F      k+2       wv_mem                     Source SB (later window strips, MVs)      6,000 of bus time
-E      k+1       wv_ie (later wv_me)        Intra candidates (later motion)           8,000
+F      k+2       wv_mem                     Source SB, window strips, MV field        6,000 of bus time
+E      k+1       wv_ie, wv_me               Intra candidates, motion candidates       8,000
 M      k         wv_md, wv_tq               Partition walk, final recon, mode info    8,000, guard 12,000
-P      k-1       wv_lf, wv_tok, wv_mem      Deblocking, recon write, symbols, counts  6,000
+P      k-1       wv_lf, wv_tok, wv_mem      Deblocking, recon and MV field writes,    6,000
+                                            symbols, counts
 =====  ========  =========================  ========================================  ===================
 
 3.2 Banked buffers
@@ -147,8 +148,9 @@ bank is free again once its last consumer has released it. The buffers are liste
 =========================================  =====  ==========  ==========================================
 Buffer                                     Banks  Owner       Readers
 =========================================  =====  ==========  ==========================================
-Source SB (384 words of 16 bytes)          3      wv_mem      wv_ie, then wv_md
+Source SB (384 words of 16 bytes)          3      wv_mem      wv_ie, then wv_me, then wv_md
 Intra candidates                           2      wv_ie       wv_md
+Motion candidates and previous MV field    2      wv_me       wv_md (a tie in the top for now)
 Items, coefficients, filter info, recon    2      wv_md       wv_tok and wv_lf, independently
 =========================================  =====  ==========  ==========================================
 

@@ -105,7 +105,8 @@ The states of the encode machine are given below, in order.
    * - E_SETUP
      - Waits for prob_fctl_setup_done_i, pulses fctl_pipe_start_o
    * - E_PIPE
-     - Collects the five stage done pulses, then waits for
+     - Collects the six stage done pulses (motion estimation's counts as
+       received on keyframes and intra-only frames), then waits for
        mem_fctl_enc_wr_idle_i, an empty write slot and no held failure, and
        pulses fctl_prob_end_o
    * - E_END
@@ -167,7 +168,9 @@ the write-slot frame are excluded from allocation, which covers the
 speculative map because it holds a subset of them. MV field buffers held as
 the committed last field or by the write-slot frame are excluded likewise.
 use_prev_mvs is set for inter frames that are not error-resilient when the
-last frame had the same size, was shown and was not intra-only.
+last frame had the same size, was shown and was not intra-only, which is
+the decoder's use of the previous frame's vectors. Intra-only frames are
+always hidden, so the last condition never decides alone.
 
 An inter frame ends with CONFIG_ERROR unless it enables a reference and each
 of its LAST, GOLDEN and ALTREF slots holds a valid buffer of the frame's
@@ -221,6 +224,14 @@ their timing as built.
        outcome than DONE
    * - fctl_prob_setup_o, fctl_pipe_start_o, fctl_prob_end_o
      - One-cycle pulses on entry to E_SETUP, E_PIPE and E_END
+   * - fctl_me_pipe_start_o
+     - fctl_pipe_start_o of an inter frame, the start of motion estimation
+   * - fctl_me_en_o
+     - Set with fctl_pipe_start_o to whether the frame is an inter frame,
+       held until the next pipeline start. The memory engine passes
+       motion estimation's turn of the source banks on while it is low.
+   * - me_fctl_done_i
+     - Motion estimation's frame done, the sixth stage done of E_PIPE
    * - fctl_bsw_start_o
      - Pulse in the first cycle of the write phase, with fctl_wr_cfg_o valid
    * - fctl_rc_bytes_valid_o, fctl_rc_bytes_o
@@ -257,7 +268,9 @@ A reference model (ctrl_model.sv) written from the external interface
 specification follows the queue, both frame slots, the committed state and
 the keyframe flags. The testbench takes from the design only the cycles at
 which frames start, resolve, move, retire and stop. The model computes every
-expected value itself: the frame configuration at fctl_rc_req_o, the
+expected value itself: the frame configuration at fctl_rc_req_o (with
+mvf_wr_buf, mvf_rd_buf and use_prev_mvs, the last as the decoder derives
+it), the
 quantizer at fctl_prob_setup_o, the outcome of every stop, and the status
 records, which are read back through the register port and compared record by
 record with the cycle counts masked. The encoder model's rate control,
@@ -266,7 +279,9 @@ model's own layer, frame type and size, predicts every answer of wv_rc. The
 model also checks that the transfer, drop and discard pulses to wv_rc come
 with the events and records they belong to. It also fails a cycle in which the
 oldest frame has a cause to stop and no stop is taken, and checks the queue
-level every cycle.
+level every cycle. Motion estimation's done is answered only for frames
+whose fctl_me_pipe_start_o pulsed, and that pulse and fctl_me_en_o must
+follow the model's frame type at every pipeline start.
 
 5.2 Cases
 ---------

@@ -120,9 +120,11 @@ cycle of latency.
 Port                          Dir    Meaning
 ============================  =====  ===========================================
 ``fctl_lf_pipe_start_i``      in     Frame start pulse
-``fctl_lf_enc_cfg_i``         in     Encode shadow (geometry, ``lf_level``)
+``fctl_lf_enc_cfg_i``         in     Encode shadow (geometry, ``lf_level``,
+                                     MV field pool and ``mvf_wr_buf``)
 ``fctl_lf_stop_i``            in     Drops the frame
-``lf_fctl_done_o``            out    Pulse after the frame's last word left
+``lf_fctl_done_o``            out    Pulse after the frame's last word and last
+                                     MV field command and beat left
 ``md_lf_bank_valid_i``        in     A full bank is offered
 ``md_lf_bank_i``              in     Its index
 ``lf_md_bank_done_o``         out    Pulse releasing the bank
@@ -133,12 +135,37 @@ Port                          Dir    Meaning
 ``lf_mem_rec_valid_o``        out    Word valid
 ``mem_lf_rec_ready_i``        in     Word accepted
 ``lf_mem_rec_o``              out    ``wv_rec_word_t``
+``mvf_mem_wr_cmd_*``          both   MV field write command (write client 1)
+``mvf_mem_wr_valid_o``, data  out    MV field beat (``wv_dma_wdata_t``)
+``mem_mvf_wr_ready_i``        in     Beat accepted
 ============================  =====  ===========================================
 
 ``fctl_lf_stop_i`` returns the unit to idle in the next cycle. Queued words
 are dropped and no read or release follows.
 
-6 Verification
+6 MV field writer
+=================
+
+The MV field writer (wv_lf_mvf) writes the frame's MV field to buffer
+mvf_wr_buf of the MV field pool, in the layout of Motion Estimation Unit,
+section 4.3, through the memory engine's write client 1. It takes the
+reference frame and vector of each mode-info entry as the filter reads it,
+64 entries per SB in raster order, so every SB writes all 64 entries of
+its place in the field, on every frame. Units outside the frame are
+written as zero, which is an intra entry with no vector. Mode decision
+gives every block of a keyframe or an intra-only frame an intra entry, so
+those frames write intra entries only.
+
+Two entries make a beat, and each mi row 8r + j of SB (r, k) is one
+command of four beats from the entry of mi (8r + j, 8k). Commands and
+beats wait in queues of four and eight entries. The filter reads the next mode-info entry only while both
+queues have room for two more pushes, because a read returns its entry one
+cycle later. The memory engine counts the B responses of client 1 with the
+frame's recon writes, so the frame controller ends the frame's encode
+phase, and a later frame reads the field, only once every entry has its
+response. ``lf_fctl_done_o`` waits until the writer's queues are empty.
+
+7 Verification
 ==============
 
 ``make test`` runs two testbenches, each in the simulator and in Verilator
@@ -168,11 +195,18 @@ Test            Checks
                 end all traffic, and the next frame must pass.
 ==============  ==============================================================
 
+In ``lf_frames`` the mode info also carries random references and
+vectors, and a model of write client 1, ready 70% of the cycles and 10%
+in six of the frames, keeps every entry the writer sends. After each frame
+every entry of the buffer's grid must have been written once, with the
+entry of its unit or zero outside the frame, and no write may leave the
+frame's own buffer. The stop case must end the writer's traffic too.
+
 The ``lf_frames`` log prints cycles per superblock. With the memory engine
 ready 60% of the cycles it reports about 3,800, and about 4,700 at 25%,
 against the P-stage budget of 6,000.
 
-7 Known limits
+8 Known limits
 ==============
 
 * The unit meets 600 MHz between registers in ``make synth`` with 76 ps to

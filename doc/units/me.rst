@@ -20,8 +20,8 @@ The unit contains the following parts:
   decimation of every luma row written;
 * three windows, each a ring of 64-column slots held in single-port RAMs,
   with a decimated copy of every slot in a 1R1W RAM;
-* the MV field reader, which fetches the co-located entry of the previous
-  frame for each SB;
+* the MV field reader, which fetches the previous frame's MV field of each
+  SB into a store beside each candidate bank;
 * a local source store of the SB's luma, in full resolution and decimated,
   with a second copy of the full rows for the sub-pel engine;
 * the integer search: a span reader with the clamp of section 3.5, an array
@@ -30,7 +30,7 @@ The unit contains the following parts:
 * the sub-pel engine, which filters one reference row of 64 lanes a
   cycle for three column positions and eight neighbouring vectors with the
   VP9 regular 8-tap filters;
-* the candidate table of two banks.
+* the candidate table of two banks, each with the MV field store of its SB.
 
 All pixel rules below are exact, and the C++ reference of the unit test
 follows them bit for bit. Vectors are (row, column) pairs. Inside the
@@ -43,46 +43,49 @@ and in the candidate table in eighth pels as VP9 codes them.
 The ports of wv_me are listed in the following table. Every read port has
 a latency of one cycle unless its row says otherwise.
 
-==============================  ===  ==================  ==============================================
-Port                            Dir  Type                Meaning
-==============================  ===  ==================  ==============================================
-clk_i                           in   logic               clock
-rst_ni                          in   logic               asynchronous reset, active low
-fctl_me_stop_i                  in   logic               drop the frame, return to idle
-fctl_me_pipe_start_i            in   logic               start the fills and the first SB of a frame
-fctl_me_enc_cfg_i               in   wv_frame_cfg_t      frame configuration
-me_fctl_done_o                  out  logic               pulse after the last SB of the frame
-win_mem_rd_cmd_valid_o          out  [2:0]               window fill command, one bit per reference
-mem_win_rd_cmd_ready_i          in   [2:0]               command accepted
-win_mem_rd_cmd_o                out  [2:0] wv_dma_cmd_t  address and beats
-mem_win_rd_valid_i              in   [2:0]               fill beat valid
-win_mem_rd_ready_o              out  [2:0]               fill beat accepted (section 4.2)
-mem_win_rd_data_i               in   [2:0] wv_dma_rdata_t fill beat
-mvf_mem_rd_cmd_valid_o          out  logic               MV field command
-mem_mvf_rd_cmd_ready_i          in   logic               command accepted
-mvf_mem_rd_cmd_o                out  wv_dma_cmd_t        address, one beat
-mem_mvf_rd_valid_i              in   logic               MV field beat valid
-mvf_mem_rd_ready_o              out  logic               MV field beat accepted, always high
-mem_mvf_rd_data_i               in   wv_dma_rdata_t      MV field beat
-mem_me_src_valid_i              in   logic               a source bank is held for the unit
-mem_me_src_bank_i               in   [1:0]               index of that bank
-me_mem_src_done_o               out  logic               pulse, the bank is released
-me_mem_src_addr_o               out  [10:0]              {bank, word} read address
-me_mem_src_en_o                 out  logic               read enable
-mem_me_src_data_i               in   [127:0]             source word
-md_me_win_done_i                in   logic               pulse, mode decision left an SB's windows
-me_md_cand_valid_o              out  logic               a candidate bank is full
-me_md_cand_bank_o               out  logic               index of that bank
-md_me_cand_done_i               in   logic               pulse, mode decision released the bank
-md_me_cand_addr_i               in   [10:0]              {bank, reference, entry} read address
-md_me_cand_en_i                 in   logic               read enable
-me_md_cand_data_o               out  wv_me_cand_t        entry
-md_me_win_rd_valid_i            in   logic               window span read of mode decision
-me_md_win_rd_ready_o            out  logic               span read accepted, high in cycle 0 (section 9)
-md_me_win_rd_i                  in   wv_me_span_req_t    reference, plane, x and y of the span
-me_md_win_rd_valid_o            out  logic               span data valid, six cycles after accept
-me_md_win_rd_data_o             out  [71:0][7:0]         span, clamped as in section 3.5
-==============================  ===  ==================  ==============================================
+==============================  ===  =====================  ==============================================
+Port                            Dir  Type                   Meaning
+==============================  ===  =====================  ==============================================
+clk_i                           in   logic                  clock
+rst_ni                          in   logic                  asynchronous reset, active low
+fctl_me_stop_i                  in   logic                  drop the frame, return to idle
+fctl_me_pipe_start_i            in   logic                  start the fills and the first SB of a frame
+fctl_me_enc_cfg_i               in   wv_frame_cfg_t         frame configuration
+me_fctl_done_o                  out  logic                  pulse after the last SB of the frame
+win_mem_rd_cmd_valid_o          out  [2:0]                  window fill command, one bit per reference
+mem_win_rd_cmd_ready_i          in   [2:0]                  command accepted
+win_mem_rd_cmd_o                out  [2:0] wv_dma_cmd_t     address and beats
+mem_win_rd_valid_i              in   [2:0]                  fill beat valid
+win_mem_rd_ready_o              out  [2:0]                  fill beat accepted (section 4.2)
+mem_win_rd_data_i               in   [2:0] wv_dma_rdata_t   fill beat
+mvf_mem_rd_cmd_valid_o          out  logic                  MV field command
+mem_mvf_rd_cmd_ready_i          in   logic                  command accepted
+mvf_mem_rd_cmd_o                out  wv_dma_cmd_t           address, four beats (one mi row)
+mem_mvf_rd_valid_i              in   logic                  MV field beat valid
+mvf_mem_rd_ready_o              out  logic                  MV field beat accepted, always high
+mem_mvf_rd_data_i               in   wv_dma_rdata_t         MV field beat
+mem_me_src_valid_i              in   logic                  a source bank is held for the unit
+mem_me_src_bank_i               in   [1:0]                  index of that bank
+me_mem_src_done_o               out  logic                  pulse, the bank is released
+me_mem_src_addr_o               out  [10:0]                 {bank, word} read address
+me_mem_src_en_o                 out  logic                  read enable
+mem_me_src_data_i               in   [127:0]                source word
+md_me_win_done_i                in   logic                  pulse, mode decision left an SB's windows
+me_md_cand_valid_o              out  logic                  a candidate bank is full
+me_md_cand_bank_o               out  logic                  index of that bank
+md_me_cand_done_i               in   logic                  pulse, mode decision released the bank
+md_me_cand_addr_i               in   [10:0]                 {bank, reference, entry} read address
+md_me_cand_en_i                 in   logic                  read enable
+me_md_cand_data_o               out  wv_me_cand_t           entry
+md_me_pmv_en_i                  in   logic                  MV field store read enable
+md_me_pmv_addr_i                in   [6:0]                  {bank, 8 * mi row + mi column} in the SB
+me_md_pmv_data_o                out  [63:0]                 MV field entry (section 4.3)
+md_me_win_rd_valid_i            in   logic                  window span read of mode decision
+me_md_win_rd_ready_o            out  logic                  span read accepted, high in cycle 0 (section 9)
+md_me_win_rd_i                  in   wv_me_span_req_t       reference, plane, x and y of the span
+me_md_win_rd_valid_o            out  logic                  span data valid, six cycles after accept
+me_md_win_rd_data_o             out  [71:0][7:0]            span, clamped as in section 3.5
+==============================  ===  =====================  ==============================================
 
 Index 0 of the window ports is LAST, 1 GOLDEN and 2 ALTREF, and they connect
 to the memory engine's clients 1 to 3 (``winlast``, ``wingolden`` and
@@ -96,6 +99,14 @@ The source port has the form of the intra estimation unit's. In the block,
 wv_me is the second consumer of each source bank: intra estimation
 releases the bank first, then wv_me reads the 256 luma words and releases
 it to mode decision. The unit reads luma words 0 to 255 in increasing order.
+
+The frame controller starts the unit on inter frames only. On keyframes and
+intra-only frames fctl_me_pipe_start_i does not pulse, the memory engine
+passes wv_me's turn of each source bank on by itself, and the frame does
+not wait for me_fctl_done_o. The fills of an inter frame start after the
+frame before it has received the B responses of its recon writes, because
+the frame controller ends a frame's encode phase only then (Memory Engine
+Unit, section 4).
 
 3. Windows
 ==========
@@ -260,11 +271,12 @@ waits, and high otherwise.
 4.3 MV field
 ------------
 
-For SB (r, k) the reader fetches one beat at
-``mvf_base + mvf_rd_buf * mvf_buf_size + (64 * r * C' + 8 * k) * 8``,
-where C' is sb_cols, which is the entry of the 8x8 block at mi row 8r and
-mi column 8k. Its low eight bytes are the entry, laid out as in the
-following table. The MV field writer of stage P uses the same layout.
+The MV field of a frame holds one 8-byte entry per 8x8 unit. The entry of
+mi (R, K) lies at ``B + (R * 8 * C' + K) * 8`` with
+``B = mvf_base + buf * mvf_buf_size`` and C' = sb_cols, so that each SB
+row of the field is 8 * C' entries wide. The entry is laid out as in the
+following table. The MV field writer of stage P (Loop Filter Unit, section
+6) writes the same layout.
 
 =======  ===========  ==============================================
 Bytes    Field        Meaning
@@ -275,9 +287,15 @@ Bytes    Field        Meaning
 5 to 7   reserved     zero
 =======  ===========  ==============================================
 
-The beat of an SB is requested when its source copy starts, and the
-predictors are formed after the copy, which hides the memory latency. No
-beat is requested when use_prev_mvs is 0 or no reference is searched.
+When use_prev_mvs is 1, the reader fetches the previous frame's field of
+SB (r, k) from buffer mvf_rd_buf as eight commands of four beats, one per
+mi row 8r to 8r + 7, from mi column 8k. The commands are issued when the
+SB's source copy starts, and the beats are written in arrival order into
+the MV field store of the candidate bank that the SB fills (section 8).
+The first beat holds the co-located entry of mi (8r, 8k), which the
+predictors of section 5 take after the copy, so the copy hides the memory
+latency. The bank is handed to mode decision only after the last beat has
+arrived. No beat is requested when use_prev_mvs is 0.
 
 5. Predictors
 =============
@@ -582,6 +600,15 @@ refined entry. A bank is handed
 to mode decision (me_md_cand_valid_o) when every searched reference has
 been written so, and it is written again only after md_me_cand_done_i.
 
+Beside each bank, the MV field store holds the previous frame's field of
+the bank's SB, 64 entries in raster order, fetched as section 4.3 gives.
+Mode decision reads it through md_me_pmv_en_i and md_me_pmv_addr_i, with
+the data one cycle after the enable, and it is handed over and released
+with the candidate bank. An entry reads as zero (intra) when the frame's
+use_prev_mvs is 0 or when its unit lies outside the frame (mi row at
+mi_rows or beyond, or mi column at mi_cols or beyond). The store is one
+1R1W RAM of 64 words of 128 bits, one beat a word.
+
 9. Window port schedule
 =======================
 
@@ -676,8 +703,8 @@ me_pan                                         192x128     7,821      7,872
 =============================================  ==========  =========  =======
 
 Synthesis of wv_me on its own, before the sub-pel engine was added, with
-the command ``make build/syn/wv_me/run.json SYNTH_FILES=rtl/me/me_unit.f``
-(the unit is not in the list of ``make synth``), gave the figures below at
+the command ``make build/syn/wv_me/run.json`` and the unit's former file
+list (the unit is not in the list of ``make synth``), gave the figures below at
 the slow corner. The unit with the engine has not been synthesized. The timing is the synthesis tool's estimate of the layout, and no
 layout has been made.
 
@@ -781,12 +808,20 @@ integer 64x64 vector, which the refined entry gives only to within three
 quarter pels, so every integer vector that close is accepted as P0 for the
 next SB. In model mode the testbench also makes 40 span reads of random
 reference, plane and position for every SB, in the SB's reach and past the
-frame edges, and compares them with me_ref_span_dpi.
+frame edges, and compares them with me_ref_span_dpi. In both modes it reads
+all 64 entries of the MV field store of every bank and compares them with
+the field that it placed in memory itself, or with zero when use_prev_mvs
+is 0 and for units outside the frame. me_model_random and me_model_refs
+read the field from buffers 1 and 2. The memory engine in tb_me runs its
+three source bank consumers, with the first one releasing each bank at
+once.
 
 The bound checkers (wv_me_chk, wv_me_fill_chk, wv_me_win_chk,
 wv_me_srch_chk, wv_me_sel_chk, wv_me_mdrd_chk, and in dv/units/me
 wv_me_subpel_chk and wv_me_sp_port_chk) check the fill and MV field command
-handshakes, that a strip is fetched only into a released slot and a beat
+handshakes, that the MV field store is read only in the bank that mode
+decision holds and that a bank is handed over only with its MV field
+complete, that a strip is fetched only into a released slot and a beat
 only for an issued row, that chroma writes and luma search reads keep out
 of mode decision's cycle, that span reads use that cycle alone and return
 after six cycles, that the slot being filled is never read, that
@@ -796,31 +831,35 @@ handshakes. For the sub-pel engine they check that its reads keep out of
 mode decision's cycle and inside the slots and rows, that the search and
 the engine never read the same reference in one cycle, that a stream's
 setup never overwrites the stream being decided, and that refined entries
-are written only from finished jobs. The unit is linted with Verilator -Wall and slang, and
-elaborated by synthesis, on its own file list (rtl/me/me_unit.f) by
-``make lint`` and ``make elab``.
+are written only from finished jobs. The unit is linted and elaborated
+as part of the top level by ``make lint`` and ``make elab``, and the top
+level's testbench binds the same checkers.
 
 13. Status
 ==========
 
 The RTL holds the three windows with their fill engines and rings, the
-decimation, the span reads of mode decision, the MV field reader, the
-predictors, the coarse and refined integer search with its array of 1,024
-absolute differences, the shape sums and best-vector selection, the sub-pel
-engine and the candidate table. The unit takes a mean of up to 7,973 busy
-cycles per SB in its tests, within the stage's 8,000 by 27 cycles (section
-10), and the sub-pel engine has not been synthesized.
+decimation, the span reads of mode decision, the MV field reader and its
+store, the predictors, the coarse and refined integer search with its
+array of 1,024 absolute differences, the shape sums and best-vector
+selection, the sub-pel engine and the candidate table. The unit takes a
+mean of up to 7,973 busy cycles per SB in its tests, within the stage's
+8,000 by 27 cycles (section 10), and the sub-pel engine has not been
+synthesized.
 
-wv_me is not instantiated in the top level, and the memory engine's window
-and MV field clients stay tied off there. Connecting it takes the following
-steps: the window ports to the memory engine's clients 1 to 3 and the MV
-field port to client 4; a source bank controller of three consumers
-(intra estimation, wv_me, mode decision) in place of today's two;
-md_me_win_done_i, the candidate table and the span port to mode decision;
-and the frame controller's start, stop and done, with the fill of a frame
-started only after the recon writes of its references have their B
-responses (Memory Engine Unit, section 4). Synthesis elaboration
-(``make elab-unit-me``) reports 21 array reads whose index could pass the
-end of an array (reference index, slot, MV class, and the results and
-copies of integer results in the sub-pel engine), which the sequencing never drives out of range but
-which are not guarded in the logic.
+wv_me is instantiated in the top level on the memory engine's window
+clients 1 to 3 and MV field read client 4, as the second consumer of the
+source banks, and under the frame controller's start, stop and done.
+Mode decision does not read the candidate table, the MV field store or the
+windows yet. Until its ports exist, a temporary tie in the top releases
+the candidate bank and the windows of each SB once mode decision has
+released the SB's source bank and wv_me has handed the candidate bank
+over, so that the unit never stalls. The inter frames of the top-level
+tests therefore search every reference but code the same streams as
+before.
+
+Synthesis elaboration of the top reports 9 array reads in the sub-pel
+engine whose index could pass the end of a three- or 95-entry array
+(reference index, and the results and copies of integer results), which
+the sequencing never drives out of range but which are not guarded in the
+logic. The other parts pad every such select to a power of two.

@@ -11,9 +11,8 @@ data of one client return in order while different clients may interleave.
 Two clients live inside the engine: the source fetch of stage F, which fills
 the three source banks, and the recon write, which takes final pixels from
 the loop filter. The other clients are DMA ports used by the tokenizer and
-the bitstream writer. The window fill and MV field clients have their IDs,
-arbiter slots and ports already, and are tied off at the top level until
-motion estimation uses them.
+the bitstream writer, by motion estimation for its window fills and its MV
+field reads, and by the loop filter's MV field writer.
 
 Each client has a command queue of two entries and a burst splitter. A
 command moves a number of contiguous 16-byte beats from a 16-byte aligned
@@ -30,14 +29,14 @@ The clients and their IDs are listed in the following table.
 ID   Client         Direction Port prefix
 ==== ============== ========= ===================================
 0    source         read      internal (stage F)
-1    window LAST    read      ``winlast_mem_rd``, tied off
-2    window GOLDEN  read      ``wingolden_mem_rd``, tied off
-3    window ALTREF  read      ``winaltref_mem_rd``, tied off
-4    MV field       read      ``mvf_mem_rd``, tied off
+1    window LAST    read      ``winlast_mem_rd`` (motion estimation)
+2    window GOLDEN  read      ``wingolden_mem_rd`` (motion estimation)
+3    window ALTREF  read      ``winaltref_mem_rd`` (motion estimation)
+4    MV field       read      ``mvf_mem_rd`` (motion estimation)
 5    symbols        read      ``sym_mem_rd`` (writer)
 6    staging        read      ``stg_mem_rd`` (writer)
 0    recon          write     internal, fed by ``lf_mem_rec``
-1    MV field       write     ``mvf_mem_wr``, tied off
+1    MV field       write     ``mvf_mem_wr`` (loop filter)
 2    symbols        write     ``sym_mem_wr`` (tokenizer)
 3    staging        write     ``stg_mem_wr`` (writer)
 4    bitstream      write     ``bs_mem_wr`` (writer)
@@ -67,8 +66,11 @@ Signal                              Dir   Meaning
 ``<c>_mem_wr_cmd_*``                in    write command, valid and ready
 ``<c>_mem_wr_valid_i``, ``_data_i`` in    write beats, in command order
 ``mem_<c>_wr_idle_o``               out   every accepted write of the client has B
-``ie_mem_src_*``, ``md_mem_src_*``  in    source bank read ports and releases
-``mem_ie_src_*``, ``mem_md_src_*``  out   read data, bank valid and bank index
+``ie_mem_src_*``, ``me_mem_src_*``, in    source bank read ports and releases
+``md_mem_src_*``
+``mem_ie_src_*``, ``mem_me_src_*``, out   read data, bank valid and bank index
+``mem_md_src_*``
+``fctl_mem_me_en_i``                in    motion estimation takes part in the frame
 ``lf_mem_rec_*``, ``mem_lf_rec_*``  both  recon words (wv_rec_word_t)
 ``m_axi_*``                         both  AXI4 master, 128-bit data, 40-bit address
 =================================== ===== ==========================================
@@ -136,7 +138,8 @@ writer, staging read         ``mem_stg_wr_idle_o``                 writer, befor
 window fill of a reference   ``mem_fctl_enc_wr_idle_o`` of the     frame controller, before the
                              frame that wrote it (recon writes)    frame leaves the encode phase
 MV field read                ``mem_fctl_enc_wr_idle_o`` of the     frame controller, likewise
-                             frame that wrote it
+                             frame that wrote it (MV field
+                             writes)
 frame commit                 ``mem_fctl_wr_wr_idle_o``             writer, before ``bsw_fctl_done``
 ============================ ===================================== ==============================
 
@@ -162,11 +165,18 @@ the last word of the frame's last SB is written.
 ===============
 
 The three banks are single-port RAMs of 384 words of 128 bits, used in ring
-order. The fetch writes a free bank and releases it to E. E reads it and
-releases it, and only then does M take it, so the write port and the two read
-ports never touch the same bank. A bank is free again when M releases it.
-The handshake is the shared bank controller (wv_bank_ctrl) with E as its
-first consumer and M as its second.
+order. The fetch writes a free bank and releases it to intra estimation,
+which reads it and releases it to motion estimation, which copies its luma
+and releases it to M. A bank is free again when M releases it, so the write
+port and the three read ports never touch the same bank. The handshake is
+the shared bank controller (wv_bank_ctrl) with intra estimation, motion
+estimation and M as its three consumers in that order.
+
+``fctl_mem_me_en_i`` is low on frames that do not run motion estimation
+(keyframes and intra-only frames). Motion estimation's valid then stays
+low, and the engine releases each bank for it in the cycle that the bank
+reaches it, so M takes the bank one cycle after intra estimation has
+released it.
 
 Each consumer sees the signals in the following table.
 
@@ -281,12 +291,18 @@ mem_stop_src     stop in the middle of a 642x358 source fetch, then a new fetch
 mem_reset        reset in mid-traffic, no port ready in reset, commands in the first cycle after
 mem_rate         R and W each at least 0.9 beats a cycle in one window
 mem_files        model backdoor dump and load through a file, DMA read of the loaded copy
-mem_src642       source fetch of a 642x358 frame, both consumers, edge replication
+mem_src642       source fetch of a 642x358 frame, intra estimation and M consumers with
+                 motion estimation's turn passed on, edge replication
 mem_src64        source fetch of a 64x64 frame with two strides
 mem_recon        recon words merged into bursts with the source fetch running, addresses
 ================ ===================================================================
 
+The three-consumer order with motion estimation taking part runs in the
+motion estimation unit's testbench and at the top level, and
+wv_mem_srcbuf_chk checks the ownership of every read port and release. The
+window fill and MV field clients are checked as generic DMA ports here, and
+with their real users in the motion estimation and loop filter tests.
+
 The following are not done. The proofs of the outstanding limit, the 4 KB
 rule and the progress bound in a formal tool have not been written. The
-window fill and MV field clients are checked only as generic DMA ports. The
 stop bound assumes a slave that does not stall R or B after the stop.

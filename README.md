@@ -18,9 +18,9 @@ master, an AXI4-Lite register slave and one interrupt line.
                                              probabilities  two bool coders     |
    SB pipeline                                   |            |                 |
    F: wv_mem source fetch --> E: wv_ie --> M: wv_md + wv_tq --> P: wv_lf, wv_tok
-            |                  candidates    modes, recon        |       |
-            |                                                    |       |
-   +--------v----------------------------------------------------v-------v--------+
+            |                  wv_me         candidates,         |       |
+            |                    |           modes, recon        |       |
+   +--------v--------------------v-------------------------------v-------v--------+
    | wv_mem: AXI4 master, 16 reads and 8 writes outstanding, 4 KB split, B counts |
    +--------------------------------------+---------------------------------------+
                                           |
@@ -60,13 +60,18 @@ What the RTL does now:
   restart of the frame behind a drop, the keyframe overflow rule, temporal-layer pattern sequencing
   with forced error resilience, and a loop filter level chosen per frame from qindex and content.
   TLAYER_EN=0 removes the layer logic.
-- Motion estimation unit (wv_me): search windows as rings of tagged slots filled through the memory
-  engine, coarse and refined integer search with SADs summed to every block shape, and half and quarter
-  pel refinement with the 8-tap filters. It is tested as a unit and is not instantiated in the top yet.
+- Motion estimation (wv_me) in stage E of inter frames: search windows as rings of tagged slots filled
+  through the memory engine, coarse and refined integer search with SADs summed to every block shape, half
+  and quarter pel refinement with the 8-tap filters, and the previous frame's MV field of each SB beside
+  its candidate bank. Mode decision does not read its results yet, so a temporary tie in the top releases
+  each SB's candidates and windows.
+- MV field: every frame writes the reference and vector of each 8x8 unit to its own buffer of the MV
+  field pool from stage P, and the frame controller chooses the buffers and use_prev_mvs as the decoder
+  derives it.
 
-Not built yet: inter blocks (motion-compensated prediction, the reference MV list, inter candidates, the
-syntax of inter blocks and the MV field), motion estimation at the top level, and the interleaving of
-independent search chains that the search needs for its throughput. The full list, with reasons, is in the
+Not built yet: inter blocks (motion-compensated prediction, the reference MV list, inter candidates and
+the syntax of inter blocks), mode decision's use of the motion estimation results, and the interleaving
+of independent search chains that the search needs for its throughput. The full list, with reasons, is in the
 known issues document (`doc/known_issues.rst`).
 
 ## Repository
@@ -89,10 +94,10 @@ make -j4 lint test elab mutants
 ```
 
 The four targets run side by side. `make lint` runs Verilator -Wall and slang on the default build, on
-TLAYER_EN=0 and ROI_EN=0, and on the motion estimation unit alone, which the top does not instantiate yet.
+TLAYER_EN=0 and ROI_EN=0.
 `make test` runs every unit test, the model's ffmpeg decode tests and the top-level tests in the simulator
 and ends with a line `N passed, N failed`; tests listed in `dv/known_failing.txt` run but do not fail the
-target. `make elab` reads the design (and the motion estimation unit alone) with synthesis lint, refusing
+target. `make elab` reads the design with synthesis lint, refusing
 latches, combinational loops, undriven and multiply driven nets. `make mutants` applies the mutant table to copies of the RTL. `make
 test-verilator` runs the same testbenches in Verilator. ffmpeg must be installed.
 
