@@ -37,18 +37,20 @@ wv_md_seq         SB sequence, input banks, line buffer loads and stores
 wv_md_ctrl        fixed-partition walker and block decisions
 wv_md_walk        node position and frame edges, shared by both walkers
 wv_md_seg         ROI segment map, legal options, segment lambdas and counts
-wv_md_srch        search and coding walks, node stack and decisions
+wv_md_srch        search and coding walks, node stack, decisions and lanes
 wv_md_node        option order, pruning and guard of the current node
 wv_md_blk         one block of the search: both tiers, rates and cost
 wv_md_tier        first-tier ranking of a merged candidate list
 wv_md_chain       transform block chains of a block, one per plane
-wv_md_sctx        search contexts with their per-level copies
+wv_md_sctx        search contexts with their per-level and lane copies
 wv_md_item        item words
 wv_md_cmd         transform block commands of the current block
 wv_md_ctx         above and left entropy contexts
 wv_md_rd          mode cost reads and the rate-distortion choice of a candidate
 wv_md_txb         transform blocks through prediction and transform
 wv_md_edge        reconstructed edges of one plane (three instances)
+wv_md_edge_write  one recon beat written into a plane's edges
+wv_md_edge_lane   an option lane's copy of an 8x8 node's edges
 wv_md_edge_copy   start and best edges of one node level
 wv_md_obank       output banks, their ring and the recon writer
 ================  ==============================================================
@@ -74,8 +76,10 @@ the allowance As with the units spent by the children entered so far.
 The node position is a Morton index of its first 8x8 unit, so the next
 node after a finished one follows from the index and the level.
 
-Options are evaluated one after the other in the order of section 7.1.
-Each block of a leaf option goes through wv_md_blk. It reads every
+Above 8x8, options are evaluated one after the other in the order of
+section 7.1. An open 8x8 node of the search walk runs its four options at
+once in four block engines (section 18.1). Each block goes through
+wv_md_blk. It reads every
 candidate entry of the block and both skip rates in its first cycles,
 ranks the first tier (section 5) one coded position at a time, and hands
 each winner to wv_md_chain as soon as it is known. Each plane is a chain
@@ -821,38 +825,78 @@ NONE, HORZ, VERT, 64 to 16   9 x 6,144               32          1,728
 8x4, 4x8 and 4x4             3 x 6,144               16          1,152
 ===========================  ======================  ==========  ==========
 
-The throughput bound is therefore about 3,100 cycles. The engine of this
-revision evaluates one option at a time. Inside a block the three planes
-run as separate chains and the luma chain starts as soon as its first mode
-is ranked, so a block costs about its luma chain: each luma transform
-block waits for the one before it, for the transform unit's latency plus
-the prediction and the source reads. An option adds a few cycles of walk
-and a block a few of rate and cost. The search walk of an SB therefore
-costs about its guard units (section 9.1), and the coding walk adds the
-chosen tree once more. At the production setting (section 9.2) an SB
-charges up to about 20,000 units and a mean of about 11,000 to 14,000 on
-the search-quality clips, so this engine cannot hold the bound of 12,000
-cycles, and it meets the mean of 8,000 only on content that prunes well
-(section 18.2).
+The throughput bound is therefore about 3,100 cycles, and the engine is
+far from it, because it is latency bound. A transform block waits for the
+result of the one before it in its plane, since it predicts from that
+reconstruction and its nonzero context reads that end of block. One step
+of a luma chain costs the predictor's five stages, the source reads, the
+transform unit's latency and the completion of the result, which is about
+30 cycles for a 4x4 block and 60 for an 8x8 block. Inside a block the
+three planes run as separate chains and the luma chain starts as soon as
+its first mode is ranked, so a block costs about its luma chain, plus
+about 30 cycles of ranking, rate and cost, and a few of walk.
 
-The budgets need the transform unit kept busy across independent chains.
-The options of a node predict only from the node's outside neighbours, so
-NONE, HORZ, VERT and the SPLIT subtree of a node are independent chains,
-and luma and chroma of a block are independent. A scheduler that keeps up
-to four chains in flight, each with its own working edges, hides the
-latency behind the throughput bound. The latency bound is then set by the
-64 8x8 nodes, which are decided one after the other because each predicts
-from its neighbour's winner. Their longest chain is a BLOCK_4X4 or
-BLOCK_8X4 of four dependent 4x4 luma blocks, about 100 cycles on the
-transform unit's short path, or about 6,400 cycles per SB, so the
-sub-8x8 options need a loop of their own beside the transform unit with
-one lane for each of BLOCK_8X4, BLOCK_4X8 and BLOCK_4X4 to reach the
-budget. Neither the chain scheduler nor the lanes are built in this
-revision.
+The options of a node predict only from the node's outside neighbours,
+so they are independent of each other. The engine uses this at the 8x8
+nodes of the search walk, which are the most numerous and run the longest
+chains (a BLOCK_4X4 is four dependent 4x4 luma blocks). An open 8x8 node
+runs its four options in four block engines (lanes) at once, as given in
+the following table.
+
+======  ===========  ==============================================================
+Lane    Option       State
+======  ===========  ==============================================================
+0       NONE         the working edges and contexts
+1       SPLIT        copies of the node's square of edges and of the contexts
+2       HORZ         as lane 1
+3       VERT         as lane 1
+======  ===========  ==============================================================
+
+Lanes 1 to 3 copy the working state as the node starts (wv_md_edge_lane
+keeps the node's columns, rows and 4x4 cells of each plane). A lane
+gathers its neighbours from the working edges outside the square and from
+its own copy inside, and its recon beats and nonzero flags update only its
+own copy. Once every lane is back, the options that the rules of sections
+7 to 9 evaluate are compared in lane order with the usual tie rule, and the
+winner's copy is loaded into the working state (NONE already holds it).
+The node's units are the sum over the evaluated options, so the parent
+sees exactly what the sequential walk gives.
+
+The lanes share the candidate bank and the cost table, which have no way
+to stall a reader, so a lane starts only when the lane before it has made
+its last rate read (after its chroma ranking). The four partition rates
+are read first, one a cycle. The transform block engine takes the
+commands of all lanes into its in-order queue, and the walker keeps the
+lane of every command in flight to route the results, which return in
+order. The guard's choice among the options of an 8x8 node follows from
+the node's position, so a lane that the guard leaves out never starts.
+Pruning is known only from the results. A lane therefore starts before
+NONE or SPLIT has decided whether it is evaluated, and a lane that pruning
+drops is cleared at once. Its commands in flight still return, and the
+node ends only when they have, so that no result reaches the next node.
+
+A node is then bound by the ranking of its lanes one after the other
+(a step of the first tier takes its candidates plus about five cycles, so
+about 130 cycles for the four lanes) and by the BLOCK_4X4 chain, whose
+4x4 steps wait behind the other lanes' blocks in the in-order engine and
+behind the transform unit's gap after an 8x8 block.
+
+The following are not built, and the specification's budget is not met
+without them:
+
+* Nodes above 8x8 still run their options one after the other. Their
+  NONE, HORZ and VERT are as independent as those of an 8x8 node, but
+  HORZ and VERT follow SPLIT, whose units are known only at its end.
+* A sub-8x8 loop with its own 4x4 transform, quantizer, reconstruction
+  and rate beside the transform unit, which would bring a 4x4 step from
+  about 34 cycles to about 10.
+* The coding walk sends the chosen tree through the transform unit a
+  second time, which is about a fifth of the stage's cycles.
 
 The guard charges the transform unit's latencies as if every evaluation
-ran alone, so its units match the cycles of this engine's search walk and
-overstate those of interleaved chains.
+ran alone, so its units overstate the cycles of an 8x8 node run in lanes.
+They are unchanged, because the stream must not depend on the engine's
+timing.
 
 18.2 Measured
 -------------
@@ -947,7 +991,11 @@ source credit, the walker's range and the order of cost fetches and
 choices. wv_md_srch_chk and wv_md_chain_chk cover the search walk: one
 block at a time, no copy of edges or contexts while a block runs, items
 only in the coding walk, one transform block in flight a plane, and
-results only for blocks in flight.
+results only for blocks in flight. wv_md_lane_chk covers the option lanes:
+one start at a time into an idle engine, one reader a cycle on the
+candidate and cost ports, a granted command held until taken, every
+result routed to the lane of a command in flight, no lane copy while a
+lane runs, and a result for every option that the rules evaluate.
 wv_md_seg_chk checks that an SB starts only with its map complete, that
 every transform request carries the qindex of the segment of its own
 8x8 unit, and that every block item carries its segment and covers no
