@@ -51,6 +51,8 @@ rtl/ie/wv_ie_satd.sv
 rtl/ie/wv_ie_cost.sv
 rtl/ie/wv_ie_seq.sv
 rtl/ie/wv_ie.sv
+rtl/md/wv_md_edge_write.sv
+rtl/md/wv_md_edge_lane.sv
 rtl/md/wv_md_edge_copy.sv
 rtl/md/wv_md_edge.sv
 rtl/md/wv_md_kept.sv

@@ -5,4 +5,5 @@ dv/sva/wv_md_txb_chk.sv
 dv/sva/wv_md_obank_chk.sv
 dv/sva/wv_md_srch_chk.sv
 dv/sva/wv_md_chain_chk.sv
+dv/sva/wv_md_lane_chk.sv
 dv/sva/wv_md_seg_chk.sv

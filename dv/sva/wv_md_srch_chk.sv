@@ -16,11 +16,12 @@ module wv_md_srch_chk
     input logic                                        blk_done,
     input logic                                        cost_en_o,
     input logic                                        blk_cost_en,
+    input logic                                        lane_part_issue,
     input logic                                        part_wr,
     input logic                                        item_wr_o,
     input wv_md_copy_t                                 copy_o,
     // early forms of the option tests
-    input logic        [            3:0]               state_q,
+    input logic        [            4:0]               state_q,
     input logic        [            3:0][ UNITS_W-1:0] option_units,
     input logic        [            3:0][ UNITS_W-1:0] option_units_q,
     input logic        [     LEVELS-1:0]               none_below_q,
@@ -30,8 +31,8 @@ module wv_md_srch_chk
     input logic        [BLK_UNITS_W-1:0]               block_units_q
 );
 
-  localparam logic [3:0] STATE_SELECT = 4'd2;  // ST_SELECT of the walk
-  localparam logic [3:0] STATE_BLOCK_WAIT = 4'd6;  // ST_BLOCK_WAIT of the walk
+  localparam logic [4:0] STATE_SELECT = 5'd2;  // ST_SELECT of the walk
+  localparam logic [4:0] STATE_BLOCK_WAIT = 5'd6;  // ST_BLOCK_WAIT of the walk
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -76,9 +77,10 @@ module wv_md_srch_chk
   // Node levels from 64x64 to 8x8
   assert property (level_q <= 3'd3);
 
-  // One block at a time, and the partition rate read only between blocks
+  // One block at a time in lane 0, and the partition rates read only
+  // between its blocks
   assert property (blk_start |-> !block_busy_q);
-  assert property (cost_en_o && !blk_cost_en |-> !block_busy_q);
+  assert property ((part_wr || lane_part_issue) |-> !block_busy_q);
 
   // Items and level store writes only in the coding walk
   assert property (item_wr_o |-> code_q || walk_done_o);
@@ -105,5 +107,5 @@ endmodule : wv_md_srch_chk
 
 bind wv_md_srch wv_md_srch_chk u_wv_md_srch_chk (
     .*,
-    .state_q(4'(state_q))
+    .state_q(5'(state_q))
 );

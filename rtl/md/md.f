@@ -1,4 +1,6 @@
 rtl/md/wv_md_pkg.sv
+rtl/md/wv_md_edge_write.sv
+rtl/md/wv_md_edge_lane.sv
 rtl/md/wv_md_edge_copy.sv
 rtl/md/wv_md_edge.sv
 rtl/md/wv_md_kept.sv

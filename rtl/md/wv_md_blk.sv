@@ -16,6 +16,7 @@ module wv_md_blk
     output logic                                             done_o,
     output logic          [               COST_J_W-1:0]      cost_o,
     output logic                                             skip_o,
+    output logic                                             rank_done_o,
     // frame
     input  logic          [                        6:0]      luma_w_i,
     input  logic          [                        6:0]      luma_h_i,
@@ -375,6 +376,7 @@ module wv_md_blk
   assign done_o = (state_q == ST_END);
   assign cost_o = cost_q;
   assign skip_o = !any_nz_q;
+  assign rank_done_o = uv_known_q;
   assign block_end_o = (state_q == ST_END);
   assign ymode_o = ymode_q[3:1];
 

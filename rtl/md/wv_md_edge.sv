@@ -22,6 +22,7 @@ module wv_md_edge
     // gather for the transform block being requested
     input  logic        [     PIX_W-1:0]      gather_x_i,
     input  logic        [     PIX_W-1:0]      gather_y_i,
+    input  logic        [    LANE_W-1:0]      gather_lane_i,
     output logic        [          63:0][7:0] above_o,
     output logic        [          31:0][7:0] left_o,
     output logic        [           7:0]      above_left_o,
@@ -30,6 +31,7 @@ module wv_md_edge
     input  logic        [     PIX_W-1:0]      txb_y_i,
     input  wv_tx_size_e                       txb_tx_i,
     input  logic                              rec_valid_i,
+    input  logic        [    LANE_W-1:0]      rec_lane_i,
     input  logic        [TXB_BEAT_W-1:0]      rec_beat_i,
     input  logic        [          31:0][7:0] rec_data_i,
     // committed bottom row for the line buffer
@@ -81,29 +83,62 @@ module wv_md_edge
   end
 
   // ===========================================================================
-  // Beat geometry
+  // Option lanes of an 8x8 node
   // ===========================================================================
-  logic [6:0] size;
-  logic [2:0] rows_per_beat;
-  logic [6:0] beat_row0;
-  logic       beat_bottom;
+  logic [LANES-1:0][ SIZE-1:0][      7:0]      view_above;
+  logic [LANES-1:0][ SIZE-1:0][      7:0]      view_left;
+  logic [LANES-1:0][CELLS-1:0][CELLS-1:0][7:0] view_cell;
 
-  assign size = 7'd4 << txb_tx_i;
+  assign view_above[0] = wrk_above_q;
+  assign view_left[0]  = wrk_left_q;
+  assign view_cell[0]  = wrk_cell_q;
 
-  always_comb begin
-    unique case (txb_tx_i)
-      TX_4X4, TX_8X8: rows_per_beat = 3'd4;
-      TX_16X16:       rows_per_beat = 3'd2;
-      default:        rows_per_beat = 3'd1;
-    endcase
+  for (genvar lane = 1; lane < LANES; lane++) begin : g_lane
+    wv_md_edge_lane #(
+        .SIZE(SIZE)
+    ) u_lane (
+        .clk_i       (clk_i),
+        .save_i      (copy_i.lane_save),
+        .node_r_i    (copy_i.row),
+        .node_c_i    (copy_i.col),
+        .wrk_above_i (wrk_above_q),
+        .wrk_left_i  (wrk_left_q),
+        .wrk_cell_i  (wrk_cell_q),
+        .rec_valid_i (rec_valid_i && rec_lane_i == LANE_W'(lane)),
+        .txb_x_i     (txb_x_i),
+        .txb_y_i     (txb_y_i),
+        .txb_tx_i    (txb_tx_i),
+        .rec_beat_i  (rec_beat_i),
+        .rec_data_i  (rec_data_i),
+        .view_above_o(view_above[lane]),
+        .view_left_o (view_left[lane]),
+        .view_cell_o (view_cell[lane])
+    );
   end
-
-  assign beat_row0   = 7'(txb_y_i) + 7'(rec_beat_i) * 7'(rows_per_beat);
-  assign beat_bottom = (rec_beat_i == txb_last_beat(txb_tx_i));
 
   // ===========================================================================
   // Working copy
   // ===========================================================================
+  logic [ SIZE-1:0][      7:0]      next_above;
+  logic [ SIZE-1:0][      7:0]      next_left;
+  logic [CELLS-1:0][CELLS-1:0][7:0] next_cell;
+
+  wv_md_edge_write #(
+      .SIZE(SIZE)
+  ) u_write (
+      .above_i   (wrk_above_q),
+      .left_i    (wrk_left_q),
+      .cell_i    (wrk_cell_q),
+      .txb_x_i   (txb_x_i),
+      .txb_y_i   (txb_y_i),
+      .txb_tx_i  (txb_tx_i),
+      .rec_beat_i(rec_beat_i),
+      .rec_data_i(rec_data_i),
+      .above_o   (next_above),
+      .left_o    (next_left),
+      .cell_o    (next_cell)
+  );
+
   always_ff @(posedge clk_i) begin
     if (sb_start_i || restore_i || (copy_i.start_load && !copy_upper)) begin
       wrk_above_q <= sb_start_i ? sb_above_i : com_above_q;
@@ -113,33 +148,14 @@ module wv_md_edge
       wrk_above_q <= load_above[copy_i.level];
       wrk_left_q  <= load_left[copy_i.level];
       wrk_cell_q  <= load_cell[copy_i.level];
-    end else if (rec_valid_i) begin
-      for (int row = 0; row < SIZE; row++) begin
-        if (7'(row) >= beat_row0 && 7'(row) < beat_row0 + 7'(rows_per_beat)) begin
-          wrk_left_q[row] <= rec_data_i[5'((7'(row)-beat_row0)*size+size-7'd1)];
-        end
-      end
-      if (beat_bottom) begin
-        for (int col = 0; col < SIZE; col++) begin
-          if (7'(col) >= 7'(txb_x_i) && 7'(col) < 7'(txb_x_i) + size) begin
-            wrk_above_q[col] <= rec_data_i[5'(7'(rows_per_beat-3'd1)*size+7'(col)-7'(txb_x_i))];
-          end
-        end
-      end
-      for (int cr = 0; cr < CELLS; cr++) begin
-        for (int cc = 0; cc < CELLS; cc++) begin
-          if (7'(cc * 4 + 3) == 7'(txb_x_i) + size - 7'd1
-              && 7'(cr * 4 + 3) >= beat_row0
-              && 7'(cr * 4 + 3) < beat_row0 + 7'(rows_per_beat)) begin
-            wrk_cell_q[cr][cc] <= rec_data_i[5'((7'(cr*4+3)-beat_row0)*size+size-7'd1)];
-          end else if (beat_bottom
-                       && 7'(cr * 4 + 3) == 7'(txb_y_i) + size - 7'd1
-                       && 7'(cc * 4) >= 7'(txb_x_i)
-                       && 7'(cc * 4) < 7'(txb_x_i) + size) begin
-            wrk_cell_q[cr][cc] <= rec_data_i[5'(7'(rows_per_beat - 3'd1) * size + 7'(cc * 4 + 3) - 7'(txb_x_i))];
-          end
-        end
-      end
+    end else if (copy_i.lane_load) begin
+      wrk_above_q <= view_above[copy_i.lane];
+      wrk_left_q  <= view_left[copy_i.lane];
+      wrk_cell_q  <= view_cell[copy_i.lane];
+    end else if (rec_valid_i && rec_lane_i == '0) begin
+      wrk_above_q <= next_above;
+      wrk_left_q  <= next_left;
+      wrk_cell_q  <= next_cell;
     end
   end
 
@@ -165,19 +181,27 @@ module wv_md_edge
   // ===========================================================================
   // Gather
   // ===========================================================================
+  logic [ SIZE-1:0][      7:0]      gather_above;
+  logic [ SIZE-1:0][      7:0]      gather_left;
+  logic [CELLS-1:0][CELLS-1:0][7:0] gather_cell;
+
+  assign gather_above = view_above[gather_lane_i];
+  assign gather_left  = view_left[gather_lane_i];
+  assign gather_cell  = view_cell[gather_lane_i];
+
   always_comb begin
     for (int pos = 0; pos < 64; pos++) begin
-      above_o[pos] = (7'(gather_x_i) + 7'(pos) < 7'(SIZE)) ? wrk_above_q[INDEX_W'(7'(gather_x_i) + 7'(pos))] : 8'd0;
+      above_o[pos] = (7'(gather_x_i) + 7'(pos) < 7'(SIZE)) ? gather_above[INDEX_W'(7'(gather_x_i) + 7'(pos))] : 8'd0;
     end
     for (int pos = 0; pos < 32; pos++) begin
-      left_o[pos] = (7'(gather_y_i) + 7'(pos) < 7'(SIZE)) ? wrk_left_q[INDEX_W'(7'(gather_y_i) + 7'(pos))] : 8'd0;
+      left_o[pos] = (7'(gather_y_i) + 7'(pos) < 7'(SIZE)) ? gather_left[INDEX_W'(7'(gather_y_i) + 7'(pos))] : 8'd0;
     end
     if (gather_y_i == '0) begin
       above_left_o = (gather_x_i == '0) ? sb_corner_q : sb_above_q[INDEX_W'(gather_x_i-1'b1)];
     end else if (gather_x_i == '0) begin
       above_left_o = sb_left_q[INDEX_W'(gather_y_i-1'b1)];
     end else begin
-      above_left_o = wrk_cell_q[CELL_W'((gather_y_i-1'b1)>>2)][CELL_W'((gather_x_i-1'b1)>>2)];
+      above_left_o = gather_cell[CELL_W'((gather_y_i-1'b1)>>2)][CELL_W'((gather_x_i-1'b1)>>2)];
     end
   end
 

@@ -88,6 +88,11 @@ package wv_md_pkg;
   localparam int unsigned SEG_COUNT_W = 18;  // blocks of one segment in a frame
   localparam int unsigned COST_J_W = 48;
 
+  // Option lanes of an 8x8 node in the search walk: lane 0 runs NONE on the
+  // working state, lanes 1 to 3 run SPLIT, HORZ and VERT on copies of it
+  localparam int unsigned LANES = 4;
+  localparam int unsigned LANE_W = 2;
+
   // One transform block as the engine sees it
   typedef struct packed {
     wv_plane_e           plane;
@@ -105,6 +110,7 @@ package wv_md_pkg;
     logic                final_pass;
     logic [1:0]          nz_ctx;
     logic [QINDEX_W-1:0] qindex;
+    logic [LANE_W-1:0]   lane;         // option lane of an 8x8 node, 0 otherwise
   } wv_md_txb_t;
 
   // Beats of a transform block
@@ -264,6 +270,9 @@ package wv_md_pkg;
     logic [1:0] level;
     logic [2:0] row;         // node origin in mi units inside the SB
     logic [2:0] col;
+    logic       lane_save;   // lanes 1 to 3 take the 8x8 node's start state
+    logic       lane_load;   // the working state takes lane's
+    logic [LANE_W-1:0] lane;
   } wv_md_copy_t;
 
   function automatic wv_bsize_e shape_bsize(input wv_md_shape_t shape);

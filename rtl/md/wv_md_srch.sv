@@ -77,7 +77,7 @@ module wv_md_srch
   // ===========================================================================
   // States
   // ===========================================================================
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ST_IDLE,
     ST_NODE,
     ST_SELECT,
@@ -90,7 +90,11 @@ module wv_md_srch
     ST_NEXT,
     ST_CODE_START,
     ST_COMMIT,
-    ST_END
+    ST_END,
+    ST_LANE_PART,
+    ST_LANE_RUN,
+    ST_LANE_DECIDE,
+    ST_LANE_LOAD
   } wv_md_srch_state_e;
 
   wv_md_srch_state_e                               state_q;
@@ -125,6 +129,82 @@ module wv_md_srch
   logic          [   LEVELS-1:0]               part_above_q;
   logic          [   LEVELS-1:0]               part_left_q;
   wv_partition_e [DECISIONS-1:0]               decision_q;
+
+  // ===========================================================================
+  // Option lanes of an 8x8 node
+  // ===========================================================================
+  // Lane k runs the option of step k (NONE, SPLIT, HORZ, VERT). Lanes start
+  // one after the other as the one before has ranked its modes.
+  logic          [   LANE_W-1:0]               lane_step_q;
+  logic          [    LANES-1:0]               lane_eligible_q;  // the guard lets it run
+  logic          [    LANES-1:0]               lane_started_q;
+  logic          [    LANES-1:0]               lane_finished_q;
+  logic          [    LANES-1:0]               lane_killed_q;
+  logic          [    LANES-1:0][         4:0] lane_flight_q;  // commands without result
+  logic          [    LANES-1:0][COST_J_W-1:0] lane_part_q;  // Jp of the lane's option
+  logic          [    LANES-1:0][COST_J_W-1:0] lane_cost_q;
+  logic                                        lane_none_skip_q;
+  logic                                        lane_below_q;
+  logic          [     LANE_W:0]               launch_q;
+  logic                                        port_busy_q;
+  logic          [   LANE_W-1:0]               port_lane_q;
+  logic          [   LANE_W-1:0]               best_lane_q;
+
+  // Ports of the four block engines
+  logic         [      LANES-1:0]            lane_start;
+  logic         [      LANES-1:0]            lane_kill;
+  logic         [     LANE_W-1:0]            grant;
+  logic                                      txb_take;
+  logic         [      LANES-1:0]            lane_done;
+  logic         [      LANES-1:0][COST_J_W-1:0] lane_blk_cost;
+  logic         [      LANES-1:0]            lane_skip;
+  logic         [      LANES-1:0]            lane_rank_done;
+  wv_md_shape_t [      LANES-1:0]            lane_shape;
+  logic         [      LANES-1:0]            lane_cand_en;
+  logic         [      LANES-1:0][CAND_BANK_W+CAND_ADDR_W-1:0] lane_cand_addr;
+  logic         [      LANES-1:0]            lane_cost_en;
+  logic         [      LANES-1:0][COST_ADDR_W-1:0] lane_cost_addr;
+  logic         [      LANES-1:0][1:0]       lane_skip_ctx;
+  logic         [      LANES-1:0][1:0][3:0]  lane_above_mode;
+  logic         [      LANES-1:0][1:0][3:0]  lane_left_mode;
+  wv_plane_e    [      LANES-1:0]            lane_cmd_plane;
+  logic         [      LANES-1:0][3:0]       lane_cmd_x4;
+  logic         [      LANES-1:0][3:0]       lane_cmd_y4;
+  logic         [      LANES-1:0][3:0]       lane_cmd_n4;
+  logic         [      LANES-1:0][1:0]       lane_cmd_nz_ctx;
+  logic         [      LANES-1:0]            lane_block_end;
+  logic         [      LANES-1:0][3:1][3:0]  lane_ymode;
+  wv_plane_e    [      LANES-1:0]            lane_nz_plane;
+  logic         [      LANES-1:0][3:0]       lane_nz_x4;
+  logic         [      LANES-1:0][3:0]       lane_nz_y4;
+  logic         [      LANES-1:0][3:0]       lane_nz_n4;
+  logic         [      LANES-1:0]            lane_nz_write;
+  logic         [      LANES-1:0]            lane_nz_value;
+  logic         [      LANES-1:0]            lane_txb_valid;
+  logic         [      LANES-1:0]            lane_txb_ready;
+  wv_md_txb_t   [      LANES-1:0]            lane_txb;
+  logic         [      LANES-1:0]            lane_res_valid;
+
+  function automatic wv_partition_e lane_option(input logic [LANE_W-1:0] lane);
+    unique case (lane)
+      2'd0:    return PARTITION_NONE;
+      2'd1:    return PARTITION_SPLIT;
+      2'd2:    return PARTITION_HORZ;
+      default: return PARTITION_VERT;
+    endcase
+  endfunction
+
+  function automatic wv_md_shape_t lane_sub_shape(input logic [2:0] r, input logic [2:0] c,
+                                                  input logic [LANE_W-1:0] lane);
+    wv_md_shape_t shape;
+    wv_partition_e option;
+    option           = lane_option(lane);
+    shape.row        = r;
+    shape.col        = c;
+    shape.width_log  = (option == PARTITION_NONE || option == PARTITION_HORZ) ? 3'd1 : 3'd0;
+    shape.height_log = (option == PARTITION_NONE || option == PARTITION_VERT) ? 3'd1 : 3'd0;
+    return shape;
+  endfunction
 
   // ===========================================================================
   // Node geometry
@@ -298,6 +378,109 @@ module wv_md_srch
   end
 
   // ===========================================================================
+  // Lane scheduling
+  // ===========================================================================
+  // Every option of an open 8x8 node is a single block and its guard units
+  // follow from the position, so the guard's choice of options is known as
+  // the node starts. Pruning is known only from the results, so a lane may
+  // start before it and its result is then dropped.
+  logic                  lane_node;
+  logic [   UNITS_W:0]   lane_allow;
+  logic [   UNITS_W:0]   units_none;
+  logic [   UNITS_W:0]   units_split;
+  logic [   UNITS_W:0]   units_horz;
+  logic [   UNITS_W:0]   units_vert;
+  logic [   UNITS_W:0]   spent_horz;
+  logic [   UNITS_W:0]   spent_vert;
+  logic [ LANES-1:0]     eligible;
+  logic                  pruned_all;
+  logic                  pruned_rect;
+  logic                  lane_pair_q;
+  logic [LANE_W-1:0]     launch_lane;
+  logic                  launch_pending;
+  logic                  launch_skip;
+  logic                  launch_go;
+  logic                  port_busy;
+  logic                  decide_counts;
+  logic [ UNITS_W-1:0]   decide_units;
+  logic                  decide_better;
+
+  assign lane_node   = (level == 2'd3) && !code_q && !closed_q[level] && full && none_ok_i && horz_ok_i
+                       && vert_ok_i;
+  assign lane_allow  = (UNITS_W + 1)'(allow_q[level]);
+  assign units_none  = (UNITS_W + 1)'(option_units_q[PARTITION_NONE]);
+  assign units_split = (UNITS_W + 1)'(option_units_q[PARTITION_SPLIT]);
+  assign units_horz  = (UNITS_W + 1)'(option_units_q[PARTITION_HORZ]);
+  assign units_vert  = (UNITS_W + 1)'(option_units_q[PARTITION_VERT]);
+  assign spent_horz  = units_none + (eligible[1] ? units_split : '0);
+  assign spent_vert  = spent_horz + (eligible[2] ? units_horz : '0);
+  assign eligible[0] = 1'b1;
+  assign eligible[1] = !guard_open || (lane_allow >= units_none + units_split);
+  assign eligible[2] = !guard_open || (lane_allow >= spent_horz + units_horz);
+  assign eligible[3] = !guard_open || (lane_allow >= spent_vert + units_vert);
+
+  // Pruning as far as the finished lanes tell
+  assign pruned_all  = prune && lane_finished_q[0] && lane_none_skip_q;
+  assign pruned_rect = pruned_all || (prune && lane_eligible_q[1] && lane_pair_q && lane_below_q);
+
+  // Launch of the next lane
+  assign launch_lane    = LANE_W'(launch_q);
+  assign launch_pending = (state_q == ST_LANE_RUN) && (launch_q != (LANE_W + 1)'(LANES));
+  assign port_busy      = port_busy_q && !lane_rank_done[port_lane_q] && !lane_killed_q[port_lane_q];
+  assign launch_skip    = launch_pending
+                          && (!lane_eligible_q[launch_lane]
+                              || (launch_lane == 2'd1 && pruned_all)
+                              || (launch_lane >= 2'd2 && pruned_rect));
+  assign launch_go      = launch_pending && !launch_skip && !port_busy;
+
+  always_comb begin
+    lane_start = '0;
+    lane_start[launch_lane] = launch_go;
+  end
+
+  // A running lane that pruning drops is cleared, except in the cycle its
+  // command is offered to the engine, because the engine may have sent that
+  // command's predictor request. Its commands in flight still return, and
+  // the node waits for them so that no result reaches the next node.
+  logic [LANES-1:0] lane_drop;
+  logic             lanes_quiet;
+
+  always_comb begin
+    lane_drop    = '0;
+    lane_drop[1] = pruned_all;
+    lane_drop[2] = pruned_rect;
+    lane_drop[3] = pruned_rect;
+    lanes_quiet  = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_kill[lane] = (state_q == ST_LANE_RUN) && lane_drop[lane] && lane_started_q[lane]
+                        && !lane_finished_q[lane] && !lane_killed_q[lane]
+                        && !(txb_valid_o && grant == LANE_W'(lane));
+      if (lane_killed_q[lane] && lane_flight_q[lane] != '0) begin
+        lanes_quiet = 1'b0;
+      end
+    end
+  end
+
+  // Options that the rules evaluate, taken in lane order once all are back
+  always_comb begin
+    unique case (lane_step_q)
+      2'd0:    decide_counts = 1'b1;
+      2'd1:    decide_counts = lane_eligible_q[1] && !pruned_all;
+      default: decide_counts = lane_eligible_q[lane_step_q] && !pruned_rect;
+    endcase
+    unique case (lane_step_q)
+      2'd0:    decide_units = option_units_q[PARTITION_NONE];
+      2'd1:    decide_units = option_units_q[PARTITION_SPLIT];
+      2'd2:    decide_units = option_units_q[PARTITION_HORZ];
+      default: decide_units = option_units_q[PARTITION_VERT];
+    endcase
+  end
+
+  assign decide_better = !best_valid_q[level] || (lane_cost_q[lane_step_q] < best_cost_q[level])
+                         || ((lane_cost_q[lane_step_q] == best_cost_q[level])
+                             && (lane_option(lane_step_q) < best_opt_q[level]));
+
+  // ===========================================================================
   // Partition rate
   // ===========================================================================
   logic                                 above_bit;
@@ -309,6 +492,8 @@ module wv_md_srch
   logic          [            3:0]      part_token_q;
   logic          [            3:0][1:0] part_level_q;
   logic          [            1:0]      part_none_q;
+  logic          [            3:0]      part_lane_q;
+  logic          [            3:0][1:0] part_index_q;
   logic          [     COST_W-1:0]      part_rate_q;
   logic          [   COST_J_W-1:0]      part_cost_q;
   logic          [   COST_J_W-1:0]      part_product;
@@ -337,6 +522,14 @@ module wv_md_srch
 
   assign part_product = COST_J_W'(part_rate_q) * COST_J_W'(part_rdmult_i);
 
+  // The partition rates of all four options of an 8x8 node are read as the
+  // node starts its lanes, in lane order.
+  logic                   lane_part_issue;
+  logic [COST_ADDR_W-1:0] lane_part_addr;
+
+  assign lane_part_issue = (state_q == ST_LANE_PART);
+  assign lane_part_addr  = COST_ADDR_W'(COST_PART) + COST_ADDR_W'({part_ctx, lane_option(lane_step_q)});
+
   // The partition rate of an option is read as the option starts and its
   // cost is added four cycles later, long before its first block ends. No
   // other write to the same level's cost can fall in that cycle, because a
@@ -345,36 +538,28 @@ module wv_md_srch
                       && run_option;
 
   // ===========================================================================
-  // Block engine and contexts
+  // Block engines and contexts
   // ===========================================================================
-  logic                             blk_start;
-  logic                             blk_done;
-  logic      [   COST_J_W-1:0]      blk_cost;
-  logic                             blk_skip;
-  logic                             blk_cost_en;
-  logic      [COST_ADDR_W-1:0]      blk_cost_addr;
-  logic      [            1:0]      skip_ctx;
-  logic      [            1:0][3:0] above_mode;
-  logic      [            1:0][3:0] left_mode;
-  wv_plane_e                        cmd_plane;
-  logic      [            3:0]      cmd_x4;
-  logic      [            3:0]      cmd_y4;
-  logic      [            3:0]      cmd_n4;
-  logic      [            1:0]      cmd_nz_ctx;
-  logic                             block_end;
-  logic      [            3:1][3:0] ymode;
-  wv_plane_e                        nz_plane;
-  logic      [            3:0]      nz_x4;
-  logic      [            3:0]      nz_y4;
-  logic      [            3:0]      nz_n4;
-  logic                             nz_write;
-  logic                             nz_value;
-  logic                             part_wr;
-  logic                             end_wr;
+  // Lane 0 runs every block of the walks. Lanes 1 to 3 run SPLIT, HORZ and
+  // VERT of an 8x8 node in the search walk beside lane 0's NONE.
+  logic                                      blk_start;
+  logic                                      blk_done;
+  logic         [   COST_J_W-1:0]            blk_cost;
+  logic                                      blk_skip;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
+  logic                                      blk_cost_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                      part_wr;
+  logic                                      end_wr;
 
-  assign blk_start = (state_q == ST_BLOCK);
-  assign part_wr   = code_q && part_issue;
-  assign end_wr    = (state_q == ST_END);
+  assign blk_start     = (state_q == ST_BLOCK) || lane_start[0];
+  assign part_wr       = code_q && part_issue;
+  assign end_wr        = (state_q == ST_END);
+  assign blk_done      = lane_done[0];
+  assign blk_cost      = lane_blk_cost[0];
+  assign blk_skip      = lane_skip[0];
+  assign blk_cost_en   = lane_cost_en[0];
+  assign lane_shape[0] = shape;
 
   wv_md_blk u_blk (
       .clk_i           (clk_i),
@@ -383,9 +568,10 @@ module wv_md_srch
       .start_i         (blk_start),
       .shape_i         (shape),
       .final_i         (code_q),
-      .done_o          (blk_done),
-      .cost_o          (blk_cost),
-      .skip_o          (blk_skip),
+      .done_o          (lane_done[0]),
+      .cost_o          (lane_blk_cost[0]),
+      .skip_o          (lane_skip[0]),
+      .rank_done_o     (lane_rank_done[0]),
       .luma_w_i        (luma_w_i),
       .luma_h_i        (luma_h_i),
       .qindex_i        (qindex_i),
@@ -393,32 +579,32 @@ module wv_md_srch
       .satd_lambda_i   (satd_lambda_i),
       .lf_level_i      (lf_level_i),
       .cand_bank_i     (cand_bank_i),
-      .cand_en_o       (cand_en_o),
-      .cand_addr_o     (cand_addr_o),
+      .cand_en_o       (lane_cand_en[0]),
+      .cand_addr_o     (lane_cand_addr[0]),
       .cand_data_i     (cand_data_i),
-      .cost_en_o       (blk_cost_en),
-      .cost_addr_o     (blk_cost_addr),
+      .cost_en_o       (lane_cost_en[0]),
+      .cost_addr_o     (lane_cost_addr[0]),
       .cost_i          (cost_i),
-      .skip_ctx_i      (skip_ctx),
-      .above_mode_i    (above_mode),
-      .left_mode_i     (left_mode),
-      .cmd_plane_o     (cmd_plane),
-      .cmd_x4_o        (cmd_x4),
-      .cmd_y4_o        (cmd_y4),
-      .cmd_n4_o        (cmd_n4),
-      .cmd_nz_ctx_i    (cmd_nz_ctx),
-      .block_end_o     (block_end),
-      .ymode_o         (ymode),
-      .nz_plane_o      (nz_plane),
-      .nz_x4_o         (nz_x4),
-      .nz_y4_o         (nz_y4),
-      .nz_n4_o         (nz_n4),
-      .nz_write_o      (nz_write),
-      .nz_value_o      (nz_value),
-      .txb_valid_o     (txb_valid_o),
-      .txb_ready_i     (txb_ready_i),
-      .txb_o           (txb_o),
-      .res_valid_i     (res_valid_i),
+      .skip_ctx_i      (lane_skip_ctx[0]),
+      .above_mode_i    (lane_above_mode[0]),
+      .left_mode_i     (lane_left_mode[0]),
+      .cmd_plane_o     (lane_cmd_plane[0]),
+      .cmd_x4_o        (lane_cmd_x4[0]),
+      .cmd_y4_o        (lane_cmd_y4[0]),
+      .cmd_n4_o        (lane_cmd_n4[0]),
+      .cmd_nz_ctx_i    (lane_cmd_nz_ctx[0]),
+      .block_end_o     (lane_block_end[0]),
+      .ymode_o         (lane_ymode[0]),
+      .nz_plane_o      (lane_nz_plane[0]),
+      .nz_x4_o         (lane_nz_x4[0]),
+      .nz_y4_o         (lane_nz_y4[0]),
+      .nz_n4_o         (lane_nz_n4[0]),
+      .nz_write_o      (lane_nz_write[0]),
+      .nz_value_o      (lane_nz_value[0]),
+      .txb_valid_o     (lane_txb_valid[0]),
+      .txb_ready_i     (lane_txb_ready[0]),
+      .txb_o           (lane_txb[0]),
+      .res_valid_i     (lane_res_valid[0]),
       .res_sse_i       (res_sse_i),
       .res_eob_i       (res_eob_i),
       .res_rate_i      (res_rate_i),
@@ -444,8 +630,201 @@ module wv_md_srch
       .lfi_data_o      (lfi_data_o)
   );
 
-  assign cost_en_o   = blk_cost_en || (part_issue && (part_code != PART_CODE_NONE));
-  assign cost_addr_o = blk_cost_en ? blk_cost_addr : part_addr;
+  // Sub-8x8 lanes: BLOCK_4X4, BLOCK_8X4 and BLOCK_4X8 of the node. They
+  // never code, so their item and filter outputs are left open.
+  for (genvar lane = 1; lane < LANES; lane++) begin : g_lane
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                   item_wr;
+    logic [ITEM_ADDR_W-1:0] item_addr;
+    logic [     ITEM_W-1:0] item_data;
+    logic                   lfi_wr;
+    logic [            2:0] lfi_row;
+    logic [            2:0] lfi_col;
+    logic [            3:0] lfi_span_w;
+    logic [            3:0] lfi_span_h;
+    wv_lf_mi_t              lfi_data;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign lane_shape[lane] = lane_sub_shape(node_r, node_c, LANE_W'(lane));
+
+    wv_md_blk u_blk (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .clear_i         (stop_i || lane_kill[lane]),
+        .start_i         (lane_start[lane]),
+        .shape_i         (lane_shape[lane]),
+        .final_i         (1'b0),
+        .done_o          (lane_done[lane]),
+        .cost_o          (lane_blk_cost[lane]),
+        .skip_o          (lane_skip[lane]),
+        .rank_done_o     (lane_rank_done[lane]),
+        .luma_w_i        (luma_w_i),
+        .luma_h_i        (luma_h_i),
+        .qindex_i        (qindex_i),
+        .rdmult_i        (rdmult_i),
+        .satd_lambda_i   (satd_lambda_i),
+        .lf_level_i      (lf_level_i),
+        .cand_bank_i     (cand_bank_i),
+        .cand_en_o       (lane_cand_en[lane]),
+        .cand_addr_o     (lane_cand_addr[lane]),
+        .cand_data_i     (cand_data_i),
+        .cost_en_o       (lane_cost_en[lane]),
+        .cost_addr_o     (lane_cost_addr[lane]),
+        .cost_i          (cost_i),
+        .skip_ctx_i      (lane_skip_ctx[lane]),
+        .above_mode_i    (lane_above_mode[lane]),
+        .left_mode_i     (lane_left_mode[lane]),
+        .cmd_plane_o     (lane_cmd_plane[lane]),
+        .cmd_x4_o        (lane_cmd_x4[lane]),
+        .cmd_y4_o        (lane_cmd_y4[lane]),
+        .cmd_n4_o        (lane_cmd_n4[lane]),
+        .cmd_nz_ctx_i    (lane_cmd_nz_ctx[lane]),
+        .block_end_o     (lane_block_end[lane]),
+        .ymode_o         (lane_ymode[lane]),
+        .nz_plane_o      (lane_nz_plane[lane]),
+        .nz_x4_o         (lane_nz_x4[lane]),
+        .nz_y4_o         (lane_nz_y4[lane]),
+        .nz_n4_o         (lane_nz_n4[lane]),
+        .nz_write_o      (lane_nz_write[lane]),
+        .nz_value_o      (lane_nz_value[lane]),
+        .txb_valid_o     (lane_txb_valid[lane]),
+        .txb_ready_i     (lane_txb_ready[lane]),
+        .txb_o           (lane_txb[lane]),
+        .res_valid_i     (lane_res_valid[lane]),
+        .res_sse_i       (res_sse_i),
+        .res_eob_i       (res_eob_i),
+        .res_rate_i      (res_rate_i),
+        .sb_start_i      (sb_start_i),
+        .part_wr_i       (1'b0),
+        .part_level_i    (level),
+        .part_partition_i(option),
+        .part_has_rows_i (has_rows),
+        .part_has_cols_i (has_cols),
+        .part_above_bit_i(part_above_q[level]),
+        .part_left_bit_i (part_left_q[level]),
+        .part_r_i        (node_r),
+        .part_c_i        (node_c),
+        .end_wr_i        (1'b0),
+        .item_wr_o       (item_wr),
+        .item_addr_o     (item_addr),
+        .item_data_o     (item_data),
+        .lfi_wr_o        (lfi_wr),
+        .lfi_row_o       (lfi_row),
+        .lfi_col_o       (lfi_col),
+        .lfi_span_w_o    (lfi_span_w),
+        .lfi_span_h_o    (lfi_span_h),
+        .lfi_data_o      (lfi_data)
+    );
+  end
+
+  // ===========================================================================
+  // Shared ports
+  // ===========================================================================
+  // Only one engine ranks at a time, so at most one of them reads the
+  // candidate bank or the cost table in any cycle.
+  logic                   lane_cost_any;
+  logic [COST_ADDR_W-1:0] lane_cost_sel;
+
+  always_comb begin
+    cand_en_o     = 1'b0;
+    cand_addr_o   = '0;
+    lane_cost_any = 1'b0;
+    lane_cost_sel = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      cand_en_o     = cand_en_o || lane_cand_en[lane];
+      cand_addr_o   = cand_addr_o | (lane_cand_en[lane] ? lane_cand_addr[lane] : '0);
+      lane_cost_any = lane_cost_any || lane_cost_en[lane];
+      lane_cost_sel = lane_cost_sel | (lane_cost_en[lane] ? lane_cost_addr[lane] : '0);
+    end
+  end
+
+  assign cost_en_o   = lane_cost_any || (part_issue && (part_code != PART_CODE_NONE)) || lane_part_issue;
+  assign cost_addr_o = lane_cost_any ? lane_cost_sel : lane_part_issue ? lane_part_addr : part_addr;
+
+  // Transform block commands: an offer that the engine has seen stays
+  // granted until it is taken, because the engine may have sent its
+  // predictor request already.
+  logic              grant_lock_q;
+  logic [LANE_W-1:0] grant_lane_q;
+
+  always_comb begin
+    grant = '0;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (lane_txb_valid[lane]) begin
+        grant = LANE_W'(lane);
+      end
+    end
+    if (grant_lock_q) begin
+      grant = grant_lane_q;
+    end
+  end
+
+  always_comb begin
+    txb_o      = lane_txb[grant];
+    txb_o.lane = grant;
+  end
+
+  assign txb_valid_o = lane_txb_valid[grant];
+  assign txb_take    = txb_valid_o && txb_ready_i;
+
+  always_comb begin
+    lane_txb_ready = '0;
+    lane_txb_ready[grant] = txb_ready_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_lock_q <= 1'b0;
+      grant_lane_q <= '0;
+    end else if (stop_i) begin
+      grant_lock_q <= 1'b0;
+    end else begin
+      grant_lock_q <= txb_valid_o && !txb_ready_i;
+      grant_lane_q <= grant;
+    end
+  end
+
+  // Results return in command order, so the lane of each result is kept in
+  // a queue of the commands in flight.
+  localparam int unsigned ORDER_DEPTH = 16;
+  localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH);
+
+  logic [ORDER_DEPTH-1:0][LANE_W-1:0] order_q;
+  logic [    ORDER_W-1:0]             order_head_q;
+  logic [    ORDER_W-1:0]             order_tail_q;
+  logic [      ORDER_W:0]             order_count_q;
+  logic                               order_pop;
+  logic [     LANE_W-1:0]             res_lane;
+
+  assign order_pop = res_valid_i && (order_count_q != '0);
+  assign res_lane  = order_q[order_head_q];
+
+  always_comb begin
+    lane_res_valid = '0;
+    lane_res_valid[res_lane] = order_pop;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_q       <= '0;
+      order_head_q  <= '0;
+      order_tail_q  <= '0;
+      order_count_q <= '0;
+    end else if (stop_i) begin
+      order_head_q  <= '0;
+      order_tail_q  <= '0;
+      order_count_q <= '0;
+    end else begin
+      if (txb_take) begin
+        order_q[order_tail_q] <= grant;
+        order_tail_q          <= order_tail_q + 1'b1;
+      end
+      if (order_pop) begin
+        order_head_q <= order_head_q + 1'b1;
+      end
+      order_count_q <= order_count_q + (ORDER_W + 1)'(txb_take) - (ORDER_W + 1)'(order_pop);
+    end
+  end
 
   wv_md_sctx u_sctx (
       .clk_i         (clk_i),
@@ -462,26 +841,26 @@ module wv_md_srch
       .level_i       (level),
       .above_bit_o   (above_bit),
       .left_bit_o    (left_bit),
-      .shape_i       (shape),
-      .block_end_i   (block_end),
-      .skip_i        (blk_skip),
-      .ymode_i       (ymode),
-      .skip_ctx_o    (skip_ctx),
-      .above_mode_o  (above_mode),
-      .left_mode_o   (left_mode),
-      .plane_i       (nz_plane),
-      .x4_i          (nz_x4),
-      .y4_i          (nz_y4),
-      .n4_i          (nz_n4),
       .luma_w_i      (luma_w_i),
       .luma_h_i      (luma_h_i),
-      .nz_write_i    (nz_write),
-      .nz_value_i    (nz_value),
-      .cmd_plane_i   (cmd_plane),
-      .cmd_x4_i      (cmd_x4),
-      .cmd_y4_i      (cmd_y4),
-      .cmd_n4_i      (cmd_n4),
-      .cmd_nz_ctx_o  (cmd_nz_ctx)
+      .shape_i       (lane_shape),
+      .block_end_i   (lane_block_end),
+      .skip_i        (lane_skip),
+      .ymode_i       (lane_ymode),
+      .skip_ctx_o    (lane_skip_ctx),
+      .above_mode_o  (lane_above_mode),
+      .left_mode_o   (lane_left_mode),
+      .plane_i       (lane_nz_plane),
+      .x4_i          (lane_nz_x4),
+      .y4_i          (lane_nz_y4),
+      .n4_i          (lane_nz_n4),
+      .nz_write_i    (lane_nz_write),
+      .nz_value_i    (lane_nz_value),
+      .cmd_plane_i   (lane_cmd_plane),
+      .cmd_x4_i      (lane_cmd_x4),
+      .cmd_y4_i      (lane_cmd_y4),
+      .cmd_n4_i      (lane_cmd_n4),
+      .cmd_nz_ctx_o  (lane_cmd_nz_ctx)
   );
 
   // ===========================================================================
@@ -503,6 +882,9 @@ module wv_md_srch
     copy_o.start_load = (state_q == ST_RESTORE) || (state_q == ST_CODE_START);
     copy_o.best_save  = (state_q == ST_OPT_END) && !code_q && node_better;
     copy_o.best_load  = (state_q == ST_NODE_END) && !code_q && !best_last_q[level];
+    copy_o.lane_save  = (state_q == ST_LANE_PART) && (lane_step_q == '0);
+    copy_o.lane_load  = (state_q == ST_LANE_LOAD) && (best_lane_q != '0);
+    copy_o.lane       = best_lane_q;
     if (state_q == ST_CODE_START) begin
       copy_o.level = 2'd0;
     end
@@ -568,8 +950,26 @@ module wv_md_srch
       part_none_q   <= '0;
       part_rate_q   <= '0;
       part_cost_q   <= '0;
+      part_lane_q      <= '0;
+      part_index_q     <= '0;
+      lane_step_q      <= '0;
+      lane_eligible_q  <= '0;
+      lane_started_q   <= '0;
+      lane_finished_q  <= '0;
+      lane_killed_q    <= '0;
+      lane_flight_q    <= '0;
+      lane_part_q      <= '0;
+      lane_cost_q      <= '0;
+      lane_none_skip_q <= 1'b0;
+      lane_below_q     <= 1'b0;
+      lane_pair_q      <= 1'b0;
+      launch_q         <= '0;
+      port_busy_q      <= 1'b0;
+      port_lane_q      <= '0;
+      best_lane_q      <= '0;
     end else if (stop_i) begin
-      state_q <= ST_IDLE;
+      state_q       <= ST_IDLE;
+      lane_flight_q <= '0;
     end else begin
       unique case (state_q)
         ST_IDLE: begin
@@ -613,6 +1013,13 @@ module wv_md_srch
         ST_SELECT: begin
           if (closed_end || prune_end || (code_q && step_q[level] != 2'd0)) begin
             state_q <= ST_NODE_END;
+          end else if (lane_node && step_q[level] == 2'd0) begin
+            opt_q[level]    <= PARTITION_NONE;
+            block_idx_q     <= '0;
+            lane_step_q     <= '0;
+            lane_eligible_q <= eligible;
+            launch_q        <= '0;
+            state_q         <= ST_LANE_PART;
           end else if (run_option) begin
             opt_q[level]       <= option;
             cur_cost_q[level]  <= '0;
@@ -726,13 +1133,89 @@ module wv_md_srch
 
         ST_COMMIT: state_q <= ST_END;
 
+        // Partition rates of the four options, one a cycle
+        ST_LANE_PART: begin
+          lane_step_q <= lane_step_q + 1'b1;
+          if (lane_step_q == 2'(LANES - 1)) begin
+            state_q <= ST_LANE_RUN;
+          end
+        end
+
+        ST_LANE_RUN: begin
+          if (launch_q == (LANE_W + 1)'(LANES) && (lane_started_q & ~lane_finished_q & ~lane_killed_q) == '0
+              && lanes_quiet) begin
+            lane_step_q <= '0;
+            state_q     <= ST_LANE_DECIDE;
+          end
+        end
+
+        // Least cost over the evaluated options, a tie to the earlier of
+        // NONE, HORZ, VERT, SPLIT
+        ST_LANE_DECIDE: begin
+          if (decide_counts) begin
+            spent_q[level] <= spent_q[level] + decide_units;
+            if (decide_better) begin
+              best_valid_q[level] <= 1'b1;
+              best_cost_q[level]  <= lane_cost_q[lane_step_q];
+              best_opt_q[level]   <= lane_option(lane_step_q);
+              best_lane_q         <= lane_step_q;
+            end
+          end
+          lane_step_q <= lane_step_q + 1'b1;
+          if (lane_step_q == 2'(LANES - 1)) begin
+            state_q <= ST_LANE_LOAD;
+          end
+        end
+
+        // The winner's state is taken from its lane unless it is NONE
+        ST_LANE_LOAD: begin
+          best_last_q[level] <= 1'b1;
+          state_q            <= ST_NODE_END;
+        end
+
         // The SB's end item is written here
         ST_END: state_q <= ST_IDLE;
 
         default: state_q <= ST_IDLE;
       endcase
 
-      part_token_q <= {part_token_q[2:0], part_issue};
+      // Lanes of an 8x8 node
+      if (state_q == ST_LANE_PART) begin
+        lane_started_q  <= '0;
+        lane_finished_q <= '0;
+        port_busy_q     <= 1'b0;
+      end
+      lane_killed_q <= (state_q == ST_LANE_PART) ? '0 : lane_killed_q | lane_kill;
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_flight_q[lane] <= lane_flight_q[lane] + 5'(txb_take && grant == LANE_W'(lane))
+                               - 5'(lane_res_valid[lane]);
+      end
+      if (launch_skip || launch_go) begin
+        launch_q <= launch_q + 1'b1;
+      end
+      if (launch_go) begin
+        lane_started_q[launch_lane] <= 1'b1;
+        port_busy_q                 <= 1'b1;
+        port_lane_q                 <= launch_lane;
+      end else if (!port_busy) begin
+        port_busy_q <= 1'b0;
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (state_q == ST_LANE_RUN && lane_done[lane]) begin
+          lane_finished_q[lane] <= 1'b1;
+          lane_cost_q[lane]     <= lane_part_q[lane] + lane_blk_cost[lane];
+        end
+      end
+      if (state_q == ST_LANE_RUN && lane_done[0]) begin
+        lane_none_skip_q <= lane_skip[0];
+      end
+      lane_pair_q  <= lane_finished_q[0] && lane_finished_q[1];
+      lane_below_q <= (((COST_J_W + 4)'(lane_cost_q[0]) << 4)
+                       < (((COST_J_W + 4)'(lane_cost_q[1]) << 4) - ((COST_J_W + 4)'(lane_cost_q[1]) << 1)));
+
+      part_token_q <= {part_token_q[2:0], part_issue || lane_part_issue};
+      part_lane_q  <= {part_lane_q[2:0], lane_part_issue};
+      part_index_q <= {part_index_q[2:0], lane_step_q};
       part_level_q <= {part_level_q[2:0], level};
       part_none_q  <= {part_none_q[0], part_code == PART_CODE_NONE};
       if (part_token_q[1]) begin
@@ -741,7 +1224,9 @@ module wv_md_srch
       if (part_token_q[2]) begin
         part_cost_q <= (part_product + COST_J_W'(128)) >> 8;
       end
-      if (part_token_q[3]) begin
+      if (part_token_q[3] && part_lane_q[3]) begin
+        lane_part_q[part_index_q[3]] <= part_cost_q;
+      end else if (part_token_q[3]) begin
         cur_cost_q[part_level_q[3]] <= cur_cost_q[part_level_q[3]] + part_cost_q;
       end
     end

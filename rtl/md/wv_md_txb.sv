@@ -2,8 +2,6 @@
 // wv_md_txb.sv : one transform block through prediction and transform
 // =============================================================================
 
-// Transform blocks run one at a time, because each one predicts from the
-// reconstruction of the one before it.
 module wv_md_txb
   import wv_pkg::*;
   import wv_md_pkg::*;
@@ -267,12 +265,14 @@ module wv_md_txb
       .copy_i      (copy_i),
       .gather_x_i  (cmd_i.x),
       .gather_y_i  (cmd_i.y),
+      .gather_lane_i(cmd_i.lane),
       .above_o     (above[0]),
       .left_o      (left[0]),
       .above_left_o(above_left[0]),
       .txb_x_i     (head.x),
       .txb_y_i     (head.y),
       .txb_tx_i    (head.tx_size),
+      .rec_lane_i  (head.lane),
       .rec_valid_i (plane_rec[0]),
       .rec_beat_i  (rec_beat_q),
       .rec_data_i  (head_rec),
@@ -290,12 +290,14 @@ module wv_md_txb
       .copy_i      (copy_i),
       .gather_x_i  (cmd_i.x),
       .gather_y_i  (cmd_i.y),
+      .gather_lane_i(cmd_i.lane),
       .above_o     (above[1]),
       .left_o      (left[1]),
       .above_left_o(above_left[1]),
       .txb_x_i     (head.x),
       .txb_y_i     (head.y),
       .txb_tx_i    (head.tx_size),
+      .rec_lane_i  (head.lane),
       .rec_valid_i (plane_rec[1]),
       .rec_beat_i  (rec_beat_q),
       .rec_data_i  (head_rec),
@@ -313,12 +315,14 @@ module wv_md_txb
       .copy_i      (copy_i),
       .gather_x_i  (cmd_i.x),
       .gather_y_i  (cmd_i.y),
+      .gather_lane_i(cmd_i.lane),
       .above_o     (above[2]),
       .left_o      (left[2]),
       .above_left_o(above_left[2]),
       .txb_x_i     (head.x),
       .txb_y_i     (head.y),
       .txb_tx_i    (head.tx_size),
+      .rec_lane_i  (head.lane),
       .rec_valid_i (plane_rec[2]),
       .rec_beat_i  (rec_beat_q),
       .rec_data_i  (head_rec),

@@ -101,5 +101,5 @@ TESTS += md_roi_stop_search
 md_roi_stop_search_FILES := dv/units/md/tb_md.f
 md_roi_stop_search_TOP   := tb_md
 md_roi_stop_search_CSRC  := dv/units/md/md_ref.cc
-md_roi_stop_search_ARGS  := +fixed=2 +width=136 +height=72 +seed=47 +stop_at=20000 +stop_search=1 +roi=1
+md_roi_stop_search_ARGS  := +fixed=2 +width=136 +height=72 +seed=47 +stop_at=15000 +stop_search=1 +roi=1
 md_roi_stop_search_SEED  := 47
