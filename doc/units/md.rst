@@ -862,6 +862,14 @@ winner's copy is loaded into the working state (NONE already holds it).
 The node's units are the sum over the evaluated options, so the parent
 sees exactly what the sequential walk gives.
 
+At a 16x16 or 32x32 node the guard and pruning have decided whether HORZ
+and VERT are evaluated by the time SPLIT ends. When both are, VERT runs in
+lane 3 beside HORZ in lane 0, each of its two blocks after the other on
+the lane's own copy, whose square covers up to half the SB for this
+reason. VERT is compared last, as the order gives, and its copy is loaded
+when it wins. The node must lie in one segment, because the lanes take
+the qindex and lambdas of the walker's current block.
+
 The lanes share the candidate bank and the cost table, which have no way
 to stall a reader, so a lane starts only when the lane before it has made
 its last rate read (after its chroma ranking). The four partition rates
@@ -884,9 +892,10 @@ behind the transform unit's gap after an 8x8 block.
 The following are not built, and the specification's budget is not met
 without them:
 
-* Nodes above 8x8 still run their options one after the other. Their
-  NONE, HORZ and VERT are as independent as those of an 8x8 node, but
-  HORZ and VERT follow SPLIT, whose units are known only at its end.
+* Above 8x8, NONE, SPLIT and HORZ still run one after the other, and so
+  do all options of the 64x64 node. NONE and HORZ are as independent of
+  SPLIT as the options of an 8x8 node, but SPLIT's units, which the guard
+  needs for HORZ and VERT, are known only at the end of its subtree.
 * A sub-8x8 loop with its own 4x4 transform, quantizer, reconstruction
   and rate beside the transform unit, which would bring a 4x4 step from
   about 34 cycles to about 10.

@@ -93,12 +93,20 @@ module wv_md_edge
   assign view_left[0]  = wrk_left_q;
   assign view_cell[0]  = wrk_cell_q;
 
+  // Lane 3 also runs VERT of 16x16 and 32x32 nodes, so its copy spans half
+  // the SB.
+  function automatic int unsigned lane_span(input int unsigned lane);
+    return (lane == LANES - 1) ? SIZE / 2 : SIZE / 8;
+  endfunction
+
   for (genvar lane = 1; lane < LANES; lane++) begin : g_lane
     wv_md_edge_lane #(
-        .SIZE(SIZE)
+        .SIZE(SIZE),
+        .SPAN(lane_span(lane))
     ) u_lane (
         .clk_i       (clk_i),
         .save_i      (copy_i.lane_save),
+        .node_level_i(copy_i.level),
         .node_r_i    (copy_i.row),
         .node_c_i    (copy_i.col),
         .wrk_above_i (wrk_above_q),

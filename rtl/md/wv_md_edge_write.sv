@@ -8,16 +8,16 @@ module wv_md_edge_write
 #(
     parameter int unsigned SIZE = 64
 ) (
-    input  logic        [      SIZE-1:0]          [7:0] above_i,
-    input  logic        [      SIZE-1:0]          [7:0] left_i,
+    input  logic        [      SIZE-1:0][       7:0]      above_i,
+    input  logic        [      SIZE-1:0][       7:0]      left_i,
     input  logic        [    SIZE/4-1:0][SIZE/4-1:0][7:0] cell_i,
-    input  logic        [     PIX_W-1:0]                txb_x_i,
-    input  logic        [     PIX_W-1:0]                txb_y_i,
-    input  wv_tx_size_e                                 txb_tx_i,
-    input  logic        [TXB_BEAT_W-1:0]                rec_beat_i,
-    input  logic        [          31:0]          [7:0] rec_data_i,
-    output logic        [      SIZE-1:0]          [7:0] above_o,
-    output logic        [      SIZE-1:0]          [7:0] left_o,
+    input  logic        [     PIX_W-1:0]                  txb_x_i,
+    input  logic        [     PIX_W-1:0]                  txb_y_i,
+    input  wv_tx_size_e                                   txb_tx_i,
+    input  logic        [TXB_BEAT_W-1:0]                  rec_beat_i,
+    input  logic        [          31:0][       7:0]      rec_data_i,
+    output logic        [      SIZE-1:0][       7:0]      above_o,
+    output logic        [      SIZE-1:0][       7:0]      left_o,
     output logic        [    SIZE/4-1:0][SIZE/4-1:0][7:0] cell_o
 );
 
@@ -73,7 +73,7 @@ module wv_md_edge_write
                      && 7'(cr * 4 + 3) == 7'(txb_y_i) + size - 7'd1
                      && 7'(cc * 4) >= 7'(txb_x_i)
                      && 7'(cc * 4) < 7'(txb_x_i) + size) begin
-          cell_o[cr][cc] = rec_data_i[5'(7'(rows_per_beat - 3'd1) * size + 7'(cc * 4 + 3) - 7'(txb_x_i))];
+          cell_o[cr][cc] = rec_data_i[5'(7'(rows_per_beat-3'd1)*size+7'(cc*4+3)-7'(txb_x_i))];
         end
       end
     end

@@ -270,7 +270,7 @@ package wv_md_pkg;
     logic [1:0] level;
     logic [2:0] row;         // node origin in mi units inside the SB
     logic [2:0] col;
-    logic       lane_save;   // lanes 1 to 3 take the 8x8 node's start state
+    logic       lane_save;   // lanes 1 to 3 take the node's start state
     logic       lane_load;   // the working state takes lane's
     logic [LANE_W-1:0] lane;
   } wv_md_copy_t;

@@ -94,7 +94,9 @@ module wv_md_srch
     ST_LANE_PART,
     ST_LANE_RUN,
     ST_LANE_DECIDE,
-    ST_LANE_LOAD
+    ST_LANE_LOAD,
+    ST_VERT_WAIT,
+    ST_VERT_END
   } wv_md_srch_state_e;
 
   wv_md_srch_state_e                               state_q;
@@ -150,8 +152,21 @@ module wv_md_srch
   logic          [   LANE_W-1:0]               port_lane_q;
   logic          [   LANE_W-1:0]               best_lane_q;
 
+  // VERT of a 16x16 or 32x32 node runs in lane 3 beside HORZ in lane 0,
+  // once SPLIT has decided that both are evaluated.
+  logic                                        vert_pending_q;
+  logic                                        vert_lane_q;
+  logic                                        vert_run_q;
+  logic                                        vert_block_q;
+  logic                                        vert_done_q;
+  logic                                        vert_best_q;
+  logic          [ COST_J_W-1:0]               vert_cost_q;
+
   // Ports of the four block engines
   logic         [      LANES-1:0]            lane_start;
+  logic         [      LANES-1:0]            launch_start;
+  logic                                      walk_start;
+  logic                                      vert_start;
   logic         [      LANES-1:0]            lane_kill;
   logic         [     LANE_W-1:0]            grant;
   logic                                      txb_take;
@@ -192,6 +207,16 @@ module wv_md_srch
       2'd2:    return PARTITION_HORZ;
       default: return PARTITION_VERT;
     endcase
+  endfunction
+
+  function automatic wv_md_shape_t vert_shape(input logic [1:0] level, input logic [2:0] r, input logic [2:0] c,
+                                              input logic index);
+    wv_md_shape_t shape;
+    shape.row        = r;
+    shape.col        = c + (index ? 3'(4'd4 >> level) : 3'd0);
+    shape.width_log  = 3'd3 - 3'(level);
+    shape.height_log = 3'd4 - 3'(level);
+    return shape;
   endfunction
 
   function automatic wv_md_shape_t lane_sub_shape(input logic [2:0] r, input logic [2:0] c,
@@ -434,9 +459,27 @@ module wv_md_srch
   assign launch_go      = launch_pending && !launch_skip && !port_busy;
 
   always_comb begin
-    lane_start = '0;
-    lane_start[launch_lane] = launch_go;
+    launch_start = '0;
+    launch_start[launch_lane] = launch_go;
   end
+
+  // Every engine start takes the shared ports until the engine has ranked,
+  // the walker's own blocks first.
+  logic vert_launch;
+
+  assign walk_start = (state_q == ST_BLOCK) && !port_busy;
+  assign vert_start = vert_lane_q && !vert_run_q && !vert_done_q && !port_busy && !walk_start;
+
+  always_comb begin
+    lane_start    = launch_start;
+    lane_start[0] = launch_start[0] || walk_start;
+    lane_start[3] = launch_start[3] || vert_start;
+  end
+
+  assign vert_launch = (level == 2'd1 || level == 2'd2) && !code_q && run_option && (option == PARTITION_HORZ)
+                       && (step_q[level] == 2'd2) && has_rows && vert_ok_i && none_ok_i
+                       && !(guard_open && (allow_q[level] < spent_q[level] + option_units_q[PARTITION_HORZ]
+                                                            + option_units_q[PARTITION_VERT]));
 
   // A running lane that pruning drops is cleared, except in the cycle its
   // command is offered to the engine, because the engine may have sent that
@@ -527,8 +570,11 @@ module wv_md_srch
   logic                   lane_part_issue;
   logic [COST_ADDR_W-1:0] lane_part_addr;
 
-  assign lane_part_issue = (state_q == ST_LANE_PART);
-  assign lane_part_addr  = COST_ADDR_W'(COST_PART) + COST_ADDR_W'({part_ctx, lane_option(lane_step_q)});
+  logic [LANE_W-1:0] lane_part_index;
+
+  assign lane_part_issue = (state_q == ST_LANE_PART) || (state_q == ST_RESTORE && vert_pending_q);
+  assign lane_part_index = (state_q == ST_LANE_PART) ? lane_step_q : LANE_W'(LANES - 1);
+  assign lane_part_addr  = COST_ADDR_W'(COST_PART) + COST_ADDR_W'({part_ctx, lane_option(lane_part_index)});
 
   // The partition rate of an option is read as the option starts and its
   // cost is added four cycles later, long before its first block ends. No
@@ -552,7 +598,7 @@ module wv_md_srch
   logic                                      part_wr;
   logic                                      end_wr;
 
-  assign blk_start     = (state_q == ST_BLOCK) || lane_start[0];
+  assign blk_start     = lane_start[0];
   assign part_wr       = code_q && part_issue;
   assign end_wr        = (state_q == ST_END);
   assign blk_done      = lane_done[0];
@@ -645,7 +691,12 @@ module wv_md_srch
     wv_lf_mi_t              lfi_data;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign lane_shape[lane] = lane_sub_shape(node_r, node_c, LANE_W'(lane));
+    if (lane == LANES - 1) begin : g_vert
+      assign lane_shape[lane] = vert_lane_q ? vert_shape(level, node_r, node_c, vert_block_q)
+                                            : lane_sub_shape(node_r, node_c, LANE_W'(lane));
+    end else begin : g_sub
+      assign lane_shape[lane] = lane_sub_shape(node_r, node_c, LANE_W'(lane));
+    end
 
     wv_md_blk u_blk (
         .clk_i           (clk_i),
@@ -881,10 +932,10 @@ module wv_md_srch
     copy_o.start_save = (state_q == ST_NODE) && node_inside && !code_q;
     copy_o.start_load = (state_q == ST_RESTORE) || (state_q == ST_CODE_START);
     copy_o.best_save  = (state_q == ST_OPT_END) && !code_q && node_better;
-    copy_o.best_load  = (state_q == ST_NODE_END) && !code_q && !best_last_q[level];
-    copy_o.lane_save  = (state_q == ST_LANE_PART) && (lane_step_q == '0);
-    copy_o.lane_load  = (state_q == ST_LANE_LOAD) && (best_lane_q != '0);
-    copy_o.lane       = best_lane_q;
+    copy_o.best_load  = (state_q == ST_NODE_END) && !code_q && !best_last_q[level] && !vert_best_q;
+    copy_o.lane_save  = ((state_q == ST_LANE_PART) && (lane_step_q == '0)) || ((state_q == ST_BLOCK) && vert_pending_q);
+    copy_o.lane_load  = ((state_q == ST_LANE_LOAD) && (best_lane_q != '0)) || ((state_q == ST_NODE_END) && vert_best_q);
+    copy_o.lane       = (state_q == ST_NODE_END) ? LANE_W'(LANES - 1) : best_lane_q;
     if (state_q == ST_CODE_START) begin
       copy_o.level = 2'd0;
     end
@@ -967,9 +1018,21 @@ module wv_md_srch
       port_busy_q      <= 1'b0;
       port_lane_q      <= '0;
       best_lane_q      <= '0;
+      vert_pending_q   <= 1'b0;
+      vert_lane_q      <= 1'b0;
+      vert_run_q       <= 1'b0;
+      vert_block_q     <= 1'b0;
+      vert_done_q      <= 1'b0;
+      vert_best_q      <= 1'b0;
+      vert_cost_q      <= '0;
     end else if (stop_i) begin
-      state_q       <= ST_IDLE;
-      lane_flight_q <= '0;
+      state_q        <= ST_IDLE;
+      lane_flight_q  <= '0;
+      port_busy_q    <= 1'b0;
+      vert_pending_q <= 1'b0;
+      vert_lane_q    <= 1'b0;
+      vert_run_q     <= 1'b0;
+      vert_best_q    <= 1'b0;
     end else begin
       unique case (state_q)
         ST_IDLE: begin
@@ -1021,6 +1084,7 @@ module wv_md_srch
             launch_q        <= '0;
             state_q         <= ST_LANE_PART;
           end else if (run_option) begin
+            vert_pending_q     <= vert_launch;
             opt_q[level]       <= option;
             cur_cost_q[level]  <= '0;
             cur_units_q[level] <= '0;
@@ -1051,7 +1115,18 @@ module wv_md_srch
           state_q <= ST_NODE;
         end
 
-        ST_BLOCK: state_q <= ST_BLOCK_WAIT;
+        ST_BLOCK: begin
+          if (walk_start) begin
+            if (vert_pending_q) begin
+              vert_pending_q <= 1'b0;
+              vert_lane_q    <= 1'b1;
+              vert_block_q   <= 1'b0;
+              vert_done_q    <= 1'b0;
+              vert_cost_q    <= '0;
+            end
+            state_q <= ST_BLOCK_WAIT;
+          end
+        end
 
         ST_BLOCK_WAIT: begin
           if (blk_done) begin
@@ -1092,6 +1167,9 @@ module wv_md_srch
           end else begin
             if (step_q[level] == 2'd3) begin
               state_q <= ST_NODE_END;
+            end else if (vert_lane_q) begin
+              step_q[level] <= 2'd3;
+              state_q       <= ST_VERT_WAIT;
             end else begin
               step_q[level] <= step_q[level] + 2'd1;
               state_q       <= ST_SELECT;
@@ -1101,6 +1179,7 @@ module wv_md_srch
 
         // The winner's state is loaded here unless it was the last tried
         ST_NODE_END: begin
+          vert_best_q <= 1'b0;
           if (!code_q) begin
             decision_q[decision_index] <= best_opt_q[level];
           end
@@ -1167,6 +1246,28 @@ module wv_md_srch
           end
         end
 
+        ST_VERT_WAIT: begin
+          if (vert_done_q) begin
+            vert_cost_q <= vert_cost_q + lane_part_q[LANES-1];
+            state_q     <= ST_VERT_END;
+          end
+        end
+
+        // VERT is the last option in the order, so it wins only below the
+        // least cost so far
+        ST_VERT_END: begin
+          spent_q[level] <= spent_q[level] + option_units_q[PARTITION_VERT];
+          vert_lane_q    <= 1'b0;
+          if (!best_valid_q[level] || vert_cost_q < best_cost_q[level]
+              || (vert_cost_q == best_cost_q[level] && PARTITION_VERT < best_opt_q[level])) begin
+            best_valid_q[level] <= 1'b1;
+            best_cost_q[level]  <= vert_cost_q;
+            best_opt_q[level]   <= PARTITION_VERT;
+            vert_best_q         <= 1'b1;
+          end
+          state_q <= ST_NODE_END;
+        end
+
         // The winner's state is taken from its lane unless it is NONE
         ST_LANE_LOAD: begin
           best_last_q[level] <= 1'b1;
@@ -1183,7 +1284,6 @@ module wv_md_srch
       if (state_q == ST_LANE_PART) begin
         lane_started_q  <= '0;
         lane_finished_q <= '0;
-        port_busy_q     <= 1'b0;
       end
       lane_killed_q <= (state_q == ST_LANE_PART) ? '0 : lane_killed_q | lane_kill;
       for (int lane = 0; lane < LANES; lane++) begin
@@ -1195,10 +1295,28 @@ module wv_md_srch
       end
       if (launch_go) begin
         lane_started_q[launch_lane] <= 1'b1;
-        port_busy_q                 <= 1'b1;
-        port_lane_q                 <= launch_lane;
+      end
+      if (lane_start != '0) begin
+        port_busy_q <= 1'b1;
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (lane_start[lane]) begin
+            port_lane_q <= LANE_W'(lane);
+          end
+        end
       end else if (!port_busy) begin
         port_busy_q <= 1'b0;
+      end
+      if (vert_start) begin
+        vert_run_q <= 1'b1;
+      end
+      if (vert_lane_q && lane_done[LANES-1]) begin
+        vert_run_q  <= 1'b0;
+        vert_cost_q <= vert_cost_q + lane_blk_cost[LANES-1];
+        if (has_cols && !vert_block_q) begin
+          vert_block_q <= 1'b1;
+        end else begin
+          vert_done_q <= 1'b1;
+        end
       end
       for (int lane = 0; lane < LANES; lane++) begin
         if (state_q == ST_LANE_RUN && lane_done[lane]) begin
@@ -1215,7 +1333,7 @@ module wv_md_srch
 
       part_token_q <= {part_token_q[2:0], part_issue || lane_part_issue};
       part_lane_q  <= {part_lane_q[2:0], lane_part_issue};
-      part_index_q <= {part_index_q[2:0], lane_step_q};
+      part_index_q <= {part_index_q[2:0], lane_part_index};
       part_level_q <= {part_level_q[2:0], level};
       part_none_q  <= {part_none_q[0], part_code == PART_CODE_NONE};
       if (part_token_q[1]) begin
