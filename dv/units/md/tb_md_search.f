@@ -1,0 +1,7 @@
+-f rtl/macros.f
+-f rtl/tq/tq.f
+rtl/common/wv_ram_sp.sv
+-f rtl/md/md.f
+-f rtl/ie/intra_pred.f
+-f dv/sva/md_sva.f
+dv/units/md/tb_md_search.sv
