@@ -12,4 +12,45 @@ md_search_$(1)_ARGS  := $(2) +seed=$(3)
 md_search_$(1)_SEED  := $(3)
 endef
 
-$(eval $(call md_search_case,72x40,+width=72 +height=40 +prune=1 +guard=1 +limit=20000,101))
+MD_SEARCH_PROD  := +prune=1 +guard=1 +limit=20000
+MD_SEARCH_EXH   := +prune=0 +guard=0
+MD_SEARCH_PRUNE := +prune=1 +guard=0
+MD_SEARCH_GUARD := +prune=0 +guard=1 +limit=20000
+
+# ============================================================================
+# Two partial SBs, pruning and the guard on and off
+# ============================================================================
+$(eval $(call md_search_case,72x40,+width=72 +height=40 +qindex=100 $(MD_SEARCH_PROD),101))
+$(eval $(call md_search_case,72x40_exh,+width=72 +height=40 +qindex=40 +probs=1 $(MD_SEARCH_EXH),103))
+$(eval $(call md_search_case,72x40_prune,+width=72 +height=40 +qindex=180 $(MD_SEARCH_PRUNE),105))
+$(eval $(call md_search_case,72x40_guard,+width=72 +height=40 +qindex=100 +probs=1 $(MD_SEARCH_GUARD),107))
+
+# A guard limit that closes nodes cut by the last mi row and column
+$(eval $(call md_search_case,72x40_fallback,+width=72 +height=40 +qindex=100 +prune=1 +guard=1 \
+  +limit=1600 +require_closed_row=1 +require_closed_col=1,109))
+
+# ============================================================================
+# Every partition type chosen at every level
+# ============================================================================
+# The painted trees of seed 24 at qindex 140 give all sixteen with pruning
+$(eval $(call md_search_case,parts_256x192,+width=256 +height=192 +qindex=140 \
+  $(MD_SEARCH_PRUNE) +require_parts=1,24))
+
+# ============================================================================
+# Frame edges of the clip sizes
+# ============================================================================
+# 81 x 45 mi: a one-mi SB column and a five-mi SB row
+$(eval $(call md_search_case,642x358,+width=642 +height=358 +qindex=100 $(MD_SEARCH_PROD),111))
+$(eval $(call md_search_case,642x358_fallback,+width=642 +height=358 +qindex=100 +prune=1 +guard=1 \
+  +limit=2000 +require_closed_row=1 +require_closed_col=1,119))
+
+# 640x360, whose last SB row holds mi rows 40 to 44
+$(eval $(call md_search_case,640x360,+width=640 +height=360 +qindex=180 +probs=1 $(MD_SEARCH_PROD),113))
+$(eval $(call md_search_case,640x360_fallback,+width=640 +height=360 +qindex=100 +prune=1 +guard=1 \
+  +limit=4000 +require_closed_row=1,115))
+
+# The first SB rows of 1280x720, then a stop
+$(eval $(call md_search_case,1280x720,+width=1280 +height=720 +qindex=60 +probs=1 +check_sbs=40 \
+  $(MD_SEARCH_PROD),117))
+$(eval $(call md_search_case,1280x720_exh,+width=1280 +height=720 +qindex=100 +check_sbs=6 \
+  $(MD_SEARCH_EXH),121))

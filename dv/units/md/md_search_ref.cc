@@ -325,7 +325,14 @@ void read_trace(Reference &ref, const std::string &path) {
     std::fclose(file);
 }
 
-const wv::IeEntry &entry_of(int sb, int address, wv::IeEntry &entry) {
+// Candidate entries of every SB, computed on their first read
+struct EntryStore {
+    std::vector<wv::IeEntry> entry;
+    std::vector<bool> valid;
+};
+EntryStore g_entries;
+
+const wv::IeEntry &compute_entry(int sb, int address, wv::IeEntry &entry) {
     const wv::Geometry &geometry = g_ref.frame.geometry;
     const int sb_x = (sb % geometry.sb_cols) * 64;
     const int sb_y = (sb / geometry.sb_cols) * 64;
@@ -358,6 +365,15 @@ const wv::IeEntry &entry_of(int sb, int address, wv::IeEntry &entry) {
         entry.cost[k] = (address * 7919 + k * 104729) & 0xFFFFFF;
     }
     return entry;
+}
+
+const wv::IeEntry &entry_of(int sb, int address) {
+    const size_t index = static_cast<size_t>(sb) * 512 + static_cast<size_t>(address & 511);
+    if (!g_entries.valid[index]) {
+        compute_entry(sb, address & 511, g_entries.entry[index]);
+        g_entries.valid[index] = true;
+    }
+    return g_entries.entry[index];
 }
 
 }  // namespace
@@ -440,6 +456,9 @@ int md_search_ref_setup(int width, int height, int qindex, int seed, int prune, 
         frame.search_trace = nullptr;
     }
     read_trace(g_ref, trace);
+    const size_t entries = static_cast<size_t>(frame.geometry.sb_cols) * frame.geometry.sb_rows * 512;
+    g_entries.entry.assign(entries, wv::IeEntry());
+    g_entries.valid.assign(entries, false);
 
     for (const wv::SbItems &source : frame.sbs) {
         SbExpect sb;
@@ -473,13 +492,11 @@ int md_search_ref_src(int sb, int word, int part) {
 }
 
 int md_search_ref_cand_mode(int sb, int address, int k) {
-    wv::IeEntry entry;
-    return entry_of(sb, address, entry).mode[k];
+    return entry_of(sb, address).mode[k];
 }
 
 int md_search_ref_cand_cost(int sb, int address, int k) {
-    wv::IeEntry entry;
-    return entry_of(sb, address, entry).cost[k];
+    return entry_of(sb, address).cost[k];
 }
 
 // Mode, partition and skip entries of the frame's cost tables, 0 elsewhere

@@ -314,6 +314,7 @@ module tb_md_search;
   // ===========================================================================
   logic [COST_W-1:0] cost_stage;
   logic [BAND_W-1:0] coef_cost_stage;
+  logic [BAND_W-1:0] coef_cost_words[int];
 
   always @(posedge clk) begin
     if (rst_n && cost_en) begin
@@ -323,7 +324,9 @@ module tb_md_search;
     end
     cost_data <= cost_stage;
 
-    if (rst_n && coef_cost_en) begin
+    if (rst_n && coef_cost_en && coef_cost_words.exists(int'(coef_cost_addr))) begin
+      coef_cost_stage <= coef_cost_words[int'(coef_cost_addr)];
+    end else if (rst_n && coef_cost_en) begin
       logic [BAND_W-1:0] word;
       int slice;
       int band;
@@ -345,6 +348,7 @@ module tb_md_search;
           end
         end
       end
+      coef_cost_words[int'(coef_cost_addr)] = word;
       coef_cost_stage <= word;
     end else begin
       coef_cost_stage <= 'x;
