@@ -127,10 +127,11 @@ model_seq_vbr_layers_CMD := $(MODEL_TEST) model_seq_vbr_layers mandelbrot 64x64 
 # Rate-control figures over 90 frames, outside make test
 # ============================================================================
 RC_FIGURE_SIZES ?= 640x360 1280x720
+RC_FIGURE_JOBS  ?= 2
 
 .PHONY: rc-figures
 rc-figures: $(MODEL_BIN)
-	@dv/tests/rc_figures.sh $(MODEL_BIN) $(RC_FIGURE_SIZES)
+	@JOBS=$(RC_FIGURE_JOBS) dv/tests/rc_figures.sh $(MODEL_BIN) $(RC_FIGURE_SIZES)
 
 # ============================================================================
 # Directed sequences of the top-level tests

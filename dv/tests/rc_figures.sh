@@ -3,15 +3,13 @@
 # rc_figures.sh : bitrate and bucket figures of the model's rate control
 # ============================================================================
 # usage: rc_figures.sh MODEL [SIZE ...]
-# Encodes 90 frames of each clip at each size in CBR at three bitrates and in
-# capped VBR, then measures the bitrate against the target and replays the
-# leaky bucket from the coded sizes. Inter frames are not built, so every
-# 30th frame is a keyframe and the others are hidden intra-only frames.
+# JOBS sets the number of model runs in parallel (2 by default).
 set -uo pipefail
 
 model=$1
 shift
 sizes=${*:-640x360 1280x720}
+jobs=${JOBS:-2}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out="$root/build/rc_figures"
 frames=90
@@ -19,6 +17,7 @@ frame_dur=33333
 bucket_ms=1000
 initial_ms=500
 tolerance=5
+search_ctrl=0x4E200003
 mkdir -p "$out"
 
 fail() {
@@ -28,106 +27,173 @@ fail() {
 
 [ -x "$model" ] || fail "no model at $model"
 
-# Descriptors: keyframes at 0, 30 and 60, hidden intra-only frames between
+# ----------------------------------------------------------------------------
+# Descriptors
+# ----------------------------------------------------------------------------
+# One keyframe, then inter frames on LAST in slot 0. The layer run takes the
+# pattern 0, 2, 1, 2, in which layer 0 refreshes slot 0, layer 1 slot 1 and
+# layer 2 nothing.
 write_config() {
-    local config=$1 width=$2 height=$3 mode=$4 target=$5 peak=$6
+    local config=$1 width=$2 height=$3 mode=$4 target=$5 peak=$6 layers=$7
     {
         echo "width=$width"
         echo "height=$height"
-        echo "fixed_part=2"
+        echo "fixed_part=0"
+        echo "search_ctrl=$search_ctrl"
         echo "rc_mode=$mode"
         echo "base_qindex=120"
         echo "min_qindex=8"
         echo "max_qindex=255"
-        echo "target_kbps=$target"
+        echo "target_kbps=${target##*,}"
         echo "max_kbps=$peak"
         echo "frame_dur=$frame_dur"
         echo "bucket_ms=$bucket_ms"
         echo "initial_ms=$initial_ms"
         echo "refresh_ctx=1"
-        for ((n = 0; n < 61; n++)); do
-            [ $n -gt 0 ] && echo "frame"
+        if [ "$layers" -gt 1 ]; then
+            local rates
+            IFS=, read -r -a rates <<< "$target"
+            echo "layers_m1=2"
+            echo "period_m1=3"
+            echo "pattern0=0x4004"
+            echo "pattern1=0x0006"
+            echo "pattern2=0x8005"
+            echo "pattern3=0x0126"
+            echo "layer_kbps0=${rates[0]}"
+            echo "layer_kbps1=${rates[1]}"
+            echo "layer_kbps2=${rates[2]}"
+        fi
+        echo "kf_req=1"
+        echo "tag=0"
+        echo "frame"
+        echo "kf_req=0"
+        echo "intra_only=0"
+        echo "ref_enable=1"
+        echo "last_slot=0"
+        echo "golden_slot=0"
+        echo "altref_slot=0"
+        echo "refresh_flags=0x01"
+        for ((n = 1; n < frames; n++)); do
+            [ $n -gt 1 ] && echo "frame"
             echo "tag=$n"
-            if ((n % 30 == 0)); then
-                echo "kf_req=1"
-                echo "intra_only=0"
-            else
-                echo "kf_req=0"
-                echo "intra_only=1"
-                echo "refresh_flags=0x01"
-            fi
         done
     } > "$config"
 }
 
-# Bitrate over the run, and the bucket replayed from the coded sizes: a kept
-# frame that takes the level past the bucket size is an overflow that was not
-# declared as a drop
+# ----------------------------------------------------------------------------
+# Measurement
+# ----------------------------------------------------------------------------
+# For each bucket l, the bitrate of the frames of layers 0 to l over all 90
+# frames, dropped frames counting as 0 bytes, and the bucket replayed from
+# the coded sizes. A kept frame that takes a level past its bucket size is an
+# overflow that was not declared as a drop.
 measure() {
-    local status=$1 target=$2 peak=$3 mode=$4
-    awk -v target="$target" -v peak="$peak" -v mode="$mode" -v dur="$frame_dur" \
+    local status=$1 targets=$2 peak=$3 mode=$4
+    awk -v targets="$targets" -v peak="$peak" -v mode="$mode" -v dur="$frame_dur" \
         -v size_ms="$bucket_ms" -v initial_ms="$initial_ms" -v tolerance="$tolerance" '
-    {
-        for (i = 1; i <= NF; i++) { split($i, kv, "="); f[kv[1]] = kv[2] }
-        frames++
-        if (f["outcome"] == "DONE") {
-            bytes += f["bytes"]
-            bits = f["bytes"] * 8000
-            level = (level < size ? level : size) + bits - drain
-            if (level > size) overflows++
-        } else if (f["outcome"] == "DROPPED") {
-            drops++
-            level = (level < size ? level : size) - drain
-        } else {
-            others++
-            next
-        }
-        if (level < 0) level = 0
-        if (level > size) level = size
-        if (f["qindex"] < qmin) qmin = f["qindex"]
-        if (f["qindex"] > qmax) qmax = f["qindex"]
-    }
     BEGIN {
-        rate = (mode == 2) ? peak : target
-        drain = rate * dur
-        size = size_ms * rate * 1000
-        level = initial_ms * rate * 1000
-        if (level > size) level = size
-        qmin = 255
-        qmax = 0
+        layers = split(targets, target, ",")
+        for (l = 1; l <= layers; l++) {
+            rate[l] = (mode == 2) ? target[l] + peak - target[layers] : target[l]
+            drain[l] = rate[l] * dur
+            size[l] = size_ms * rate[l] * 1000
+            level[l] = initial_ms * rate[l] * 1000
+            if (level[l] > size[l]) level[l] = size[l]
+            qmin[l] = 255
+            qmax[l] = 0
+        }
+    }
+    {
+        delete f
+        for (i = 1; i <= NF; i++) { split($i, kv, "="); f[kv[1]] = kv[2] }
+        if (!("outcome" in f) || !("layer" in f) || !("bytes" in f)) { unparsed++; next }
+        frames++
+        k = f["layer"] + 1
+        if (f["outcome"] != "DONE" && f["outcome"] != "DROPPED") { others++; next }
+        for (l = 1; l <= layers; l++) {
+            charge = 0
+            if (k <= l) {
+                if (f["outcome"] == "DONE") {
+                    bytes[l] += f["bytes"]
+                    charge = f["bytes"] * 8000
+                } else {
+                    drops[l]++
+                }
+                if (f["qindex"] < qmin[l]) qmin[l] = f["qindex"]
+                if (f["qindex"] > qmax[l]) qmax[l] = f["qindex"]
+            }
+            level[l] = (level[l] < size[l] ? level[l] : size[l]) + charge - drain[l]
+            if (level[l] > size[l]) overflows[l]++
+            if (level[l] < 0) level[l] = 0
+            if (level[l] > size[l]) level[l] = size[l]
+        }
     }
     END {
-        kbps = bytes * 8 / (frames * dur / 1000)
-        deviation = 100 * (kbps - target) / target
-        verdict = (deviation <= tolerance && deviation >= -tolerance && overflows == 0 && others == 0) ? "met" : "MISSED"
-        printf "%9.0f %9.0f %+7.2f%% %5d %9d %4d-%-4d %s\n", target, kbps, deviation, drops + 0, overflows + 0, qmin, qmax, verdict
+        for (l = 1; l <= layers; l++) {
+            kbps = frames ? bytes[l] * 8 / (frames * dur / 1000) : 0
+            deviation = 100 * (kbps - target[l]) / target[l]
+            met = deviation <= tolerance && deviation >= -tolerance && overflows[l] == 0 && \
+                  others == 0 && unparsed == 0 && frames > 0
+            printf "%d %9.0f %9.0f %+7.2f%% %5d %9d %4d-%-4d %s\n", l - 1, target[l], kbps, \
+                deviation, drops[l] + 0, overflows[l] + 0, qmin[l], qmax[l], met ? "met" : "MISSED"
+        }
     }' "$status"
 }
 
-printf "%-9s %-9s %-8s %9s %9s %8s %5s %9s %9s %s\n" size clip mode "target" "kbit/s" "error" drops overflows qindex result
-missed=0
+# ----------------------------------------------------------------------------
+# Runs
+# ----------------------------------------------------------------------------
+# name, rc_mode, target (or the three layer targets), peak and layers, in
+# kbit/s at 640x360 and scaled by the pixel count for other sizes
+runs=("cbr_low 1 1000 1000 1" "cbr_mid 1 2000 2000 1" "cbr_high 1 4000 4000 1"
+    "vbr 2 2000 3000 1" "layers 1 1000,1500,2000 2000 3")
+
+run_model() {
+    local tag=$1
+    "$model" "$out/$tag.cfg" "$2" "$out/$tag" > "$out/$tag.log" 2>&1
+    echo $? > "$out/$tag.rc"
+}
+
+tags=()
 for size in $sizes; do
     width=${size%x*}
     height=${size#*x}
-    scale=$(((width * height + 640 * 360 / 2) / (640 * 360)))
+    pixels=$((width * height))
     for clip in testsrc2 pan; do
         source="$out/${clip}_${size}_${frames}.nv12"
         [ -s "$source" ] || "$root/dv/tests/cases/gen_clip.sh" "$clip" "$size" "$frames" "$source" \
             || fail "clip $clip $size"
-        for run in "cbr_low 1 1000 1000" "cbr_mid 1 2000 2000" "cbr_high 1 4000 4000" "vbr 2 2000 3000"; do
-            read -r name mode target peak <<< "$run"
-            target=$((target * scale))
-            peak=$((peak * scale))
+        for run in "${runs[@]}"; do
+            read -r name mode target peak layers <<< "$run"
+            scaled=""
+            for rate in ${target//,/ }; do
+                scaled+="${scaled:+,}$(((rate * pixels + 115200) / 230400))"
+            done
             tag="${size}_${clip}_${name}"
-            write_config "$out/$tag.cfg" "$width" "$height" "$mode" "$target" "$peak"
-            "$model" "$out/$tag.cfg" "$source" "$out/$tag" > "$out/$tag.log" 2>&1 \
-                || fail "$tag: model: $(tail -1 "$out/$tag.log")"
-            [ "$(wc -l < "$out/$tag.status.txt")" -eq $frames ] || fail "$tag: not $frames status lines"
-            line=$(measure "$out/$tag.status.txt" "$target" "$peak" "$mode")
-            printf "%-9s %-9s %-8s %s\n" "$size" "$clip" "$name" "$line"
-            [[ $line == *MISSED* ]] && missed=$((missed + 1))
+            peak=$(((peak * pixels + 115200) / 230400))
+            write_config "$out/$tag.cfg" "$width" "$height" "$mode" "$scaled" "$peak" "$layers"
+            rm -f "$out/$tag.rc" "$out/$tag.status.txt"
+            while (($(jobs -rp | wc -l) >= jobs)); do
+                wait -n
+            done
+            run_model "$tag" "$source" &
+            tags+=("$tag|$size|$clip|$name|$mode|$scaled|$peak")
         done
     done
 done
-echo "$missed runs missed the specification's 5% bitrate or bucket limit"
+wait
+
+printf "%-9s %-9s %-8s %-5s %9s %9s %8s %5s %9s %9s %s\n" size clip mode layer target kbit/s \
+    error drops overflows qindex result
+missed=0
+for entry in "${tags[@]}"; do
+    IFS='|' read -r tag size clip name mode targets peak <<< "$entry"
+    [ "$(cat "$out/$tag.rc" 2>/dev/null)" = 0 ] || fail "$tag: model: $(tail -1 "$out/$tag.log")"
+    [ "$(wc -l < "$out/$tag.status.txt")" -eq $frames ] || fail "$tag: not $frames status lines"
+    while read -r line; do
+        printf "%-9s %-9s %-8s %s\n" "$size" "$clip" "$name" "$line"
+        [[ $line == *MISSED* ]] && missed=$((missed + 1))
+    done < <(measure "$out/$tag.status.txt" "$targets" "$peak" "$mode")
+done
+echo "$missed figures missed the specification's 5% bitrate or bucket limit"
 [ $missed -eq 0 ]
