@@ -87,6 +87,14 @@ The following table lists the failing tests and the targets that the block misse
      - The proof in which a decoder in the harness recovers every bin passes at depth 12, but 12 cycles
        do not reach a carry through a run of 0xFF bytes, so its cover fails. The carry itself is proved
        by a separate proof at depth 11 from freely chosen bytes and carries.
+   * - Rate-control figures at 1280x720 (``make rc-figures``)
+     - Five of 28 figures of the model's rate control over 90 frames miss the 5% target (Encoder
+       Transaction-Level Model, section 5). testsrc2 in CBR at 16,000 kbit/s (-23.56%) and layers 0
+       (-11.39%) and 0 to 1 (-5.42%) of its layer run stay below, with their frames at min_qindex 8.
+       The noisy pan in CBR at 4,000 kbit/s (+9.50%, 12 drops) and the total of its layer run
+       (+14.25%, one drop) end above, because near the qindex that quantizes the clip's noise away a
+       frame's size changes far faster than the rate model's one doubling per 16 qindex steps, and the
+       qindex cycles. No run overflows a bucket. The inter frames of these runs code intra blocks only.
 
 1.2 Features not built
 ----------------------
@@ -171,7 +179,9 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Mode decision unit reference
      - The unit test reference (md_ref.cc) was written by the designer of the unit and models the
        fixed-partition mode only, and its cost table and stand-in rate are made up for the test. The
-       top-level tests compare against the encoder model, which was written from the documents only.
+       search mode is compared in the unit test tb_md_search with the encoder model's search on
+       keyframes without tiles or ROI. The top-level tests compare against the encoder model, which was
+       written from the documents only.
    * - Search quality measured on the model only
      - ``make search-quality`` runs the model's pruned search against its exhaustive search, with a worst
        excess of 2.16% at SEARCH_CTRL 0x4E200003. The first tier ranks modes by the open-loop intra

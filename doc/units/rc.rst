@@ -522,161 +522,22 @@ rc.mk, and rc_random, rc_drops, rc_reconfig and rc_floor also in Verilator.
 * Inter frames are coded with intra blocks only, so the rate model has not
   met the rates of real inter frames. The references of the pattern reach
   the top level in top_seq_inter_layers_72x40.
+* The rate model takes one doubling of a frame's bits per 16 qindex steps.
+  No rule limits the step of the qindex where a clip's frames change size
+  much faster, as a noisy clip does near the qindex that quantizes its
+  noise away (section 8.4).
 * The exact boundaries of the content thresholds (m of 271, 272, 335 and 336)
   are not aimed at by any case.
 
 8.4 Measured results
 --------------------
 
-``make rc-figures`` encodes 90 frames of two clips (testsrc2, and a pan
-over a textured, scaled testsrc2) with the encoder model, whose rate control
-matches this unit in the top-level sequences. Every 30th frame is a keyframe
-and the others are hidden intra-only frames, because inter frames are not
-built. The bucket is 1,000 ms with an initial level of 500 ms, qindex 8 to
-255, 30 frames per second, and capped VBR has a peak of 1.5 times its
-target. The results are given in the following table, with rates in kbit/s
-and the bucket replayed by the script from the coded sizes.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 12 14 10 10 10 8 14
-
-   * - Size
-     - Clip
-     - Mode
-     - Target
-     - Measured
-     - Error
-     - Drops
-     - Qindex
-   * - 640x360
-     - testsrc2
-     - CBR
-     - 1,000
-     - 1,002
-     - +0.20 %
-     - 0
-     - 120 to 187
-   * - 640x360
-     - testsrc2
-     - CBR
-     - 2,000
-     - 1,999
-     - -0.03 %
-     - 0
-     - 120 to 154
-   * - 640x360
-     - testsrc2
-     - CBR
-     - 4,000
-     - 3,999
-     - -0.02 %
-     - 0
-     - 96 to 120
-   * - 640x360
-     - testsrc2
-     - capped VBR
-     - 2,000
-     - 1,999
-     - -0.03 %
-     - 0
-     - 120 to 154
-   * - 640x360
-     - pan
-     - CBR
-     - 1,000
-     - 1,006
-     - +0.63 %
-     - 0
-     - 120 to 191
-   * - 640x360
-     - pan
-     - CBR
-     - 2,000
-     - 2,001
-     - +0.04 %
-     - 0
-     - 120 to 158
-   * - 640x360
-     - pan
-     - CBR
-     - 4,000
-     - 3,985
-     - -0.37 %
-     - 0
-     - 120 to 138
-   * - 640x360
-     - pan
-     - capped VBR
-     - 2,000
-     - 2,001
-     - +0.04 %
-     - 0
-     - 120 to 158
-   * - 1280x720
-     - testsrc2
-     - CBR
-     - 4,000
-     - 4,004
-     - +0.11 %
-     - 0
-     - 120 to 161
-   * - 1280x720
-     - testsrc2
-     - CBR
-     - 8,000
-     - 7,952
-     - -0.60 %
-     - 0
-     - 116 to 125
-   * - 1280x720
-     - testsrc2
-     - CBR
-     - 16,000
-     - 16,021
-     - +0.13 %
-     - 0
-     - 36 to 120
-   * - 1280x720
-     - testsrc2
-     - capped VBR
-     - 8,000
-     - 7,952
-     - -0.60 %
-     - 0
-     - 116 to 125
-   * - 1280x720
-     - pan
-     - CBR
-     - 4,000
-     - 4,161
-     - +4.02 %
-     - 0
-     - 120 to 162
-   * - 1280x720
-     - pan
-     - CBR
-     - 8,000
-     - 8,010
-     - +0.12 %
-     - 0
-     - 120 to 144
-   * - 1280x720
-     - pan
-     - CBR
-     - 16,000
-     - 15,975
-     - -0.16 %
-     - 0
-     - 120 to 129
-   * - 1280x720
-     - pan
-     - capped VBR
-     - 8,000
-     - 8,010
-     - +0.12 %
-     - 0
-     - 120 to 144
-
-No run overflowed its bucket, so every run meets the target of 5 percent
-with no overflow beyond declared drops.
+``make rc-figures`` measures the bitrate and the bucket of the encoder
+model's rate control, which matches this unit in the top-level sequences,
+over 90 frames of two clips at 640x360 and 1280x720 in CBR, capped VBR and
+a three-layer pattern. Its runs and figures are given once, in the Encoder
+Transaction-Level Model document, section 5. Five of its 28 figures miss
+the target of 5 percent, all at 1280x720. Three stay below the target
+because testsrc2 cannot spend it at min_qindex, and two end above it on a
+noisy pan whose frame size changes far faster with qindex than the rate
+model of section 3.2 assumes, so the qindex cycles.

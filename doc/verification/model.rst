@@ -437,166 +437,91 @@ sequence tests follow from the bucket sizes given in each description.
 
 ``make rc-figures`` (outside ``make test``) runs dv/tests/rc_figures.sh on
 the model. It encodes 90 frames of testsrc2 and of a pan across a scaled
-testsrc2 (dv/tests/cases/clips.txt) at 640x360 and 1280x720, each in CBR at
-three bitrates and in capped VBR, with a bucket of 1,000 ms, an initial
-level of 500 ms, qindex 8 to 255 and 30 frames per second. Inter frames are
-not built, so every 30th frame is a keyframe and the others are hidden
-intra-only frames with fixed 32x32 blocks. The bitrate is taken over all 90
-frames, dropped frames counting as 0 bytes. The bucket is replayed by the
-script from the coded sizes, independently of the model's own state, and a
-kept frame that takes the level past the bucket size counts as an overflow.
-A run meets the specification's target when the bitrate is within 5% of
-TARGET_KBPS and no frame overflows.
+testsrc2 (dv/tests/cases/clips.txt) at 640x360 and 1280x720. Frame 0 is a
+keyframe, and frames 1 to 89 are inter frames that take LAST from slot 0
+and refresh it, or in the layer run take their references and refreshes
+from the pattern. Every frame is searched under the production SEARCH_CTRL
+(0x4E200003). The model's inter frames code intra blocks only, so the
+figures must be taken again once the model codes inter blocks.
 
-The results are given in the following table (rates in kbit/s, rates for
-1280x720 four times those for 640x360).
+Each clip runs in CBR at three bitrates, in capped VBR with a peak of 1.5
+times its target, and in CBR over the three-layer pattern 0, 2, 1, 2, in
+which layer 0 refreshes slot 0, layer 1 slot 1 and layer 2 nothing. The
+rates of the following table are those of 640x360, and 1280x720 takes four
+times each. The bucket is 1,000 ms with an initial level of 500 ms, at 30
+frames per second, with base_qindex 120 and qindex limits of 8 and 255.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 13 12 12 12 12 10 12 17
+=============  ===============  ============  ==================================
+Run            TARGET_KBPS      MAX_KBPS      LAYER_KBPS 0, 1 and 2
+=============  ===============  ============  ==================================
+CBR            1,000            1,000
+CBR            2,000            2,000
+CBR            4,000            4,000
+Capped VBR     2,000            3,000
+Layers         2,000            2,000         1,000, 1,500 and 2,000
+=============  ===============  ============  ==================================
 
-   * - Size
-     - Clip
-     - Mode
-     - Target
-     - Measured
-     - Drops
-     - Overflows
-     - Qindex range
-   * - 640x360
-     - testsrc2
-     - CBR
-     - 1,000
-     - 1,002 (+0.20%)
-     - 0
-     - 0
-     - 120 to 187
-   * - 640x360
-     - testsrc2
-     - CBR
-     - 2,000
-     - 1,999 (-0.03%)
-     - 0
-     - 0
-     - 120 to 154
-   * - 640x360
-     - testsrc2
-     - CBR
-     - 4,000
-     - 3,999 (-0.02%)
-     - 0
-     - 0
-     - 96 to 120
-   * - 640x360
-     - testsrc2
-     - Capped VBR
-     - 2,000
-     - 1,999 (-0.03%)
-     - 0
-     - 0
-     - 120 to 154
-   * - 640x360
-     - pan
-     - CBR
-     - 1,000
-     - 1,006 (+0.63%)
-     - 0
-     - 0
-     - 120 to 191
-   * - 640x360
-     - pan
-     - CBR
-     - 2,000
-     - 2,001 (+0.04%)
-     - 0
-     - 0
-     - 120 to 158
-   * - 640x360
-     - pan
-     - CBR
-     - 4,000
-     - 3,985 (-0.37%)
-     - 0
-     - 0
-     - 120 to 138
-   * - 640x360
-     - pan
-     - Capped VBR
-     - 2,000
-     - 2,001 (+0.04%)
-     - 0
-     - 0
-     - 120 to 158
-   * - 1280x720
-     - testsrc2
-     - CBR
-     - 4,000
-     - 4,004 (+0.11%)
-     - 0
-     - 0
-     - 120 to 161
-   * - 1280x720
-     - testsrc2
-     - CBR
-     - 8,000
-     - 7,952 (-0.60%)
-     - 0
-     - 0
-     - 116 to 125
-   * - 1280x720
-     - testsrc2
-     - CBR
-     - 16,000
-     - 16,021 (+0.13%)
-     - 0
-     - 0
-     - 36 to 120
-   * - 1280x720
-     - testsrc2
-     - Capped VBR
-     - 8,000
-     - 7,952 (-0.60%)
-     - 0
-     - 0
-     - 116 to 125
-   * - 1280x720
-     - pan
-     - CBR
-     - 4,000
-     - 4,161 (+4.02%)
-     - 0
-     - 0
-     - 120 to 162
-   * - 1280x720
-     - pan
-     - CBR
-     - 8,000
-     - 8,010 (+0.12%)
-     - 0
-     - 0
-     - 120 to 144
-   * - 1280x720
-     - pan
-     - CBR
-     - 16,000
-     - 15,975 (-0.16%)
-     - 0
-     - 0
-     - 120 to 129
-   * - 1280x720
-     - pan
-     - Capped VBR
-     - 8,000
-     - 8,010 (+0.12%)
-     - 0
-     - 0
-     - 120 to 144
+The bitrate of bucket l is taken over all 90 frames from the frames of
+layers 0 to l, dropped frames counting as 0 bytes, and is compared with
+the bucket's target (TARGET_KBPS, or LAYER_KBPS l in the layer run, so
+layers 0 to 2 give the run's total). The script replays every bucket from
+the coded sizes, independently of the model's own state, and a kept frame
+that takes a level past its bucket size counts as an overflow. A figure
+meets the specification's target when its bitrate is within 5% of the
+target and no frame overflows, and the make target fails when any figure
+misses. The results of the run are given in the following table, with
+rates in kbit/s.
 
-Every run meets the target, with no drop and no overflow. The first
-record of these figures, with the rate model's former gain of two qindex
-steps per 1/16 octave, missed the target on the pan in seven of eight runs,
-because the qindex oscillated. The gain was halved in the Rate Control
-Unit, section 3.2.
+========  ========  ==========  ======  ======  ========  ========  =====  =========  ==========  ======
+Size      Clip      Mode        Layers  Target  Measured  Error     Drops  Overflows  Qindex      Result
+========  ========  ==========  ======  ======  ========  ========  =====  =========  ==========  ======
+640x360   testsrc2  CBR         0       1,000   1,000     +0.01 %   0      0          97 to 164   met
+640x360   testsrc2  CBR         0       2,000   2,003     +0.14 %   0      0          80 to 120   met
+640x360   testsrc2  CBR         0       4,000   3,891     -2.73 %   0      0          8 to 120    met
+640x360   testsrc2  Capped VBR  0       2,000   2,003     +0.14 %   0      0          80 to 120   met
+640x360   testsrc2  Layers      0       1,000   1,011     +1.13 %   0      0          8 to 120    met
+640x360   testsrc2  Layers      0 to 1  1,500   1,526     +1.75 %   0      0          8 to 120    met
+640x360   testsrc2  Layers      0 to 2  2,000   2,051     +2.57 %   0      0          8 to 172    met
+640x360   pan       CBR         0       1,000   1,012     +1.25 %   0      0          120 to 173  met
+640x360   pan       CBR         0       2,000   2,003     +0.17 %   0      0          111 to 146  met
+640x360   pan       CBR         0       4,000   3,997     -0.07 %   0      0          94 to 131   met
+640x360   pan       Capped VBR  0       2,000   2,003     +0.17 %   0      0          111 to 146  met
+640x360   pan       Layers      0       1,000   1,028     +2.78 %   0      0          94 to 134   met
+640x360   pan       Layers      0 to 1  1,500   1,510     +0.65 %   0      0          94 to 147   met
+640x360   pan       Layers      0 to 2  2,000   2,010     +0.52 %   0      0          94 to 177   met
+1280x720  testsrc2  CBR         0       4,000   4,001     +0.01 %   0      0          90 to 135   met
+1280x720  testsrc2  CBR         0       8,000   8,020     +0.25 %   0      0          37 to 120   met
+1280x720  testsrc2  CBR         0       16,000  12,231    -23.56 %  0      0          8 to 120    missed
+1280x720  testsrc2  Capped VBR  0       8,000   8,020     +0.25 %   0      0          37 to 120   met
+1280x720  testsrc2  Layers      0       4,000   3,544     -11.39 %  0      0          8 to 120    missed
+1280x720  testsrc2  Layers      0 to 1  6,000   5,675     -5.42 %   0      0          8 to 120    missed
+1280x720  testsrc2  Layers      0 to 2  8,000   7,945     -0.69 %   0      0          8 to 138    met
+1280x720  pan       CBR         0       4,000   4,380     +9.50 %   12     0          101 to 161  missed
+1280x720  pan       CBR         0       8,000   8,062     +0.78 %   0      0          108 to 141  met
+1280x720  pan       CBR         0       16,000  16,025    +0.15 %   0      0          90 to 124   met
+1280x720  pan       Capped VBR  0       8,000   8,062     +0.78 %   0      0          108 to 141  met
+1280x720  pan       Layers      0       4,000   4,121     +3.04 %   0      0          91 to 127   met
+1280x720  pan       Layers      0 to 1  6,000   6,054     +0.91 %   0      0          91 to 143   met
+1280x720  pan       Layers      0 to 2  8,000   9,140     +14.25 %  1      0          91 to 162   missed
+========  ========  ==========  ======  ======  ========  ========  =====  =========  ==========  ======
+
+Five figures miss the target, for the two reasons below.
+
+* testsrc2 at 1280x720 in CBR at 16,000 kbit/s, and layers 0 and 0 to 1 of
+  its layer run, stay below the target with their frames at min_qindex 8.
+  At that qindex the search codes a frame of testsrc2 in about 52,000
+  bytes (about 12,500 kbit/s), so no qindex within the descriptor's limits
+  spends the budget. No frame overflows.
+* The pan at 1280x720 in CBR at 4,000 kbit/s ends 9.50 % above its target
+  with 12 drops, and the total of its layer run 14.25 % above with one
+  drop. The qindex of the CBR run settles into a cycle of three frames, two
+  near 158 of about 1,300 bytes and one near 104 of about 130,000 bytes,
+  whose largest frames are dropped. On this clip a frame's size changes
+  about a hundredfold over those 54 qindex steps, near the qindex at which
+  the clip's noise is quantized away, while the rate model of the Rate
+  Control Unit, section 3.2, takes one doubling per 16 steps, so every
+  grant overcorrects. No frame overflows, because a bucket of 1,000 ms
+  that starts at 500 ms admits about 17 % above the target over 90 frames.
 
 
 6. Partition search and costs
