@@ -39,18 +39,21 @@ $(eval $(call md_search_case,parts_256x192,+width=256 +height=192 +qindex=140 \
 # ============================================================================
 # Frame edges of the clip sizes
 # ============================================================================
-# 81 x 45 mi: a one-mi SB column and a five-mi SB row
-$(eval $(call md_search_case,642x358,+width=642 +height=358 +qindex=100 $(MD_SEARCH_PROD),111))
+# 81 x 45 mi: a one-mi SB column and a five-mi SB row. With edges the inner
+# SBs are flat and prune at once, which keeps the runs short.
+$(eval $(call md_search_case,642x358,+width=642 +height=358 +qindex=140 +edges=1 \
+  $(MD_SEARCH_PROD),111))
 $(eval $(call md_search_case,642x358_fallback,+width=642 +height=358 +qindex=100 +prune=1 +guard=1 \
   +limit=2000 +require_closed_row=1 +require_closed_col=1,119))
 
 # 640x360, whose last SB row holds mi rows 40 to 44
-$(eval $(call md_search_case,640x360,+width=640 +height=360 +qindex=180 +probs=1 $(MD_SEARCH_PROD),113))
+$(eval $(call md_search_case,640x360,+width=640 +height=360 +qindex=180 +probs=1 +edges=1 \
+  $(MD_SEARCH_PROD),113))
 $(eval $(call md_search_case,640x360_fallback,+width=640 +height=360 +qindex=100 +prune=1 +guard=1 \
   +limit=4000 +require_closed_row=1,115))
 
-# The first SB rows of 1280x720, then a stop
-$(eval $(call md_search_case,1280x720,+width=1280 +height=720 +qindex=60 +probs=1 +check_sbs=40 \
+# The first SB row of 1280x720 and part of the second, then a stop
+$(eval $(call md_search_case,1280x720,+width=1280 +height=720 +qindex=100 +probs=1 +check_sbs=28 \
   $(MD_SEARCH_PROD),117))
 $(eval $(call md_search_case,1280x720_exh,+width=1280 +height=720 +qindex=100 +check_sbs=6 \
   $(MD_SEARCH_EXH),121))

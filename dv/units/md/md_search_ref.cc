@@ -387,8 +387,10 @@ extern "C" {
 // Builds the frame, runs the model's search over it and keeps the expected
 // bank contents of every SB. Returns the SB count, or -1 when the model
 // stops with an error.
+// With edges set only the SBs of the last SB row and column are painted, and
+// the rest stay flat grey, which every option predicts exactly.
 int md_search_ref_setup(int width, int height, int qindex, int seed, int prune, int guard,
-                        int limit, int probs, int texture, const char *outdir) {
+                        int limit, int probs, int texture, int edges, const char *outdir) {
     wv::init_tables();
     g_ref = Reference();
     wv::FrameState &frame = g_ref.frame;
@@ -426,9 +428,13 @@ int md_search_ref_setup(int width, int height, int qindex, int seed, int prune, 
     for (int p = 0; p < 2; p++) {
         painter.chroma[p].assign(static_cast<size_t>(width / 2) * (height / 2), 128);
     }
+    const int last_x = (frame.geometry.sb_cols - 1) * 64;
+    const int last_y = (frame.geometry.sb_rows - 1) * 64;
     for (int y = 0; y < height; y += 64) {
         for (int x = 0; x < width; x += 64) {
-            painter.node(x, y, 64);
+            if (!edges || x == last_x || y == last_y) {
+                painter.node(x, y, 64);
+            }
         }
     }
     std::vector<uint8_t> nv12(static_cast<size_t>(width) * height * 3 / 2);

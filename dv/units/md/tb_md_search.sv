@@ -17,6 +17,7 @@ module tb_md_search;
     input int    limit,
     input int    probs,
     input int    texture,
+    input int    edges,
     input string outdir
   );
   import "DPI-C" function int md_search_ref_src(
@@ -112,6 +113,7 @@ module tb_md_search;
   int    limit = 20000;
   int    probs = 0;
   int    texture = 20;
+  int    edges = 0;
   int    stall = 1;
   int    check_sbs = 0;
   int    require_parts = 0;
@@ -607,6 +609,7 @@ module tb_md_search;
     void'($value$plusargs("limit=%d", limit));
     void'($value$plusargs("probs=%d", probs));
     void'($value$plusargs("texture=%d", texture));
+    void'($value$plusargs("edges=%d", edges));
     void'($value$plusargs("stall=%d", stall));
     void'($value$plusargs("check_sbs=%d", check_sbs));
     void'($value$plusargs("require_parts=%d", require_parts));
@@ -616,7 +619,7 @@ module tb_md_search;
     void'($urandom(seed));
 
     sb_count = md_search_ref_setup(width, height, qindex, seed, prune, guard, limit, probs,
-                                   texture, outdir);
+                                   texture, edges, outdir);
     if (sb_count <= 0) begin
       $error("reference setup failed");
       $display("TEST FAILED: reference setup failed");
