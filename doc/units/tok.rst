@@ -200,8 +200,8 @@ frames every block is coded as intra whatever its ``ref_frame``.
 ----------------
 
 A block of an inter frame whose ``ref_frame`` is not ``REF_INTRA`` is an
-inter block. It is 8x8 or larger, and its sub-block and uv mode fields are
-not coded. After its ``SYM_INTRA_INTER`` of 1 it gives the records below in
+inter block. Mode decision gives inter blocks of 8x8 and larger only, and
+their sub-block and uv mode fields are not coded. After its ``SYM_INTRA_INTER`` of 1 it gives the records below in
 the order listed, and then its coefficient records.
 
 .. list-table::
@@ -238,8 +238,9 @@ only, 3 both). A component value is the 16-bit two's complement of the
 vector difference in eighth pels. It must be even, because the frame header
 codes allow_high_precision_mv 0, and its magnitude must lie between 2 and
 16384. The 14-bit ``mvd`` fields of the block item reach 8192 at most, so
-the tokenizer never gives class 10, which the writer still codes. The writer and the count store split a component v into the fields
-below, with z = abs(v) - 1.
+the tokenizer never gives class 10, which the writer still codes. The writer
+and the count store split a component v into the fields below, with z =
+abs(v) - 1.
 
 .. list-table::
    :header-rows: 1
@@ -520,10 +521,10 @@ blocks of every size, type and plane with eob 0, full and random) and
 tokenizes them by sections 2 to 5. Its scan tables are typed in apart from
 the RTL's scan package, by ``dv/units/tok/gen_tok_scan_tables.py``. Blocks carry random positions inside the
 superblock and random neighbour flags. On keyframes one block in five has
-a reference other than ``REF_INTRA``. On inter frames half of the blocks of
+a reference other than ``REF_INTRA``. On inter frames two blocks in three of
 8x8 and larger are inter blocks with random references, inter modes and
-contexts, and their NEWMV differences cover every joint, both signs and
-every class from 0 to 9.
+contexts, half of them NEWMV, and their differences cover every joint, both
+signs and every class from 0 to 9.
 
 ================  =============================================================
 Test              Checks
