@@ -424,17 +424,14 @@ probabilities is decided on its own gain.
 4.7 Timing
 ----------
 
-Each pass reads one byte of the context a cycle, and one count word a
-cycle. A byte whose leaves span two or three count words (intra modes and
-MV classes) takes one cycle a word. With a pipeline of about 25 stages the
+Each pass reads one byte of the context a cycle, and one count word a cycle.
+A byte whose leaves span two or three count words (intra modes and MV
+classes) takes one cycle a word. With a pipeline of about 25 stages the
 frame end takes about 4,460 cycles. In trial synthesis at the slow corner
-(``make synth``, wv_prob, cost tables included) the unit meets the 1,667 ps
-clock by 169 ps in the synthesis estimate, with 41,357 cells. The longest
-path is a divider stage. These figures were taken before the inter entries of section 7
-were added, and synthesis has not been run on the whole unit since. With
-them, wv_prob_cost alone (``make build/syn/wv_prob_cost/run.json``) takes
-22,694 cells and has a worst slack of 211 ps (262 ps in the layout
-estimate).
+(``make build/syn/wv_prob/run.json``) the unit, cost tables and inter entries included, takes 45,581 cells
+and meets the 1,667 ps clock with a worst slack of 175 ps (284 ps in the
+layout estimate). The worst path runs from the address of the md cost port
+to the read enable of the mode RAM.
 
 4.8 Segment tree probabilities
 ------------------------------

@@ -606,8 +606,8 @@ module wv_bsw_sym_exp
   logic      [ BIN_MAX-1:0]      load_bits;
   logic      [         1:0]      load_leaf_len;
   logic      [         2:0]      load_leaf_bits;
+  /* verilator lint_off UNUSEDSIGNAL */  // length and addresses were spent in the fetch
   logic      [ READS_W-1:0]      load_mv_len;
-  /* verilator lint_off UNUSEDSIGNAL */  // addresses were spent in the fetch
   logic      [PROB_ADDR_W-1:0]   load_mv_addr;
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [ BIN_MAX-1:0]      load_mv_bins;
@@ -728,11 +728,11 @@ module wv_bsw_sym_exp
       end
     endcase
 
-    // Bins of a vector component, in coding order from bit 0
-    load_tree_len = READS_W'(load_path_len);
+    // A record on context trees reads one probability a bin, so its length
+    // comes from the queue and need not be formed again
+    load_tree_len = head_tree ? head_reads : READS_W'(load_path_len);
     load_bits = BIN_MAX'(load_path_bits);
     if ((head_rec.kind == SYM_MV) && (head_rec.ctx[1:0] != 2'd0)) begin
-      load_tree_len = load_mv_len;
       load_bits = load_mv_bins;
     end
   end
