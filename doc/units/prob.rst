@@ -428,9 +428,9 @@ Each pass reads one byte of the context a cycle, and one count word a cycle.
 A byte whose leaves span two or three count words (intra modes and MV
 classes) takes one cycle a word. With a pipeline of about 25 stages the
 frame end takes about 4,460 cycles. In trial synthesis at the slow corner
-(``make build/syn/wv_prob/run.json``) the unit, cost tables and inter entries included, takes 45,581 cells
-and meets the 1,667 ps clock with a worst slack of 175 ps (284 ps in the
-layout estimate). The worst path runs from the address of the md cost port
+(``make build/syn/wv_prob/run.json``) the unit, cost tables and inter
+entries included, takes 45,581 cells and meets the 1,667 ps clock with a
+worst slack of 175 ps (284 ps in the layout estimate). The worst path runs from the address of the md cost port
 to the read enable of the mode RAM.
 
 4.8 Segment tree probabilities
