@@ -263,8 +263,10 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Source bank order on inter frames
      - Each source bank goes to intra estimation, then to motion estimation, then to mode decision, so
        on inter frames mode decision takes an SB only after wv_me has copied it, and wv_me's pace
-       (up to 8,024 busy cycles per SB in its unit tests) joins stage E's. The SB pace of inter frames
-       with wv_me running has not been measured at the top level on frames larger than one SB.
+       (up to 8,024 busy cycles per SB in its unit tests) joins stage E's. In ``top_seq_inter_io_128``
+       (128x128, four SBs, 20 % stalls) the encode phase of the two inter frames took 40,665 and 43,431
+       cycles, against 34,893 for the keyframe and 34,945 for the intra-only frame. The SB pace of
+       larger inter frames with wv_me running has not been measured.
    * - MV field checks at the top level
      - The top-level testbench checks, from the bus alone, that each frame writes every entry of its
        SBs exactly once into one buffer of the pool that it does not read, and that entries outside

@@ -27,6 +27,8 @@ module wv_fctl_chk
     input logic                             fctl_rc_req_o,
     input logic                             fctl_prob_setup_o,
     input logic                             fctl_pipe_start_o,
+    input logic                             fctl_me_pipe_start_o,
+    input logic                             fctl_me_en_o,
     input logic                             fctl_prob_end_o,
     input logic                             fctl_bsw_start_o,
     input logic                             fctl_commit_o,
@@ -93,6 +95,16 @@ module wv_fctl_chk
   // The memory engine reports one error a cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !(mem_fctl_rd_err_i && mem_fctl_wr_err_i));
+
+  // Motion estimation starts with the pipeline of an inter frame, and its
+  // enable changes only at a pipeline start
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fctl_me_pipe_start_o == (fctl_pipe_start_o && fctl_me_en_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fctl_pipe_start_o |-> fctl_me_en_o == (fctl_enc_cfg_o.frame_type == FRAME_INTER));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !fctl_pipe_start_o |=> $stable(
+      fctl_me_en_o
+  ) || fctl_pipe_start_o);
 
   // Commit only from the write phase
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> wr_running);
