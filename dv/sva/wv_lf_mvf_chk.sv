@@ -8,6 +8,7 @@ module wv_lf_mvf_chk
     input logic                clk_i,
     input logic                rst_ni,
     input logic                stop_i,
+    input logic                start_i,
     input logic                mi_valid_i,
     input logic          [5:0] mi_pos_i,
     input logic                room_o,
@@ -53,6 +54,9 @@ module wv_lf_mvf_chk
   assert property (mi_valid_i |-> mi_pos_i == next_pos_q);
   assert property (mi_valid_i |-> beat_level < 4'd8 && cmd_level < 3'd4);
   assert property (!room_o |=> !mi_valid_i);
+
+  // The buffer base is ready before the frame's first entry
+  assert property (start_i |-> ##1 !mi_valid_i ##1 !mi_valid_i ##1 !mi_valid_i);
 
 endmodule : wv_lf_mvf_chk
 

@@ -437,7 +437,7 @@ module tb_top #(
             note_error($sformatf("MV field write to buffer %0d, which the frame reads", buffer));
           end
           for (int beat = 0; beat <= int'(m_axi_awlen); beat++) begin
-            longint key = longint'(offset / 16) + beat;
+            automatic longint key = longint'(offset / 16) + beat;
             if (mvf_beat_written.exists(key)) begin
               note_error($sformatf("MV field beat %h written twice in the frame", m_axi_awaddr + 16 * beat));
             end

@@ -40,7 +40,7 @@ module wv_lf_mvf
   // Buffer base
   // ===========================================================================
   // The base of buffer 0 to 2 is formed by two adds, in the two cycles after
-  // the pipeline start. No mode info reaches stage P that early.
+  // the pipeline start, and room_o stays low until it is ready.
   axi_addr_t       base_q;
   logic      [1:0] setup_q;
   axi_addr_t       size;
@@ -196,7 +196,7 @@ module wv_lf_mvf
   // A read of the mode info returns its entry one cycle later, so the loop
   // filter may read only while two pushes still fit into each queue.
   assign room_o = (beat_level <= BEAT_LEVEL_W'(BEAT_DEPTH - 2))
-      && (cmd_level <= CMD_LEVEL_W'(CMD_DEPTH - 2));
+      && (cmd_level <= CMD_LEVEL_W'(CMD_DEPTH - 2)) && !start_i && (setup_q == '0);
   assign idle_o = (beat_level == '0) && (cmd_level == '0);
 
 endmodule : wv_lf_mvf

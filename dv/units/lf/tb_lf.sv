@@ -209,11 +209,11 @@ module tb_lf;
       mvf_beats.push_back(mvf_data.data);
     end
     while (mvf_cmds.size() != 0 && mvf_beats.size() >= int'(mvf_cmds[0].beats)) begin
-      wv_dma_cmd_t command = mvf_cmds.pop_front();
+      automatic wv_dma_cmd_t command = mvf_cmds.pop_front();
       for (int beat = 0; beat < int'(command.beats); beat++) begin
-        logic [127:0] data = mvf_beats.pop_front();
+        automatic logic [127:0] data = mvf_beats.pop_front();
         for (int half = 0; half < 2; half++) begin
-          longint address = longint'(command.addr) + beat * 16 + half * 8;
+          automatic longint address = longint'(command.addr) + beat * 16 + half * 8;
           if (address < mvf_lo || address >= mvf_hi) begin
             fail($sformatf("MV field write at %0h outside the frame's buffer", address));
           end else if (mvf_got.exists(address)) begin
