@@ -160,7 +160,8 @@ Two entries make a beat, and each mi row 8r + j of SB (r, k) is one
 command of four beats from the entry of mi (8r + j, 8k). Commands and
 beats wait in queues of four and eight entries. The filter reads the next mode-info entry only while both
 queues have room for two more pushes, because a read returns its entry one
-cycle later. The memory engine counts the B responses of client 1 with the
+cycle later, and not before the buffer base has been formed in the two
+cycles after the pipeline start. The memory engine counts the B responses of client 1 with the
 frame's recon writes, so the frame controller ends the frame's encode
 phase, and a later frame reads the field, only once every entry has its
 response. ``lf_fctl_done_o`` waits until the writer's queues are empty.
