@@ -204,7 +204,36 @@ hidden ones that refresh no slot. Because the hidden frames are shown, the
 decoder also checks the probabilities that intra-only frames load and
 update.
 
-2.4 Throughput
+2.4 MV field and motion estimation traffic
+------------------------------------------
+
+Every test also follows each encode pass on the bus, from a pipeline start
+to the frame's end (a stop drops the pass). The rules below are checked
+from AXI IDs and addresses alone, with the frame's configuration taken at
+the pipeline start.
+
+.. list-table:: MV field checks of an encode pass
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Traffic
+     - Rule
+   * - MV field writes (write ID 1)
+     - Inside the used area of one buffer of the pool, never the buffer
+       that the pass reads, and by the frame end every beat of the frame's
+       SBs written exactly once
+   * - MV field contents at the frame end
+     - Bytes 5 to 7 zero, entries outside the frame zero, and every entry
+       zero on keyframes and intra-only frames
+   * - MV field reads (read ID 4)
+     - From one buffer, 32 beats per SB on inter frames with use_prev_mvs,
+       none otherwise
+   * - Window reads (read IDs 1 to 3)
+     - Present on inter frames, absent on keyframes and intra-only frames
+
+A test with a frame whose pass was never checked fails.
+
+2.5 Throughput
 --------------
 
 Every encode test prints the cycles from the PUSH handshake to the

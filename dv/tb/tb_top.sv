@@ -380,6 +380,8 @@ module tb_top #(
   int              mvf_read_buf;
   wv_pkg::wv_frame_cfg_t mvf_pass_cfg;
   bit              mvf_beat_written[longint];
+  int unsigned     mvf_window_reads;
+  int unsigned     mvf_field_reads;
 
   function automatic int mvf_buffer(longint unsigned addr, output longint unsigned offset);
     longint unsigned size = longint'(mvf_pass_cfg.mvf_buf_size);
@@ -393,6 +395,18 @@ module tb_top #(
     int              sb_rows_pass = int'(mvf_pass_cfg.sb_rows);
     longint unsigned base;
     int              bad = 0;
+    bit              searched = (mvf_pass_cfg.frame_type == wv_pkg::FRAME_INTER) &&
+        (mvf_pass_cfg.ref_enable != '0);
+    // Motion estimation fills windows on inter frames only, and reads eight
+    // mi rows of four beats of the previous field per SB when the frame uses them
+    if (searched != (mvf_window_reads != 0)) begin
+      note_error($sformatf("%0d window reads on a frame of type %0d with references %b", mvf_window_reads,
+                           mvf_pass_cfg.frame_type, mvf_pass_cfg.ref_enable));
+    end
+    if (mvf_field_reads != ((searched && mvf_pass_cfg.use_prev_mvs) ? 32 * sb_cols_pass * sb_rows_pass : 0)) begin
+      note_error($sformatf("%0d MV field beats read on a frame of %0d SBs, use_prev_mvs %0d", mvf_field_reads,
+                           sb_cols_pass * sb_rows_pass, mvf_pass_cfg.use_prev_mvs));
+    end
     if (mvf_beat_written.size() != sb_cols_pass * sb_rows_pass * 32) begin
       note_error($sformatf("MV field: %0d of %0d beats written in the frame", mvf_beat_written.size(),
                            sb_cols_pass * sb_rows_pass * 32));
@@ -445,7 +459,11 @@ module tb_top #(
           end
         end
       end
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid inside {[1 : 3]} && mvf_pass_open) begin
+        mvf_window_reads++;
+      end
       if (m_axi_arvalid && m_axi_arready && m_axi_arid == MVF_READ_ID && mvf_pass_open) begin
+        mvf_field_reads += int'(m_axi_arlen) + 1;
         buffer = mvf_buffer(m_axi_araddr, offset);
         if (buffer < 0 || buffer > 2 || (mvf_read_buf >= 0 && buffer != mvf_read_buf)) begin
           note_error($sformatf("MV field read at %h outside one buffer", m_axi_araddr));
@@ -467,6 +485,8 @@ module tb_top #(
         mvf_pass_buf  = -1;
         mvf_read_buf  = -1;
         mvf_beat_written.delete();
+        mvf_window_reads = 0;
+        mvf_field_reads  = 0;
         mvf_pipe_starts++;
       end
     end
