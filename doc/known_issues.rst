@@ -269,9 +269,11 @@ The following weaknesses were found by the unit designers, the verifiers or the 
        larger inter frames with wv_me running has not been measured.
    * - MV field checks at the top level
      - The top-level testbench checks, from the bus alone, that each frame writes every entry of its
-       SBs exactly once into one buffer of the pool that it does not read, and that entries outside
-       the frame and every entry of keyframes and intra-only frames are zero. The vectors of inter
-       blocks are not compared with the model on this branch.
+       SBs exactly once into one buffer of the pool that it does not read, that entries outside the
+       frame and every entry of keyframes and intra-only frames are zero, and that window and MV
+       field reads occur on inter frames only (Top-Level Testbench, section 2.4). The vectors of inter
+       blocks are not compared with the model on this branch, and the read checks have not been shown
+       to fail on a planted fault.
    * - Netlist from power-up
      - The first synthesis run of wv_md warned that, started from unknown values, the netlist can give
        an unknown ``md_prob_cost_en_o``, from registers without reset in the intra predictor
