@@ -110,6 +110,25 @@ module wv_me_mdrd
   assign slot_by_ref   = {md_slot_i[2], md_slot_i};
   assign data_by_ref   = {win_md_data_i[2], win_md_data_i};
 
+  // Strip limits of each reference relative to its SB's own strip, formed
+  // from registers beside the request, so that the request's path holds one
+  // add and the clamp
+  logic [3:0][COORD_W-1:0] strip_lo_by_ref;
+  logic [3:0][COORD_W-1:0] strip_hi_by_ref;
+
+  always_comb begin
+    for (int ref_idx = 0; ref_idx < 4; ref_idx++) begin
+      logic signed [COORD_W-1:0] col;
+      logic signed [COORD_W-1:0] reach;
+      logic signed [COORD_W-1:0] last;
+      col = $signed(COORD_W'(col_by_ref[ref_idx]));
+      reach = (ref_idx == 0) ? COORD_W'(LAST_REACH) : COORD_W'(ALT_REACH);
+      last = $signed(COORD_W'(strips_i)) - 1;
+      strip_lo_by_ref[ref_idx] = (col < reach) ? -col : -reach;
+      strip_hi_by_ref[ref_idx] = (col + reach > last) ? last - col : reach;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (a_valid_q) begin
       logic is_last;
@@ -117,10 +136,9 @@ module wv_me_mdrd
       logic signed [COORD_W-1:0] height;
       logic signed [COORD_W-1:0] strips;
       logic signed [COORD_W-1:0] col;
-      logic signed [COORD_W-1:0] reach;
       logic signed [COORD_W-1:0] first_strip;
-      logic signed [COORD_W-1:0] reach_lo;
-      logic signed [COORD_W-1:0] reach_hi;
+      logic signed [COORD_W-1:0] lo;
+      logic signed [COORD_W-1:0] hi;
       logic signed [COORD_W-1:0] y;
       logic signed [COORD_W-1:0] top;
       logic signed [COORD_W-1:0] right;
@@ -131,18 +149,15 @@ module wv_me_mdrd
       height      = $signed(COORD_W'(height_by_ref[a_req_q.ref_idx]));
       strips      = $signed(COORD_W'(strips_i));
       col         = $signed(COORD_W'(col_by_ref[a_req_q.ref_idx]));
-      reach       = is_last ? COORD_W'(LAST_REACH) : COORD_W'(ALT_REACH);
       first_strip = a_req_q.x >>> 6;
-      reach_lo    = col - reach;
-      reach_hi    = col + reach;
-      if (reach_lo < 0) reach_lo = 0;
-      if (reach_hi > strips - 1) reach_hi = strips - 1;
+      lo          = $signed(strip_lo_by_ref[a_req_q.ref_idx]);
+      hi          = $signed(strip_hi_by_ref[a_req_q.ref_idx]);
       for (int pos = 0; pos < 3; pos++) begin
         logic signed [COORD_W-1:0] strip;
-        strip = first_strip + COORD_W'(pos);
-        if (strip < reach_lo) strip = reach_lo;
-        if (strip > reach_hi) strip = reach_hi;
-        s_strip_q[pos] <= strip - col;
+        strip = first_strip + $signed(COORD_W'(pos)) - col;
+        if (strip < lo) strip = lo;
+        if (strip > hi) strip = hi;
+        s_strip_q[pos] <= strip;
       end
 
       y = a_req_q.y;
