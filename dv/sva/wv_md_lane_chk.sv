@@ -51,7 +51,7 @@ module wv_md_lane_chk
     end else begin
       busy_q <= (busy_q | lane_start) & ~lane_done & ~lane_kill;
       for (int lane = 0; lane < LANES; lane++) begin
-        flight_q[lane] <= flight_q[lane]
+        flight_q[lane] <= lane_kill[lane] ? '0 : flight_q[lane]
                           + 5'(txb_valid_o && txb_ready_i && txb_o.lane == LANE_W'(lane))
                           - 5'(lane_res_valid[lane]);
       end

@@ -273,6 +273,7 @@ package wv_md_pkg;
     logic       lane_save;   // lanes 1 to 3 take the node's start state
     logic       lane_load;   // the working state takes lane's
     logic [LANE_W-1:0] lane;
+    logic [LANES-1:0]  lane_drop;  // commands in flight of these lanes stop feeding the edges
   } wv_md_copy_t;
 
   function automatic wv_bsize_e shape_bsize(input wv_md_shape_t shape);

@@ -142,7 +142,6 @@ module wv_md_srch
   logic          [    LANES-1:0]               lane_started_q;
   logic          [    LANES-1:0]               lane_finished_q;
   logic          [    LANES-1:0]               lane_killed_q;
-  logic          [    LANES-1:0][         4:0] lane_flight_q;  // commands without result
   logic          [    LANES-1:0][COST_J_W-1:0] lane_part_q;  // Jp of the lane's option
   logic          [    LANES-1:0][COST_J_W-1:0] lane_cost_q;
   logic                                        lane_none_skip_q;
@@ -483,24 +482,19 @@ module wv_md_srch
 
   // A running lane that pruning drops is cleared, except in the cycle its
   // command is offered to the engine, because the engine may have sent that
-  // command's predictor request. Its commands in flight still return, and
-  // the node waits for them so that no result reaches the next node.
+  // command's predictor request. Its commands in flight still complete, but
+  // their results and recon are dropped, so the node need not wait for them.
   logic [LANES-1:0] lane_drop;
-  logic             lanes_quiet;
 
   always_comb begin
     lane_drop    = '0;
     lane_drop[1] = pruned_all;
     lane_drop[2] = pruned_rect;
     lane_drop[3] = pruned_rect;
-    lanes_quiet  = 1'b1;
     for (int lane = 0; lane < LANES; lane++) begin
       lane_kill[lane] = (state_q == ST_LANE_RUN) && lane_drop[lane] && lane_started_q[lane]
                         && !lane_finished_q[lane] && !lane_killed_q[lane]
                         && !(txb_valid_o && grant == LANE_W'(lane));
-      if (lane_killed_q[lane] && lane_flight_q[lane] != '0) begin
-        lanes_quiet = 1'b0;
-      end
     end
   end
 
@@ -841,6 +835,7 @@ module wv_md_srch
   localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH);
 
   logic [ORDER_DEPTH-1:0][LANE_W-1:0] order_q;
+  logic [ORDER_DEPTH-1:0]             order_drop_q;
   logic [    ORDER_W-1:0]             order_head_q;
   logic [    ORDER_W-1:0]             order_tail_q;
   logic [      ORDER_W:0]             order_count_q;
@@ -850,14 +845,16 @@ module wv_md_srch
   assign order_pop = res_valid_i && (order_count_q != '0);
   assign res_lane  = order_q[order_head_q];
 
+  // Results of a dropped lane's commands go nowhere
   always_comb begin
     lane_res_valid = '0;
-    lane_res_valid[res_lane] = order_pop;
+    lane_res_valid[res_lane] = order_pop && !order_drop_q[order_head_q];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       order_q       <= '0;
+      order_drop_q  <= '0;
       order_head_q  <= '0;
       order_tail_q  <= '0;
       order_count_q <= '0;
@@ -866,7 +863,13 @@ module wv_md_srch
       order_tail_q  <= '0;
       order_count_q <= '0;
     end else begin
+      for (int entry = 0; entry < ORDER_DEPTH; entry++) begin
+        if (lane_kill[order_q[entry]]) begin
+          order_drop_q[entry] <= 1'b1;
+        end
+      end
       if (txb_take) begin
+        order_drop_q[order_tail_q] <= 1'b0;
         order_q[order_tail_q] <= grant;
         order_tail_q          <= order_tail_q + 1'b1;
       end
@@ -936,6 +939,7 @@ module wv_md_srch
     copy_o.lane_save  = ((state_q == ST_LANE_PART) && (lane_step_q == '0)) || ((state_q == ST_BLOCK) && vert_pending_q);
     copy_o.lane_load  = ((state_q == ST_LANE_LOAD) && (best_lane_q != '0)) || ((state_q == ST_NODE_END) && vert_best_q);
     copy_o.lane       = (state_q == ST_NODE_END) ? LANE_W'(LANES - 1) : best_lane_q;
+    copy_o.lane_drop  = lane_kill;
     if (state_q == ST_CODE_START) begin
       copy_o.level = 2'd0;
     end
@@ -1008,7 +1012,6 @@ module wv_md_srch
       lane_started_q   <= '0;
       lane_finished_q  <= '0;
       lane_killed_q    <= '0;
-      lane_flight_q    <= '0;
       lane_part_q      <= '0;
       lane_cost_q      <= '0;
       lane_none_skip_q <= 1'b0;
@@ -1027,7 +1030,6 @@ module wv_md_srch
       vert_cost_q      <= '0;
     end else if (stop_i) begin
       state_q        <= ST_IDLE;
-      lane_flight_q  <= '0;
       port_busy_q    <= 1'b0;
       vert_pending_q <= 1'b0;
       vert_lane_q    <= 1'b0;
@@ -1221,8 +1223,7 @@ module wv_md_srch
         end
 
         ST_LANE_RUN: begin
-          if (launch_q == (LANE_W + 1)'(LANES) && (lane_started_q & ~lane_finished_q & ~lane_killed_q) == '0
-              && lanes_quiet) begin
+          if (launch_q == (LANE_W + 1)'(LANES) && (lane_started_q & ~lane_finished_q & ~lane_killed_q) == '0) begin
             lane_step_q <= '0;
             state_q     <= ST_LANE_DECIDE;
           end
@@ -1286,10 +1287,6 @@ module wv_md_srch
         lane_finished_q <= '0;
       end
       lane_killed_q <= (state_q == ST_LANE_PART) ? '0 : lane_killed_q | lane_kill;
-      for (int lane = 0; lane < LANES; lane++) begin
-        lane_flight_q[lane] <= lane_flight_q[lane] + 5'(txb_take && grant == LANE_W'(lane))
-                               - 5'(lane_res_valid[lane]);
-      end
       if (launch_skip || launch_go) begin
         launch_q <= launch_q + 1'b1;
       end

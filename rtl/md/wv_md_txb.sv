@@ -229,7 +229,14 @@ module wv_md_txb
     end
   end
 
+  // A command of a dropped lane still completes, but its recon no longer
+  // reaches that lane's edges, which the next node takes afresh.
   always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (copy_i.lane_drop[queue_q[entry].lane]) begin
+        queue_q[entry].edge_update <= 1'b0;
+      end
+    end
     if (cmd_take) begin
       queue_q[wr_ptr_q] <= cmd_i;
     end
