@@ -1,0 +1,8 @@
+rtl/common/wv_pkg.sv
+rtl/me/wv_me_pkg.sv
+rtl/md/wv_md_mc_pkg.sv
+rtl/common/wv_fifo.sv
+rtl/md/wv_md_mc_filt.sv
+rtl/md/wv_md_mc.sv
+dv/sva/wv_md_mc_chk.sv
+dv/units/md/tb_md_mc.sv
