@@ -1134,7 +1134,8 @@ MODE(m) the inter mode term at mode_ctx[R], and REF(R) the node 0 bit
 MVR(d) is the joint term of ``j = 2 * (d.row != 0) + (d.col != 0)`` plus,
 for each nonzero component c of d with value x, in the order row then
 column, the terms below. With ``z = |x| - 1``, the class k is 0 for z below
-16, and otherwise the bit length of ``z >> 3`` (k up to 10). The offset is
+16, and otherwise one less than the bit length of ``z >> 3`` (k from 1 for z
+of 16 to 31, up to 9 for the vectors that occur). The offset is
 ``o = z`` for class 0 and ``o = z - (16 << (k - 1))`` otherwise.
 
 * sign s = 1 when x is negative,
