@@ -31,6 +31,7 @@ module wv_md_mc_chk
   assert property (job_valid_i |-> job_i.width_log inside {[3'd3 : 3'd6]}
                                    && job_i.height_log inside {[3'd3 : 3'd6]});
   assert property (job_valid_i |-> !job_i.mv.row[0] && !job_i.mv.col[0]);
+  assert property (job_valid_i && job_i.chroma |-> job_i.planes != 2'b00);
 
   // A span request holds until taken, chroma requests start on a pair
   assert property (md_me_win_rd_valid_o && !me_md_win_rd_ready_i

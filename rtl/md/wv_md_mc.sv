@@ -15,6 +15,7 @@ module wv_md_mc
     output logic                                    job_ready_o,
     input  wv_md_mc_job_t                           job_i,
     output logic                                    busy_o,
+    input  logic                                    hold_i,
     // span port of the motion estimation unit
     output logic                                    md_me_win_rd_valid_o,
     input  logic                                    me_md_win_rd_ready_i,
@@ -30,6 +31,8 @@ module wv_md_mc
   // Everything a span row carries from its request to its last beat
   typedef struct packed {
     logic                chroma;
+    logic                single;  // one chroma component, the one in comp
+    logic                comp;
     logic                half;
     logic [2:0]          ops;
     logic [3:0]          phase_x;
@@ -46,6 +49,8 @@ module wv_md_mc
   // ===========================================================================
   logic                                  active_q;
   logic                                  chroma_q;
+  logic                                  single_q;
+  logic                                  comp_q;
   logic                                  halves_q;
   logic                                  half_q;
   logic             [             1:0]   ref_q;
@@ -80,7 +85,7 @@ module wv_md_mc
       job_iy      = MC_COORD_W'(job_i.y >> 1) + MC_COORD_W'(job_i.mv.row >>> 4);
       job_phase_x = job_i.mv.col[3:0];
       job_phase_y = job_i.mv.row[3:0];
-      job_ops     = 3'd2;
+      job_ops     = (job_i.planes == 2'b11) ? 3'd2 : 3'd1;
     end else begin
       job_ix      = MC_COORD_W'(job_i.x) + MC_COORD_W'(job_i.mv.col >>> 3);
       job_iy      = MC_COORD_W'(job_i.y) + MC_COORD_W'(job_i.mv.row >>> 3);
@@ -95,6 +100,8 @@ module wv_md_mc
     if (!rst_ni) begin
       active_q  <= 1'b0;
       chroma_q  <= 1'b0;
+      single_q  <= 1'b0;
+      comp_q    <= 1'b0;
       halves_q  <= 1'b0;
       half_q    <= 1'b0;
       ref_q     <= '0;
@@ -120,6 +127,8 @@ module wv_md_mc
       if (load) begin
         active_q  <= 1'b1;
         chroma_q  <= job_i.chroma;
+        single_q  <= job_i.planes != 2'b11;
+        comp_q    <= job_i.planes[1] && !job_i.planes[0];
         halves_q  <= job_i.chroma && (job_i.width_log == 3'd6);
         half_q    <= 1'b0;
         ref_q     <= job_i.ref_idx;
@@ -134,8 +143,21 @@ module wv_md_mc
     end
   end
 
+  // A request once shown stays until taken, so the hold only delays new ones
+  logic shown_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_q <= 1'b0;
+    end else if (clear_i) begin
+      shown_q <= 1'b0;
+    end else begin
+      shown_q <= md_me_win_rd_valid_o && !me_md_win_rd_ready_i;
+    end
+  end
+
   // A chroma row of a 64-wide block is read as two halves of 16 pairs
-  assign md_me_win_rd_valid_o   = active_q;
+  assign md_me_win_rd_valid_o   = active_q && (shown_q || !hold_i);
   assign md_me_win_rd_o.ref_idx = ref_q;
   assign md_me_win_rd_o.plane   = chroma_q;
   assign md_me_win_rd_o.x       = base_x_q + (half_q ? MC_COORD_W'(32) : '0);
@@ -153,6 +175,8 @@ module wv_md_mc
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign req_tag.chroma  = chroma_q;
+  assign req_tag.single  = single_q;
+  assign req_tag.comp    = comp_q;
   assign req_tag.half    = half_q;
   assign req_tag.ops     = ops_q;
   assign req_tag.phase_x = phase_x_q;
@@ -214,14 +238,17 @@ module wv_md_mc
   end
 
   // Window of 23 samples for the operation's 16 lanes. A luma operation
-  // takes consecutive bytes from 16 * op, a chroma operation the U (op 0) or
-  // V (op 1) bytes of the interleaved pairs.
+  // takes consecutive bytes from 16 * op, a chroma operation the U or V
+  // bytes of the interleaved pairs.
   logic [MC_WINDOW-1:0][7:0] window;
+  logic                      op_comp;
+
+  assign op_comp = span_tag_q.single ? span_tag_q.comp : op_q[0];
 
   always_comb begin
     for (int i = 0; i < MC_WINDOW; i++) begin
       if (span_tag_q.chroma) begin
-        window[i] = span_q[2*i+int'(op_q[0])];
+        window[i] = span_q[2*i+int'(op_comp)];
       end else begin
         window[i] = span_q[16*int'(op_q[1:0])+i];
       end
@@ -268,7 +295,7 @@ module wv_md_mc
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign op_tag.valid   = op_valid;
-  assign op_tag.group   = span_tag_q.chroma ? {span_tag_q.half, op_q[0]} : op_q[1:0];
+  assign op_tag.group   = span_tag_q.chroma ? {span_tag_q.half, op_comp} : op_q[1:0];
   assign op_tag.phase_y = span_tag_q.phase_y;
   assign op_tag.row     = span_tag_q.row;
   assign op_tag.last    = span_tag_q.last && (ops_left_q == 3'd1);

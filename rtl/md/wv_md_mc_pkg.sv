@@ -23,6 +23,7 @@ package wv_md_mc_pkg;
   typedef struct packed {
     logic [1:0]       ref_idx;
     logic             chroma;
+    logic [1:0]       planes;  // chroma: bit 0 U, bit 1 V, at least one set
     logic [DIM_W-1:0] x;
     logic [DIM_W-1:0] y;
     logic [2:0]       width_log;

@@ -19,6 +19,7 @@ module tb_md_mc;
   int jobs = 400;
   int far = 0;  // vectors far past the frame edges
   int gaps = 0;  // random idle cycles between jobs
+  int stalls = 0;  // random holds of the span requests
   int watchdog = 2_000_000;
 
   logic clk = 1'b0;
@@ -184,6 +185,7 @@ module tb_md_mc;
   logic                          job_ready;
   wv_md_mc_job_t                 job;
   logic                          busy;
+  logic                          hold;
   logic                          pred_valid;
   wv_md_mc_beat_t                pred_beat;
   logic           [MC_LANES-1:0][7:0] pred;
@@ -196,6 +198,7 @@ module tb_md_mc;
       .job_ready_o         (job_ready),
       .job_i               (job),
       .busy_o              (busy),
+      .hold_i              (hold),
       .md_me_win_rd_valid_o(span_valid),
       .me_md_win_rd_ready_i(span_ready),
       .md_me_win_rd_o      (span_req),
@@ -261,10 +264,11 @@ module tb_md_mc;
       for (int i = 0; i < plane_h; i++) begin
         for (int h = 0; h < halves; h++) begin
           for (int p = 0; p < 2; p++) begin
+            if (!j.planes[p]) continue;
             b.row   = i;
             b.group = 2 * h + p;
             b.lanes = (plane_w < 16) ? plane_w : 16;
-            b.last  = (i == plane_h - 1) && (h == halves - 1) && (p == 1);
+            b.last  = (i == plane_h - 1) && (h == halves - 1) && (p == 1 || !j.planes[1]);
             for (int l = 0; l < 16; l++) b.pix[l] = (l < b.lanes) ? uv[p][i][16*h+l] : 0;
             expected.push_back(b);
           end
@@ -322,6 +326,7 @@ module tb_md_mc;
     j.height_log = 3'(hl);
     j.ref_idx = 2'($urandom_range(0, 2));
     j.chroma = 1'($urandom_range(0, 2) == 0);
+    j.planes = 2'($urandom_range(1, 3));
     j.x = DIM_W'((($urandom_range(0, (width + 63) / 8)) << 3) & ~((1 << wl) - 1));
     j.y = DIM_W'((($urandom_range(0, (height + 63) / 8)) << 3) & ~((1 << hl) - 1));
     range = far ? 2400 : 600;
@@ -336,6 +341,10 @@ module tb_md_mc;
     endcase
     return j;
   endfunction
+
+  always @(posedge clk) begin
+    hold <= stalls && ($urandom_range(0, 3) == 0);
+  end
 
   int first_cycle = -1;
   int last_cycle = 0;
@@ -354,6 +363,7 @@ module tb_md_mc;
     void'($value$plusargs("jobs=%d", jobs));
     void'($value$plusargs("far=%d", far));
     void'($value$plusargs("gaps=%d", gaps));
+    void'($value$plusargs("stalls=%d", stalls));
     if (width > MAX_W || height > MAX_H || width < 16 || height < 16) $fatal(1, "frame size");
 
     for (int y = 0; y < height; y++) begin
@@ -376,6 +386,7 @@ module tb_md_mc;
       j.width_log = 3'd6;
       j.height_log = 3'd6;
       j.chroma = p[1];
+      j.planes = 2'b11;
       j.x = DIM_W'(64);
       j.y = DIM_W'(0);
       j.mv.row = MV_COMP_W'(p - 40);
@@ -420,7 +431,7 @@ module tb_md_mc;
              beats_seen, spans_taken, last_cycle - first_cycle,
              real'(last_cycle - first_cycle) / real'(spans_taken));
     // Back to back, every span read must take the port's next cycle
-    if (!gaps && (last_cycle - first_cycle) > 4 * spans_taken + 24) begin
+    if (!gaps && !stalls && (last_cycle - first_cycle) > 4 * spans_taken + 24) begin
       $error("span reads not back to back: %0d cycles for %0d reads", last_cycle - first_cycle,
              spans_taken);
       errors++;
