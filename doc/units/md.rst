@@ -981,9 +981,11 @@ applies the decoder's 8-tap filters. Keyframes and intra-only frames are
 coded as before, and nothing in this section applies to them.
 
 A reference R (1 LAST, 2 GOLDEN, 3 ALTREF) is enabled when the frame is an
-inter frame and bit R - 1 of cfg.ref_enable is set. Its entries of the
-motion estimation candidate table are then valid. On an inter frame with no
-enabled reference every block is intra.
+inter frame, bit R - 1 of cfg.ref_enable is set and the valid bit of the
+block's entry of R in the motion estimation candidate table is set. The
+motion estimation unit sets the valid bit exactly for the references that
+ref_enable names, so the last condition only matters when that unit is
+absent. On an inter frame with no enabled reference every block is intra.
 
 20.2 Candidates
 ---------------
@@ -1109,9 +1111,9 @@ are read from the cost port, in 1/256 bit, and are 0 on intra frames. B is
 ==========================  ====================================
 Term                        Entry
 ==========================  ====================================
-intra_inter v at ctx        20320 + ctx * 2 + v
-single_ref node 0 bit b     20328 + ref_p1_ctx * 2 + b
-single_ref node 1 bit b     20338 + ref_p2_ctx * 2 + b
+intra_inter v at ctx        20544 + ctx * 2 + v
+single_ref node 0 bit b     20552 + ref_p1_ctx * 2 + b
+single_ref node 1 bit b     20562 + ref_p2_ctx * 2 + b
 inter mode m                20352 + mode_ctx * 4 + m
 MV joint j                  20384 + j
 sign s                      B + s
