@@ -5,7 +5,11 @@ rtl/rc/wv_rc_pkg.sv
 rtl/mem/wv_mem_pkg.sv
 rtl/ie/wv_intra_pred_pkg.sv
 rtl/ie/wv_ie_pkg.sv
+rtl/me/wv_me_pkg.sv
 rtl/md/wv_md_pkg.sv
+rtl/md/wv_md_mi_pkg.sv
+rtl/md/wv_md_mc_pkg.sv
+rtl/md/wv_md_inter_pkg.sv
 rtl/common/wv_scan_pkg.sv
 rtl/tq/wv_tq_tables_pkg.sv
 rtl/tq/wv_tq_pkg.sv
@@ -70,6 +74,12 @@ rtl/md/wv_md_chain.sv
 rtl/md/wv_md_blk.sv
 rtl/md/wv_md_node.sv
 rtl/md/wv_md_srch.sv
+rtl/md/wv_md_mc_filt.sv
+rtl/md/wv_md_mc.sv
+rtl/md/wv_md_inter.sv
+rtl/md/wv_md_mi.sv
+rtl/md/wv_md_mvref.sv
+rtl/md/wv_md_ipath.sv
 rtl/md/wv_md.sv
 rtl/tq/wv_tq_ram_fifo.sv
 rtl/tq/wv_tq_fwd4.sv

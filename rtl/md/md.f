@@ -1,4 +1,7 @@
 rtl/md/wv_md_pkg.sv
+rtl/md/wv_md_mi_pkg.sv
+rtl/md/wv_md_mc_pkg.sv
+rtl/md/wv_md_inter_pkg.sv
 rtl/md/wv_md_edge_copy.sv
 rtl/md/wv_md_edge.sv
 rtl/md/wv_md_kept.sv
@@ -18,4 +21,10 @@ rtl/md/wv_md_chain.sv
 rtl/md/wv_md_blk.sv
 rtl/md/wv_md_node.sv
 rtl/md/wv_md_srch.sv
+rtl/md/wv_md_mc_filt.sv
+rtl/md/wv_md_mc.sv
+rtl/md/wv_md_inter.sv
+rtl/md/wv_md_mi.sv
+rtl/md/wv_md_mvref.sv
+rtl/md/wv_md_ipath.sv
 rtl/md/wv_md.sv

@@ -5,6 +5,8 @@
 module wv_md
   import wv_pkg::*;
   import wv_md_pkg::*;
+  import wv_me_pkg::*;
+  import wv_md_inter_pkg::*;
   import wv_prob_cost_pkg::BAND_W;
 #(
     parameter bit ROI_EN = 1'b1
@@ -59,7 +61,23 @@ module wv_md
     output logic          [                        6:0] tq_prob_cost_addr_o,
     input  logic          [                 BAND_W-1:0] prob_tq_cost_i,
     // segment counts of the frame
-    output logic          [   SEGMENTS*SEG_COUNT_W-1:0] md_prob_seg_count_o
+    output logic          [   SEGMENTS*SEG_COUNT_W-1:0] md_prob_seg_count_o,
+    // motion estimation
+    input  logic                                        me_md_cand_valid_i,
+    input  logic                                        me_md_cand_bank_i,
+    output logic                                        md_me_cand_done_o,
+    output logic                                        md_me_cand_en_o,
+    output logic          [                       10:0] md_me_cand_addr_o,
+    input  wv_me_cand_t                                 me_md_cand_data_i,
+    output logic                                        md_me_win_rd_valid_o,
+    input  logic                                        me_md_win_rd_ready_i,
+    output wv_me_span_req_t                             md_me_win_rd_o,
+    input  logic                                        me_md_win_rd_valid_i,
+    input  logic          [          MD_SPAN_BYTES-1:0][7:0] me_md_win_rd_data_i,
+    output logic                                        md_me_win_done_o,
+    output logic                                        md_me_pmv_en_o,
+    output logic          [                        6:0] md_me_pmv_addr_o,
+    input  logic          [                       63:0] me_md_pmv_data_i
 );
 
   // ===========================================================================
@@ -234,6 +252,20 @@ module wv_md
   logic                                               tq_rsp_ready;
   wv_tq_rsp_t                                         tq_rsp;
 
+  logic                                               me_bank_ready;
+  wv_md_inter_req_t                                   blk_inter;
+  wv_md_inter_rsp_t                                   inter_rsp;
+  logic                                               walk_cost_en;
+  logic           [            COST_ADDR_W-1:0]       walk_cost_addr;
+  logic                                               txb_src_en;
+  logic           [ SRC_BANK_W+SRC_WADDR_W-1:0]       txb_src_addr;
+  logic                                               txb_ip_valid;
+  logic                                               txb_ip_ready;
+  logic                                               txb_pred_valid;
+  logic                                               txb_pred_ready;
+  logic           [                       31:0][ 7:0] txb_pred;
+  wv_tq_req_t                                         txb_tq_req;
+
   assign md_mem_src_done_o = src_done;
 
   // ===========================================================================
@@ -250,7 +282,7 @@ module wv_md
       .src_bank_i    (mem_md_src_bank_i),
       .src_done_o    (src_done),
       .src_bank_o    (src_bank),
-      .cand_valid_i  (ie_md_cand_valid_i),
+      .cand_valid_i  (ie_md_cand_valid_i && me_bank_ready),
       .cand_bank_i   (ie_md_cand_bank_i),
       .cand_done_o   (md_ie_cand_done_o),
       .cand_bank_o   (cand_bank),
@@ -403,7 +435,9 @@ module wv_md
       .copy_o        (copy),
       .cost_en_o     (srch_cost_en),
       .cost_addr_o   (srch_cost_addr),
-      .cost_i        (prob_md_cost_i)
+      .cost_i        (prob_md_cost_i),
+      .md_blk_inter_i(inter_rsp),
+      .blk_md_inter_o(blk_inter)
   );
 
   // Mode select, fixed for the frame
@@ -424,8 +458,8 @@ module wv_md
   assign txb                 = search ? srch_txb : fixed_txb;
   assign restore             = !search && fixed_restore;
   assign commit              = search ? srch_commit : fixed_commit;
-  assign md_prob_cost_en_o   = search ? srch_cost_en : fixed_cost_en;
-  assign md_prob_cost_addr_o = search ? srch_cost_addr : fixed_cost_addr;
+  assign walk_cost_en        = search ? srch_cost_en : fixed_cost_en;
+  assign walk_cost_addr      = search ? srch_cost_addr : fixed_cost_addr;
 
   // ===========================================================================
   // Segments
@@ -498,11 +532,11 @@ module wv_md
       .bottom_u_o          (bottom_u),
       .bottom_v_o          (bottom_v),
       .src_bank_i          (src_bank),
-      .src_en_o            (md_mem_src_en_o),
-      .src_addr_o          (md_mem_src_addr_o),
+      .src_en_o            (txb_src_en),
+      .src_addr_o          (txb_src_addr),
       .src_data_i          (mem_md_src_data_i),
-      .ip_req_valid_o      (ip_req_valid),
-      .ip_req_ready_i      (ip_req_ready),
+      .ip_req_valid_o      (txb_ip_valid),
+      .ip_req_ready_i      (txb_ip_ready),
       .ip_req_mode_o       (ip_req_mode),
       .ip_req_tx_size_o    (ip_req_tx_size),
       .ip_req_above_o      (ip_req_above),
@@ -510,12 +544,12 @@ module wv_md
       .ip_req_left_o       (ip_req_left),
       .ip_req_left_avail_o (ip_req_left_avail),
       .ip_req_above_left_o (ip_req_above_left),
-      .ip_pred_valid_i     (ip_pred_valid),
-      .ip_pred_ready_o     (ip_pred_ready),
-      .ip_pred_i           (ip_pred),
+      .ip_pred_valid_i     (txb_pred_valid),
+      .ip_pred_ready_o     (txb_pred_ready),
+      .ip_pred_i           (txb_pred),
       .tq_req_valid_o      (tq_req_valid),
       .tq_req_ready_i      (tq_req_ready),
-      .tq_req_o            (tq_req),
+      .tq_req_o            (txb_tq_req),
       .tq_beat_valid_o     (tq_beat_valid),
       .tq_beat_ready_i     (tq_beat_ready),
       .tq_src_o            (tq_src),
@@ -541,6 +575,73 @@ module wv_md
       .coef_wr_addr_o      (coef_addr),
       .coef_wr_half_o      (coef_half),
       .coef_wr_data_o      (coef_data)
+  );
+
+  // ===========================================================================
+  // Inter path
+  // ===========================================================================
+  wv_md_ipath u_ipath (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .stop_i              (fctl_md_stop_i),
+      .pipe_start_i        (fctl_md_pipe_start_i),
+      .cfg_i               (fctl_md_enc_cfg_i),
+      .sb_start_i          (sb_start),
+      .sb_end_i            (walk_done),
+      .sb_col_i            (sb_col),
+      .sb_row_i            (sb_row),
+      .mi_cols_i           (mi_cols),
+      .mi_rows_i           (mi_rows),
+      .have_top_sb_i       (have_top_sb),
+      .have_left_sb_i      (have_left_sb),
+      .search_i            (search),
+      .satd_lambda_i       (block_satd_lambda),
+      .src_bank_i          (src_bank),
+      .copy_i              (copy),
+      .me_bank_ready_o     (me_bank_ready),
+      .cand_done_i         (md_ie_cand_done_o),
+      .blk_req_i           (blk_inter),
+      .blk_rsp_o           (inter_rsp),
+      .me_md_cand_valid_i  (me_md_cand_valid_i),
+      .me_md_cand_bank_i   (me_md_cand_bank_i),
+      .md_me_cand_done_o   (md_me_cand_done_o),
+      .md_me_cand_en_o     (md_me_cand_en_o),
+      .md_me_cand_addr_o   (md_me_cand_addr_o),
+      .me_md_cand_data_i   (me_md_cand_data_i),
+      .md_me_win_rd_valid_o(md_me_win_rd_valid_o),
+      .me_md_win_rd_ready_i(me_md_win_rd_ready_i),
+      .md_me_win_rd_o      (md_me_win_rd_o),
+      .me_md_win_rd_valid_i(me_md_win_rd_valid_i),
+      .me_md_win_rd_data_i (me_md_win_rd_data_i),
+      .md_me_win_done_o    (md_me_win_done_o),
+      .md_me_pmv_en_o      (md_me_pmv_en_o),
+      .md_me_pmv_addr_o    (md_me_pmv_addr_o),
+      .me_md_pmv_data_i    (me_md_pmv_data_i),
+      .walk_cost_en_i      (walk_cost_en),
+      .walk_cost_addr_i    (walk_cost_addr),
+      .md_prob_cost_en_o   (md_prob_cost_en_o),
+      .md_prob_cost_addr_o (md_prob_cost_addr_o),
+      .prob_md_cost_i      (prob_md_cost_i),
+      .txb_src_en_i        (txb_src_en),
+      .txb_src_addr_i      (txb_src_addr),
+      .md_mem_src_en_o     (md_mem_src_en_o),
+      .md_mem_src_addr_o   (md_mem_src_addr_o),
+      .mem_md_src_data_i   (mem_md_src_data_i),
+      .txb_valid_i         (txb_valid),
+      .txb_ready_i         (txb_ready),
+      .txb_i               (txb),
+      .txb_ip_valid_i      (txb_ip_valid),
+      .txb_ip_ready_o      (txb_ip_ready),
+      .ip_valid_o          (ip_req_valid),
+      .ip_ready_i          (ip_req_ready),
+      .ip_pred_valid_i     (ip_pred_valid),
+      .ip_pred_ready_o     (ip_pred_ready),
+      .ip_pred_i           (ip_pred),
+      .pred_valid_o        (txb_pred_valid),
+      .pred_ready_i        (txb_pred_ready),
+      .pred_o              (txb_pred),
+      .txb_tq_req_i        (txb_tq_req),
+      .tq_req_o            (tq_req)
   );
 
   // ===========================================================================

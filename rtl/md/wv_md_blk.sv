@@ -5,7 +5,12 @@
 module wv_md_blk
   import wv_pkg::*;
   import wv_md_pkg::*;
-(
+  import wv_md_inter_pkg::*;
+#(
+    // An engine that does not own the inter first tier takes the intra_inter
+    // cost and neighbour flags of its 8x8 node from the owner's result
+    parameter bit INTER_OWNER = 1'b1
+) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
     input  logic                                             clear_i,
@@ -77,7 +82,11 @@ module wv_md_blk
     output logic          [                        2:0]      lfi_col_o,
     output logic          [                        3:0]      lfi_span_w_o,
     output logic          [                        3:0]      lfi_span_h_o,
-    output wv_lf_mi_t                                        lfi_data_o
+    output wv_lf_mi_t                                        lfi_data_o,
+    // inter first tier of mode decision, no inter work when left open
+    input  wv_md_inter_rsp_t                                 inter_i = INTER_NONE,
+    output wv_md_inter_req_t                                 inter_o,
+    output logic                                             rank_done_o
 );
 
   // ===========================================================================
@@ -85,6 +94,7 @@ module wv_md_blk
   // ===========================================================================
   typedef enum logic [2:0] {
     ST_IDLE,
+    ST_INTER,
     ST_RANK_WAIT,
     ST_RANK,
     ST_TXB,
@@ -92,6 +102,17 @@ module wv_md_blk
     ST_COST,
     ST_END
   } wv_md_blk_state_e;
+
+  // Luma passes of a block with an inter candidate: the inter pass on trial,
+  // the intra pass, the choice, and the inter pass again when inter wins
+  typedef enum logic [2:0] {
+    PASS_NONE,
+    PASS_TRIAL,
+    PASS_INTRA,
+    PASS_DECIDE,
+    PASS_INTRA_WON,
+    PASS_INTER
+  } wv_md_blk_pass_e;
 
   localparam int unsigned ENTRIES = 6;  // luma 0 to 3, chroma 4 and 5
   localparam int unsigned RDMULT_LO_W = 12;
@@ -127,6 +148,25 @@ module wv_md_blk
   logic             [    COST_J_W-1:0]             cost_q;
   logic             [ ITEM_ADDR_W-1:0]             item_ptr_q;
   logic             [ ITEM_ADDR_W-1:0]             block_item_q;
+  wv_md_blk_pass_e                                 pass_q;
+  wv_md_inter_rsp_t                                inter_q;
+  logic                                            restart_q;
+  logic             [             2:0]             luma_done_q;
+  logic             [      RATE_W-1:0]             ymode_rate_q;
+  logic             [       SSE_W+1:0]             trial_dist_q;
+  logic             [      RATE_W-1:0]             trial_rate_q;
+  logic             [             1:0]             decide_q;
+  logic             [    COST_J_W-1:0]             jy_inter_q;
+  logic             [    COST_J_W-1:0]             jy_intra_q;
+  logic                                            is_inter_q;
+  logic                                            inter_wait_q;
+
+  function automatic logic [COST_J_W-1:0] rd_cost(input logic [PRODUCT_LO_W-1:0] lo,
+                                                  input logic [PRODUCT_HI_W-1:0] hi,
+                                                  input logic [SSE_W+1:0] distortion);
+    return COST_J_W'((COST_SUM_W'(lo) + (COST_SUM_W'(hi) << RDMULT_LO_W) + COST_SUM_W'(128)
+                      + (COST_SUM_W'(distortion) << 15)) >> 8);
+  endfunction
 
   // ===========================================================================
   // Shape
@@ -160,6 +200,27 @@ module wv_md_blk
       end else begin
         luma_steps = 3'd4;
         position   = step_q[1:0];
+      end
+    end
+  end
+
+  // Luma rates of the two kinds
+  logic [RATE_W-1:0] ry_inter;
+  logic [RATE_W-1:0] ry_intra;
+
+  assign ry_inter = inter_q.rate_inter + trial_rate_q;
+  assign ry_intra = RATE_W'(inter_q.rate_intra) + ymode_rate_q + coef_rate_q;
+
+  // Coded luma transform blocks of the block
+  logic [2:0] luma_target;
+
+  always_comb begin
+    wv_md_txb_pos_t pos;
+    luma_target = '0;
+    for (int index = 0; index < 4; index++) begin
+      pos = shape_txb(shape_q, 3'(index));
+      if (pos.valid && pos.plane == PLANE_Y && txb_pos_inside(pos, luma_w_i, luma_h_i)) begin
+        luma_target = luma_target + 3'd1;
       end
     end
   end
@@ -210,7 +271,10 @@ module wv_md_blk
     end
   end
 
-  assign cand_en_o   = (state_q != ST_IDLE) && (read_q < 3'(ENTRIES)) && entry_need[read_q];
+  logic working;
+
+  assign working     = (state_q != ST_IDLE) && (state_q != ST_INTER);
+  assign cand_en_o   = working && (read_q < 3'(ENTRIES)) && entry_need[read_q];
   assign cand_addr_o = {cand_bank_i, read_addr};
 
   // Entries of the step being ranked
@@ -314,6 +378,20 @@ module wv_md_blk
   // Second tier
   // ===========================================================================
   logic                 chain_done;
+  logic                 chain_active;
+  logic           [3:0] chain_ymode_known;
+  logic                 chain_uv_known;
+  logic                 inter_pass;
+  wv_md_txb_t           chain_txb;
+  wv_tx_type_e          chain_head_tx_type;
+
+  // The inter passes issue every luma block at once and chroma only on the
+  // final inter pass. The intra pass holds chroma until intra has won.
+  assign inter_pass        = (pass_q == PASS_TRIAL) || (pass_q == PASS_INTER);
+  assign chain_active      = working && !restart_q;
+  assign chain_ymode_known = inter_pass ? 4'b1111 : ymode_known_q;
+  assign chain_uv_known    = (pass_q == PASS_INTER)
+                             || (uv_known_q && (pass_q == PASS_NONE || pass_q == PASS_INTRA_WON));
   /* verilator lint_off UNUSEDSIGNAL */  // position fields only
   wv_md_txb_pos_t       cmd_pos;
   wv_md_txb_pos_t       head_pos;
@@ -326,13 +404,13 @@ module wv_md_blk
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (clear_i),
-      .active_i      (state_q != ST_IDLE),
+      .active_i      (chain_active),
       .shape_i       (shape_q),
       .final_i       (final_q),
       .ymode_i       (ymode_q),
-      .ymode_known_i (ymode_known_q),
+      .ymode_known_i (chain_ymode_known),
       .uv_mode_i     (uv_mode_q),
-      .uv_known_i    (uv_known_q),
+      .uv_known_i    (chain_uv_known),
       .luma_w_i      (luma_w_i),
       .luma_h_i      (luma_h_i),
       .qindex_i      (qindex_i),
@@ -341,14 +419,26 @@ module wv_md_blk
       .cmd_nz_ctx_i  (cmd_nz_ctx_i),
       .txb_valid_o   (txb_valid_o),
       .txb_ready_i   (txb_ready_i),
-      .txb_o         (txb_o),
+      .txb_o         (chain_txb),
       .res_valid_i   (res_valid_i),
       .head_pos_o    (head_pos),
-      .head_tx_type_o(head_tx_type),
+      .head_tx_type_o(chain_head_tx_type),
       .head_nz_ctx_o (head_nz_ctx)
   );
 
-  assign result      = (state_q != ST_IDLE) && res_valid_i;
+  // Inter commands use the DCT in every plane. The trial pass neither feeds
+  // the working edges nor writes the output bank.
+  always_comb begin
+    txb_o = chain_txb;
+    if (inter_pass) begin
+      txb_o.tx_type     = TX_DCT_DCT;
+      txb_o.edge_update = (pass_q == PASS_INTER);
+      txb_o.final_pass  = (pass_q == PASS_INTER) && final_q;
+    end
+  end
+
+  assign head_tx_type = inter_pass ? TX_DCT_DCT : chain_head_tx_type;
+  assign result       = working && res_valid_i;
   assign cmd_plane_o = cmd_pos.plane;
   assign cmd_x4_o    = 4'(cmd_pos.x >> 2);
   assign cmd_y4_o    = 4'(cmd_pos.y >> 2);
@@ -367,12 +457,13 @@ module wv_md_blk
   // the first tier can make its rate reads.
   logic skip_read;
 
-  assign skip_read = (state_q != ST_IDLE) && (skip_wait_q < 3'd2);
+  assign skip_read = working && (skip_wait_q < 3'd2);
   assign cost_en_o = tier_cost_en || skip_read;
   assign cost_addr_o = tier_cost_en ? tier_cost_addr
                                     : COST_ADDR_W'(COST_SKIP) + COST_ADDR_W'({skip_ctx_i, skip_wait_q[0]});
 
   assign done_o = (state_q == ST_END);
+  assign rank_done_o = uv_known_q;
   assign cost_o = cost_q;
   assign skip_o = !any_nz_q;
   assign block_end_o = (state_q == ST_END);
@@ -384,7 +475,7 @@ module wv_md_blk
   logic txb_item_wr;
   logic block_item_wr;
 
-  assign txb_item_wr   = final_q && result;
+  assign txb_item_wr   = final_q && result && (pass_q != PASS_TRIAL);
   assign block_item_wr = final_q && (state_q == ST_END);
 
   wv_md_item u_item (
@@ -398,6 +489,8 @@ module wv_md_blk
       .left_bit_i   (part_left_bit_i),
       .bsize_i      (shape_bsize(shape_q)),
       .skip_i       (!any_nz_q),
+      .inter_i      (inter_q),
+      .is_inter_i   (is_inter_q),
       .skip_ctx_i   (skip_ctx_i),
       .tx_size_i    (shape_luma_tx(shape_q)),
       .uv_mode_i    (uv_mode_q),
@@ -428,11 +521,18 @@ module wv_md_blk
   assign lfi_span_w_o          = 4'd1 << (area_log(shape_q.width_log) - 3'd1);
   assign lfi_span_h_o          = 4'd1 << (area_log(shape_q.height_log) - 3'd1);
   assign lfi_data_o.level      = lf_level_i;
-  assign lfi_data_o.skip_inter = 1'b0;
+  assign lfi_data_o.skip_inter = is_inter_q && !any_nz_q;
   assign lfi_data_o.tx_size    = shape_luma_tx(shape_q);
   assign lfi_data_o.bsize      = shape_bsize(shape_q);
-  assign lfi_data_o.ref_frame  = REF_INTRA;
-  assign lfi_data_o.mv         = '0;
+  assign lfi_data_o.ref_frame  = is_inter_q ? inter_q.ref_frame : REF_INTRA;
+  assign lfi_data_o.mv         = is_inter_q ? inter_q.mv : '0;
+
+  // Request of the inter first tier, the command bit and the block's end
+  assign inter_o.start       = (state_q == ST_INTER) && !inter_wait_q;
+  assign inter_o.shape       = shape_q;
+  assign inter_o.txb_inter   = txb_valid_o && inter_pass;
+  assign inter_o.block_end   = (state_q == ST_END);
+  assign inter_o.block_inter = is_inter_q;
 
   // ===========================================================================
   // Sequencer
@@ -467,9 +567,24 @@ module wv_md_blk
       cost_q         <= '0;
       item_ptr_q     <= '0;
       block_item_q   <= '0;
+      pass_q         <= PASS_NONE;
+      inter_q        <= INTER_NONE;
+      restart_q      <= 1'b0;
+      luma_done_q    <= '0;
+      ymode_rate_q   <= '0;
+      trial_dist_q   <= '0;
+      trial_rate_q   <= '0;
+      decide_q       <= '0;
+      jy_inter_q     <= '0;
+      jy_intra_q     <= '0;
+      is_inter_q     <= 1'b0;
+      inter_wait_q   <= 1'b0;
     end else if (clear_i) begin
-      state_q <= ST_IDLE;
+      state_q   <= ST_IDLE;
+      pass_q    <= PASS_NONE;
+      restart_q <= 1'b0;
     end else begin
+      restart_q <= 1'b0;
       if (sb_start_i) begin
         item_ptr_q <= '0;
       end
@@ -480,7 +595,7 @@ module wv_md_blk
       // Entry reads, data one cycle after the read
       read_valid_q <= cand_en_o;
       read_slot_q  <= read_q;
-      if (state_q != ST_IDLE && read_q < 3'(ENTRIES)) begin
+      if (working && read_q < 3'(ENTRIES)) begin
         read_q <= read_q + 3'd1;
       end
       if (read_valid_q) begin
@@ -489,7 +604,7 @@ module wv_md_blk
       end
 
       // Skip rates two cycles after their reads
-      if (state_q != ST_IDLE && skip_wait_q != 3'd4) begin
+      if (working && skip_wait_q != 3'd4) begin
         skip_wait_q <= skip_wait_q + 3'd1;
       end
       if (skip_wait_q == 3'd2) begin
@@ -501,15 +616,80 @@ module wv_md_blk
 
       // Results of the transform block chains
       if (result) begin
-        dist_q      <= dist_q + (SSE_W + 2)'(res_sse_i);
-        coef_rate_q <= coef_rate_q + RATE_W'(res_rate_i);
-        if (res_eob_i != '0) begin
-          any_nz_q <= 1'b1;
+        if (pass_q == PASS_TRIAL) begin
+          trial_dist_q <= trial_dist_q + (SSE_W + 2)'(res_sse_i);
+          trial_rate_q <= trial_rate_q + RATE_W'(res_rate_i);
+        end else begin
+          dist_q      <= dist_q + (SSE_W + 2)'(res_sse_i);
+          coef_rate_q <= coef_rate_q + RATE_W'(res_rate_i);
+          if (res_eob_i != '0) begin
+            any_nz_q <= 1'b1;
+          end
+        end
+        if (head_pos.plane == PLANE_Y) begin
+          luma_done_q <= luma_done_q + 3'd1;
         end
         if (txb_item_wr) begin
           item_ptr_q <= item_ptr_q + 1'b1;
         end
       end
+
+      // Luma passes of a block with an inter candidate
+      unique case (pass_q)
+        PASS_TRIAL: begin
+          if (result && head_pos.plane == PLANE_Y && luma_done_q + 3'd1 == luma_target) begin
+            restart_q   <= 1'b1;
+            luma_done_q <= '0;
+            pass_q      <= PASS_INTRA;
+          end
+        end
+
+        PASS_INTRA: begin
+          if (state_q == ST_TXB && luma_done_q == luma_target) begin
+            decide_q <= '0;
+            pass_q   <= PASS_DECIDE;
+          end
+        end
+
+        // Luma costs of both kinds, the inter one from the trial pass
+        PASS_DECIDE: begin
+          decide_q <= decide_q + 2'd1;
+          unique case (decide_q)
+            2'd0: begin
+              product_lo_q <= ry_inter * rdmult_i[RDMULT_LO_W-1:0];
+              product_hi_q <= ry_inter * rdmult_i[RDMULT_W-1:RDMULT_LO_W];
+            end
+            2'd1: begin
+              jy_inter_q   <= rd_cost(product_lo_q, product_hi_q, trial_dist_q);
+              product_lo_q <= ry_intra * rdmult_i[RDMULT_LO_W-1:0];
+              product_hi_q <= ry_intra * rdmult_i[RDMULT_W-1:RDMULT_LO_W];
+            end
+            2'd2: begin
+              jy_intra_q <= rd_cost(product_lo_q, product_hi_q, dist_q);
+            end
+            default: begin
+              if (jy_inter_q < jy_intra_q) begin
+                restart_q   <= 1'b1;
+                luma_done_q <= '0;
+                is_inter_q  <= 1'b1;
+                dist_q      <= '0;
+                coef_rate_q <= '0;
+                any_nz_q    <= 1'b0;
+                ymode_q     <= '0;
+                uv_mode_q   <= '0;
+                pass_q      <= PASS_INTER;
+                if (final_q) begin
+                  item_ptr_q <= block_item_q + 1'b1;
+                end
+              end else begin
+                pass_q <= PASS_INTRA_WON;
+              end
+            end
+          endcase
+        end
+
+        default: ;
+      endcase
 
       unique case (state_q)
         ST_IDLE: begin
@@ -530,11 +710,36 @@ module wv_md_blk
             coef_rate_q    <= '0;
             any_nz_q       <= 1'b0;
             skip_wait_q    <= '0;
-            state_q        <= ST_RANK_WAIT;
+            pass_q         <= PASS_NONE;
+            inter_q        <= INTER_NONE;
+            luma_done_q    <= '0;
+            ymode_rate_q   <= '0;
+            trial_dist_q   <= '0;
+            trial_rate_q   <= '0;
+            is_inter_q     <= 1'b0;
+            inter_wait_q   <= 1'b0;
+            state_q        <= (inter_i.inter_frame && INTER_OWNER) ? ST_INTER : ST_RANK_WAIT;
+            if (!INTER_OWNER) begin
+              inter_q             <= INTER_NONE;
+              inter_q.inter_frame <= inter_i.inter_frame;
+              inter_q.rate_intra  <= inter_i.rate_intra;
+              inter_q.above_inter <= inter_i.above_inter;
+              inter_q.left_inter  <= inter_i.left_inter;
+            end
             if (final_i) begin
               block_item_q <= item_ptr_q;
               item_ptr_q   <= item_ptr_q + 1'b1;
             end
+          end
+        end
+
+        // Inter first tier, which holds the cost and source ports meanwhile
+        ST_INTER: begin
+          inter_wait_q <= 1'b1;
+          if (inter_wait_q && inter_i.done) begin
+            inter_q <= inter_i;
+            pass_q  <= (inter_i.valid && !sub8x8) ? PASS_TRIAL : PASS_NONE;
+            state_q <= ST_RANK_WAIT;
           end
         end
 
@@ -563,6 +768,7 @@ module wv_md_blk
                 end
               end
               ymode_known_q <= ymode_known_q | spread;
+              ymode_rate_q  <= ymode_rate_q + RATE_W'(tier_rate);
               if (step_q + 3'd1 == luma_steps) begin
                 step_chroma_q <= 1'b1;
               end else begin
@@ -574,8 +780,9 @@ module wv_md_blk
         end
 
         ST_TXB: begin
-          if (chain_done) begin
-            rate_q <= mode_rate_q + RATE_W'(skip_rate_q[!any_nz_q]) + (any_nz_q ? coef_rate_q : '0);
+          if (chain_done && (pass_q == PASS_NONE || pass_q == PASS_INTRA_WON || pass_q == PASS_INTER)) begin
+            rate_q <= (is_inter_q ? inter_q.rate_inter : mode_rate_q + RATE_W'(inter_q.rate_intra))
+                      + RATE_W'(skip_rate_q[!any_nz_q]) + (any_nz_q ? coef_rate_q : '0);
             state_q <= ST_PRODUCT;
           end
         end

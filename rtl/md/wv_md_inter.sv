@@ -33,7 +33,7 @@ module wv_md_inter
     // candidate table of motion estimation
     output logic                                               cand_en_o,
     output logic               [           10:0]               cand_addr_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // vector only, valid is checked by assertion
+    /* verilator lint_off UNUSEDSIGNAL */  // vector and valid bit only
     input  wv_me_cand_t                                        cand_data_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // reference MV list
@@ -82,6 +82,7 @@ module wv_md_inter
   logic                                               list_seen_q;
   logic               [INTER_REFS-1:0][         1:0]  me_seen_q;
   wv_mv_t             [INTER_REFS-1:0]                new_mv_q;
+  logic               [INTER_REFS-1:0]                searched_q;
   logic               [FIXED_COSTS-1:0][COST_W-1:0]   fixed_q;
   logic               [INTER_CANDS-1:0]               keep_q;
   logic               [INTER_REFS-1:0][RATE_W-1:0]    mv_rate_q;
@@ -177,8 +178,8 @@ module wv_md_inter
 
   always_comb begin
     for (int r = 0; r < INTER_REFS; r++) begin
-      cand_mv[4*r+0] = list_q.nearest[r];
-      cand_mv[4*r+1] = list_q.near[r];
+      cand_mv[4*r+0] = list_q.nearest_mv[r];
+      cand_mv[4*r+1] = list_q.near_mv[r];
       cand_mv[4*r+2] = '0;
       cand_mv[4*r+3] = new_mv_q[r];
     end
@@ -303,8 +304,8 @@ module wv_md_inter
 
   always_comb begin
     for (int r = 0; r < INTER_REFS; r++) begin
-      mvd[r].row = new_mv_q[r].row - list_q.nearest[r].row;
-      mvd[r].col = new_mv_q[r].col - list_q.nearest[r].col;
+      mvd[r].row = new_mv_q[r].row - list_q.nearest_mv[r].row;
+      mvd[r].col = new_mv_q[r].col - list_q.nearest_mv[r].col;
     end
   end
 
@@ -402,6 +403,7 @@ module wv_md_inter
   assign mc_job_valid_o       = (state_q == ST_SAD) && !issue_done_q && next_found && order_room;
   assign mc_job_o.ref_idx     = 2'(next_issue >> 2);
   assign mc_job_o.chroma      = 1'b0;
+  assign mc_job_o.planes      = 2'b11;
   assign mc_job_o.x           = block_x;
   assign mc_job_o.y           = block_y;
   assign mc_job_o.width_log   = shape_q.width_log + 3'd2;
@@ -512,6 +514,7 @@ module wv_md_inter
       list_sent_q  <= 1'b0;
       me_seen_q    <= '0;
       new_mv_q     <= '0;
+      searched_q   <= '0;
       fixed_q      <= '0;
       keep_q       <= '0;
       mv_rate_q    <= '0;
@@ -588,6 +591,7 @@ module wv_md_inter
             list_sent_q  <= 1'b0;
             me_seen_q    <= '0;
             new_mv_q     <= '0;
+            searched_q   <= '0;
             keep_q       <= '0;
             mv_rate_q    <= '0;
             sad_q        <= '0;
@@ -611,7 +615,8 @@ module wv_md_inter
           end
           for (int r = 0; r < INTER_REFS; r++) begin
             if (me_seen_q[r] == 2'd1) begin
-              new_mv_q[r]  <= cand_data_i.mv;
+              new_mv_q[r]   <= cand_data_i.mv;
+              searched_q[r] <= cand_data_i.valid;
               me_seen_q[r] <= 2'd2;
             end
           end
@@ -648,7 +653,8 @@ module wv_md_inter
           creg_y0_q   <= ciy - MC_COORD_W'(3);
           creg_y1_q   <= ciy + MC_COORD_W'(block_h >> 1) + MC_COORD_W'(3);
           if (win_valid_q) begin
-            keep_q[win_cand_q] <= ref_enable_i[win_ref_q] && !merged[win_cand_q] && win_ok;
+            keep_q[win_cand_q] <= ref_enable_i[win_ref_q] && searched_q[win_ref_q] && !merged[win_cand_q]
+                                  && win_ok;
           end
           step_q <= step_q + 4'd1;
           if (step_q == 4'(INTER_CANDS)) begin
@@ -714,6 +720,7 @@ module wv_md_inter
             list_sent_q  <= 1'b0;
             me_seen_q    <= '0;
             new_mv_q     <= '0;
+            searched_q   <= '0;
             keep_q       <= '0;
             mv_rate_q    <= '0;
             sad_q        <= '0;

@@ -10,9 +10,9 @@ package wv_md_inter_pkg;
   // ===========================================================================
   // Cost entries of inter syntax
   // ===========================================================================
-  localparam int unsigned COST_INTRA_INTER = 20320;  // + ctx * 2 + v
-  localparam int unsigned COST_REF_P1 = 20328;  // + ctx * 2 + bit
-  localparam int unsigned COST_REF_P2 = 20338;  // + ctx * 2 + bit
+  localparam int unsigned COST_INTRA_INTER = 20544;  // + ctx * 2 + v
+  localparam int unsigned COST_REF_P1 = 20552;  // + ctx * 2 + bit
+  localparam int unsigned COST_REF_P2 = 20562;  // + ctx * 2 + bit
   localparam int unsigned COST_INTER_MODE = 20352;  // + ctx * 4 + mode
   localparam int unsigned COST_MV_JOINT = 20384;  // + joint
   localparam int unsigned COST_MV_COMP = 20416;  // + 64 * component
@@ -31,12 +31,15 @@ package wv_md_inter_pkg;
   // ===========================================================================
   // Block and mode decision
   // ===========================================================================
-  // Request of a block engine: start of the inter first tier of a block, and
-  // the inter bit of the transform block command offered in this cycle
+  // Request of a block engine: start of the inter first tier of a block, the
+  // inter bit of the transform block command offered in this cycle, and the
+  // end of the block with its choice
   typedef struct packed {
     logic         start;
     wv_md_shape_t shape;
     logic         txb_inter;
+    logic         block_end;
+    logic         block_inter;
   } wv_md_inter_req_t;
 
   // First-tier result, held from done until the next start. The contexts and
@@ -57,6 +60,14 @@ package wv_md_inter_pkg;
     logic                 above_inter;
     logic                 left_inter;
   } wv_md_inter_rsp_t;
+
+  // Result of a mode decision without inter work
+  localparam wv_md_inter_rsp_t INTER_NONE = '{
+      done: 1'b1,
+      ref_frame: REF_INTRA,
+      inter_mode: IMODE_NEAREST,
+      default: '0
+  };
 
   // Entry of the motion estimation candidate table for a block shape
   function automatic logic [7:0] me_shape_index(input wv_md_shape_t shape);

@@ -5,6 +5,7 @@
 module wv_md_item
   import wv_pkg::*;
   import wv_md_pkg::*;
+  import wv_md_inter_pkg::*;
 (
     // node
     input  logic          [            2:0]      node_r_i,
@@ -24,6 +25,10 @@ module wv_md_item
     input  logic          [            3:0][3:0] sub_mode_i,
     input  logic          [            3:0][3:0] above_modes_i,
     input  logic          [            3:0][3:0] left_modes_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the block fields only
+    input  wv_md_inter_rsp_t                     inter_i = INTER_NONE,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                 is_inter_i = 1'b0,
     // transform block result
     input  logic          [            3:0]      txb_row4_i,
     input  logic          [            3:0]      txb_col4_i,
@@ -83,6 +88,20 @@ module wv_md_item
     block_item.sub_mode   = sub_mode_i;
     block_item.above_mode = above_modes_i;
     block_item.left_mode  = left_modes_i;
+    block_item.above_inter = inter_i.above_inter;
+    block_item.left_inter  = inter_i.left_inter;
+    if (is_inter_i) begin
+      block_item.ref_frame  = inter_i.ref_frame;
+      block_item.inter_mode = inter_i.inter_mode;
+      block_item.mode_ctx   = inter_i.mode_ctx;
+      block_item.ref_p1_ctx = inter_i.ref_p1_ctx;
+      block_item.ref_p2_ctx = inter_i.ref_p2_ctx;
+      block_item.mvd        = inter_i.mvd;
+      block_item.uv_mode    = DC_PRED;
+      block_item.sub_mode   = '0;
+      block_item.above_mode = '0;
+      block_item.left_mode  = '0;
+    end
   end
 
   always_comb begin

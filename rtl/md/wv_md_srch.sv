@@ -6,6 +6,7 @@ module wv_md_srch
   import wv_pkg::*;
   import wv_quant_pkg::*;
   import wv_md_pkg::*;
+  import wv_md_inter_pkg::*;
 (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
@@ -71,7 +72,10 @@ module wv_md_srch
     // cost table
     output logic                                         cost_en_o,
     output logic           [            COST_ADDR_W-1:0] cost_addr_o,
-    input  logic           [                 COST_W-1:0] cost_i
+    input  logic           [                 COST_W-1:0] cost_i,
+    // inter first tier of the block engine
+    input  wv_md_inter_rsp_t                             md_blk_inter_i,
+    output wv_md_inter_req_t                             blk_md_inter_o
 );
 
   // ===========================================================================
@@ -376,6 +380,10 @@ module wv_md_srch
   assign part_wr   = code_q && part_issue;
   assign end_wr    = (state_q == ST_END);
 
+  /* verilator lint_off UNUSEDSIGNAL */  // for option lanes of the 8x8 nodes
+  logic blk_rank_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wv_md_blk u_blk (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -441,7 +449,10 @@ module wv_md_srch
       .lfi_col_o       (lfi_col_o),
       .lfi_span_w_o    (lfi_span_w_o),
       .lfi_span_h_o    (lfi_span_h_o),
-      .lfi_data_o      (lfi_data_o)
+      .lfi_data_o      (lfi_data_o),
+      .inter_i         (md_blk_inter_i),
+      .inter_o         (blk_md_inter_o),
+      .rank_done_o     (blk_rank_done)
   );
 
   assign cost_en_o   = blk_cost_en || (part_issue && (part_code != PART_CODE_NONE));

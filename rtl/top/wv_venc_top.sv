@@ -504,6 +504,18 @@ module wv_venc_top
   // ===========================================================================
   // Stage M: mode decision with transform and reconstruction
   // ===========================================================================
+  // Motion estimation is not in the top yet. Its candidate entries read as
+  // invalid, so every block of an inter frame stays intra.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                md_me_cand_done;
+  logic                                md_me_cand_en;
+  logic            [10:0]              md_me_cand_addr;
+  logic                                md_me_win_rd_valid;
+  wv_me_pkg::wv_me_span_req_t          md_me_win_rd;
+  logic                                md_me_win_done;
+  logic                                md_me_pmv_en;
+  logic            [ 6:0]              md_me_pmv_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   wv_md #(
       .ROI_EN(ROI_EN)
   ) u_md (
@@ -549,7 +561,22 @@ module wv_venc_top
       .tq_prob_cost_en_o   (tq_prob_cost_en),
       .tq_prob_cost_addr_o (tq_prob_cost_addr),
       .prob_tq_cost_i      (prob_tq_cost),
-      .md_prob_seg_count_o (md_prob_seg_count)
+      .md_prob_seg_count_o (md_prob_seg_count),
+      .me_md_cand_valid_i  (1'b1),
+      .me_md_cand_bank_i   (1'b0),
+      .md_me_cand_done_o   (md_me_cand_done),
+      .md_me_cand_en_o     (md_me_cand_en),
+      .md_me_cand_addr_o   (md_me_cand_addr),
+      .me_md_cand_data_i   ('0),
+      .md_me_win_rd_valid_o(md_me_win_rd_valid),
+      .me_md_win_rd_ready_i(1'b0),
+      .md_me_win_rd_o      (md_me_win_rd),
+      .me_md_win_rd_valid_i(1'b0),
+      .me_md_win_rd_data_i ('0),
+      .md_me_win_done_o    (md_me_win_done),
+      .md_me_pmv_en_o      (md_me_pmv_en),
+      .md_me_pmv_addr_o    (md_me_pmv_addr),
+      .me_md_pmv_data_i    ('0)
   );
 
   // ===========================================================================

@@ -5,6 +5,7 @@ rtl/prob/wv_prob_cost_pkg.sv
 rtl/common/wv_ram_sp.sv
 rtl/common/wv_ram_1r1w.sv
 rtl/common/wv_fifo.sv
+rtl/me/wv_me_pkg.sv
 -f rtl/md/md.f
 -f rtl/ie/intra_pred.f
 -f dv/sva/md_sva.f

@@ -184,7 +184,22 @@ module tb_md;
       .tq_prob_cost_en_o   (),
       .tq_prob_cost_addr_o (),
       .prob_tq_cost_i      ('0),
-      .md_prob_seg_count_o (seg_count)
+      .md_prob_seg_count_o (seg_count),
+      .me_md_cand_valid_i  (1'b1),
+      .me_md_cand_bank_i   (1'b0),
+      .md_me_cand_done_o   (),
+      .md_me_cand_en_o     (),
+      .md_me_cand_addr_o   (),
+      .me_md_cand_data_i   ('0),
+      .md_me_win_rd_valid_o(),
+      .me_md_win_rd_ready_i(1'b0),
+      .md_me_win_rd_o      (),
+      .me_md_win_rd_valid_i(1'b0),
+      .me_md_win_rd_data_i ('0),
+      .md_me_win_done_o    (),
+      .md_me_pmv_en_o      (),
+      .md_me_pmv_addr_o    (),
+      .me_md_pmv_data_i    ('0)
   );
 
   // ===========================================================================

@@ -1,0 +1,61 @@
+// =============================================================================
+// wv_md_ipath_chk.sv : inter path assertions
+// =============================================================================
+
+module wv_md_ipath_chk
+  import wv_pkg::*;
+  import wv_md_pkg::*;
+  import wv_md_inter_pkg::*;
+(
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             stop_i,
+    input logic             inter_frame_q,
+    input logic             inter_busy,
+    input logic             inter_cost_en,
+    input logic             walk_cost_en_i,
+    input logic             inter_src_en,
+    input logic             txb_src_en_i,
+    input logic             md_me_cand_en_o,
+    input logic             md_me_win_rd_valid_o,
+    input logic             job_push,
+    input logic             job_room,
+    input logic             cmd_take,
+    input logic             kind_room,
+    input logic             size_room,
+    input logic             pack_push,
+    input logic             pred_room,
+    input logic             beat_take,
+    input logic             kind_valid,
+    input logic             cmd_inter,
+    input logic             txb_valid_i,
+    input wv_md_inter_req_t blk_req_i,
+    input wv_md_inter_rsp_t rsp
+);
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni || stop_i);
+
+  // The shared ports never carry two reads in one cycle
+  assert property (!(inter_cost_en && walk_cost_en_i));
+  assert property (!(inter_src_en && txb_src_en_i));
+
+  // Motion estimation is read on inter frames only
+  assert property (md_me_cand_en_o |-> inter_frame_q);
+  assert property (md_me_win_rd_valid_o |-> inter_frame_q);
+
+  // A block starts the first tier only while the unit is free, and inter
+  // commands come only from a block with an inter candidate
+  assert property (blk_req_i.start |-> !inter_busy);
+  assert property (txb_valid_i && cmd_inter |-> rsp.valid);
+
+  // The queues of the transform path never overflow
+  assert property (job_push |-> job_room && size_room);
+  assert property (cmd_take |-> kind_room);
+  assert property (pack_push |-> pred_room);
+  assert property (beat_take |-> kind_valid);
+
+endmodule : wv_md_ipath_chk
+
+bind wv_md_ipath wv_md_ipath_chk u_wv_md_ipath_chk (.*);
