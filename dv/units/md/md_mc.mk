@@ -27,3 +27,26 @@ md_mc_stalls_FILES := dv/units/md/tb_md_mc.f
 md_mc_stalls_TOP   := tb_md_mc
 md_mc_stalls_ARGS  := +width=96 +height=64 +jobs=200 +stalls=1
 md_mc_stalls_SEED  := 4
+
+TESTS += md_inter md_inter_edge md_inter_ties
+
+# First tier of random blocks against the testbench's own reading of the
+# inter candidate rules, on a 320x192 frame with three moved references
+md_inter_FILES := dv/units/md/tb_md_inter.f
+md_inter_TOP   := tb_md_inter
+md_inter_ARGS  := +trials=300 +width=320 +height=192 +range=40
+md_inter_SEED  := 1
+
+# Long vectors and references moved near the edge of the narrower GOLDEN and
+# ALTREF windows, so that the window rule decides many candidates
+md_inter_edge_FILES := dv/units/md/tb_md_inter.f
+md_inter_edge_TOP   := tb_md_inter
+md_inter_edge_ARGS  := +trials=300 +width=256 +height=130 +range=100 +shift=-30
+md_inter_edge_SEED  := 2
+
+# Three equal references and a zero lambda, so that equal costs meet and the
+# list order decides
+md_inter_ties_FILES := dv/units/md/tb_md_inter.f
+md_inter_ties_TOP   := tb_md_inter
+md_inter_ties_ARGS  := +trials=200 +width=192 +height=128 +range=8 +shift=2 +ties=1
+md_inter_ties_SEED  := 3
