@@ -50,3 +50,21 @@ md_inter_ties_FILES := dv/units/md/tb_md_inter.f
 md_inter_ties_TOP   := tb_md_inter
 md_inter_ties_ARGS  := +trials=200 +width=192 +height=128 +range=8 +shift=2 +ties=1
 md_inter_ties_SEED  := 3
+
+TESTS += md_inter_static_128x128 md_inter_static_72x40
+
+# A searched inter frame whose LAST reference is the source picture itself,
+# through the whole mode decision unit: every unit of an inter block must
+# reconstruct the source exactly, and most units must be inter
+md_inter_static_128x128_FILES := dv/units/md/tb_md.f
+md_inter_static_128x128_TOP   := tb_md
+md_inter_static_128x128_CSRC  := dv/units/md/md_ref.cc
+md_inter_static_128x128_ARGS  := +inter=1 +width=128 +height=128 +seed=7 +fixed=0
+md_inter_static_128x128_SEED  := 7
+
+# The same with partial SBs at both frame edges
+md_inter_static_72x40_FILES := dv/units/md/tb_md.f
+md_inter_static_72x40_TOP   := tb_md
+md_inter_static_72x40_CSRC  := dv/units/md/md_ref.cc
+md_inter_static_72x40_ARGS  := +inter=1 +width=72 +height=40 +seed=8 +fixed=0
+md_inter_static_72x40_SEED  := 8

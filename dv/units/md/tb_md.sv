@@ -78,6 +78,9 @@ module tb_md;
   int   real_tq = 0;
   int   stop_at = 0;
   int   stop_search = 0;
+  int   inter = 0;  // static inter frame: LAST is the source picture itself
+  int   inter_units = 0;
+  int   intra_units = 0;
   int   tiles = 0;
   int   smooth = 0;
   int   roi = 0;
@@ -188,19 +191,78 @@ module tb_md;
       .me_md_cand_valid_i  (1'b1),
       .me_md_cand_bank_i   (1'b0),
       .md_me_cand_done_o   (),
-      .md_me_cand_en_o     (),
-      .md_me_cand_addr_o   (),
-      .me_md_cand_data_i   ('0),
-      .md_me_win_rd_valid_o(),
-      .me_md_win_rd_ready_i(1'b0),
-      .md_me_win_rd_o      (),
-      .me_md_win_rd_valid_i(1'b0),
-      .me_md_win_rd_data_i ('0),
+      .md_me_cand_en_o     (me_cand_en),
+      .md_me_cand_addr_o   (me_cand_addr),
+      .me_md_cand_data_i   (me_cand_data),
+      .md_me_win_rd_valid_o(span_valid),
+      .me_md_win_rd_ready_i(rst_n && span_phase_q == 2'd0),
+      .md_me_win_rd_o      (span_req),
+      .me_md_win_rd_valid_i(span_pipe_valid_q[5]),
+      .me_md_win_rd_data_i (span_pipe_q[5]),
       .md_me_win_done_o    (),
       .md_me_pmv_en_o      (),
       .md_me_pmv_addr_o    (),
       .me_md_pmv_data_i    ('0)
   );
+
+  // ===========================================================================
+  // Motion estimation model of the static inter frame: LAST searched with
+  // the zero vector, and span reads of the source picture itself
+  // ===========================================================================
+  logic                        me_cand_en;
+  logic [10:0]                 me_cand_addr;
+  wv_me_pkg::wv_me_cand_t      me_cand_data;
+  logic                        span_valid;
+  wv_me_pkg::wv_me_span_req_t  span_req;
+  logic [1:0]                  span_phase_q;
+  logic [5:0]                  span_pipe_valid_q;
+  logic [71:0][7:0]            span_pipe_q[6];
+
+  function automatic int frame_pel(input int plane, input int x, input int y);
+    int sb;
+    int word;
+    int lane;
+    int value;
+    int sb_cols;
+    sb_cols = ((width + 7) / 8 + 7) / 8;
+    if (plane == 0) begin
+      x = (x < 0) ? 0 : (x > width - 1) ? width - 1 : x;
+      y = (y < 0) ? 0 : (y > height - 1) ? height - 1 : y;
+      sb   = (y / 64) * sb_cols + x / 64;
+      word = (y % 64) * 4 + (x % 64) / 16;
+      lane = x % 16;
+    end else begin
+      x = (x < 0) ? 0 : (x > (width + 1) / 2 - 1) ? (width + 1) / 2 - 1 : x;
+      y = (y < 0) ? 0 : (y > (height + 1) / 2 - 1) ? (height + 1) / 2 - 1 : y;
+      sb   = (y / 32) * sb_cols + x / 32;
+      word = 256 + (y % 32) * 4 + (x % 32) / 8;
+      lane = 2 * (x % 8) + plane - 1;
+    end
+    value = md_ref_src(sb, word, lane / 4);
+    return (value >> (8 * (lane % 4))) & 255;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_phase_q      <= '0;
+      span_pipe_valid_q <= '0;
+    end else begin
+      span_phase_q      <= span_phase_q + 2'd1;
+      span_pipe_valid_q <= {span_pipe_valid_q[4:0], span_valid && span_phase_q == 2'd0};
+      if (span_valid && span_phase_q == 2'd0) begin
+        for (int i = 0; i < 72; i++) begin
+          span_pipe_q[0][i] <= span_req.plane
+              ? 8'(frame_pel(1 + (i & 1), (int'(span_req.x) >>> 1) + i / 2, int'(span_req.y)))
+              : 8'(frame_pel(0, int'(span_req.x) + i, int'(span_req.y)));
+        end
+      end
+      for (int k = 1; k < 6; k++) span_pipe_q[k] <= span_pipe_q[k-1];
+      if (me_cand_en) begin
+        me_cand_data       <= '0;
+        me_cand_data.valid <= (me_cand_addr[9:8] == 2'd0);
+      end
+    end
+  end
 
   // ===========================================================================
   // Source and candidate bank models
@@ -296,7 +358,7 @@ module tb_md;
   logic [COST_W-1:0] cost_stage;
   logic [COST_W-1:0] cost_end;
 
-  assign cost_end = (cfg.fixed_part == FIXED_PART_OFF) ? 16'd20352 : 16'd20192;
+  assign cost_end = inter ? 16'd20572 : (cfg.fixed_part == FIXED_PART_OFF) ? 16'd20352 : 16'd20192;
 
   always @(posedge clk) begin
     if (rst_n && cost_en) begin
@@ -328,6 +390,66 @@ module tb_md;
       $error("%s", text);
     end
     errors++;
+  endtask
+
+  // Static inter frame: every 8x8 unit of an inter block must reconstruct
+  // the source exactly, because its prediction is the source itself.
+  task automatic check_inter_bank(input int sb, input logic bank);
+    wv_lf_mi_t unit [64];
+    for (int entry = 0; entry < 64; entry++) begin
+      @(negedge clk);
+      mi_en   = 1'b1;
+      mi_addr = {bank, 6'(entry)};
+      @(negedge clk);
+      mi_en = 1'b0;
+      unit[entry] = mi_data;
+    end
+    for (int word = 0; word < int'(SRC_BANK_WORDS); word++) begin
+      @(negedge clk);
+      rec_en   = 1'b1;
+      rec_addr = {bank, SRC_WADDR_W'(word)};
+      @(negedge clk);
+      rec_en = 1'b0;
+      for (int lane = 0; lane < 16; lane++) begin
+        int row;
+        int col;
+        int plane;
+        int entry;
+        int x;
+        int y;
+        if (word < 256) begin
+          plane = 0;
+          row   = word / 4;
+          col   = (word % 4) * 16 + lane;
+          entry = (row / 8) * 8 + col / 8;
+        end else begin
+          plane = 1 + (lane % 2);
+          row   = (word - 256) / 4;
+          col   = ((word - 256) % 4) * 8 + lane / 2;
+          entry = (row / 4) * 8 + col / 4;
+        end
+        x = 64 * (sb % (((width + 7) / 8 + 7) / 8)) / (plane ? 2 : 1) + col;
+        y = 64 * (sb / (((width + 7) / 8 + 7) / 8)) / (plane ? 2 : 1) + row;
+        if (x >= (plane ? (width + 1) / 2 : width) || y >= (plane ? (height + 1) / 2 : height)) continue;
+        if (unit[entry].ref_frame != REF_INTRA) begin
+          if (unit[entry].ref_frame != REF_LAST || unit[entry].mv != '0) begin
+            fail($sformatf("SB %0d unit %0d: reference %0d vector %h on a static frame", sb, entry,
+                           unit[entry].ref_frame, unit[entry].mv));
+          end
+          if (int'(rec_data[8*lane+:8]) != frame_pel(plane, x, y)) begin
+            fail($sformatf("SB %0d plane %0d (%0d, %0d) of an inter block: got %0d expected %0d",
+                           sb, plane, y, x, rec_data[8*lane+:8], frame_pel(plane, x, y)));
+          end
+        end
+      end
+    end
+    for (int entry = 0; entry < 64; entry++) begin
+      if (64 * (sb % (((width + 7) / 8 + 7) / 8)) + 8 * (entry % 8) < width
+          && 64 * (sb / (((width + 7) / 8 + 7) / 8)) + 8 * (entry / 8) < height) begin
+        if (unit[entry].ref_frame != REF_INTRA) inter_units++;
+        else intra_units++;
+      end
+    end
   endtask
 
   task automatic check_bank(input int sb, input logic bank);
@@ -464,7 +586,8 @@ module tb_md;
         if (tok_bank !== lf_bank) begin
           fail("tokenizer and filter see different banks");
         end
-        check_bank(sb, tok_bank);
+        if (inter) check_inter_bank(sb, tok_bank);
+        else check_bank(sb, tok_bank);
         checked_sbs++;
         sb++;
         repeat (stall ? $urandom_range(0, 40) : 0) @(negedge clk);
@@ -498,7 +621,7 @@ module tb_md;
   int pass_requests = 0;
 
   always @(posedge clk) begin
-    if (rst_n && consume && dut.u_txb.tq_req_valid_o && dut.u_txb.tq_req_ready_i && !dut.u_ctrl.round_flow) begin
+    if (rst_n && consume && !inter && dut.u_txb.tq_req_valid_o && dut.u_txb.tq_req_ready_i && !dut.u_ctrl.round_flow) begin
       int want;
       want = (pass_requests < md_ref_pass_nz_count()) ? md_ref_pass_nz(pass_requests) : -1;
       if (want != int'(dut.u_txb.tq_req_o.nz_ctx) + 4 * int'(dut.u_txb.cmd_i.plane)) begin
@@ -554,6 +677,7 @@ module tb_md;
     void'($value$plusargs("tiles=%d", tiles));
     void'($value$plusargs("smooth=%d", smooth));
     void'($value$plusargs("roi=%d", roi));
+    void'($value$plusargs("inter=%d", inter));
     md_ref_tiles(tiles);
     if (roi != 0) begin
       for (int r = 0; r < 3; r++) begin
@@ -601,6 +725,15 @@ module tb_md;
       cfg.search_ctrl.prune_en    = 1'b1;
       cfg.search_ctrl.guard_en    = 1'b1;
       cfg.search_ctrl.guard_limit = 16'd20000;
+    end
+    if (inter != 0) begin
+      cfg.frame_type              = FRAME_INTER;
+      cfg.fixed_part              = FIXED_PART_OFF;
+      cfg.search_ctrl.prune_en    = 1'b1;
+      cfg.search_ctrl.guard_en    = 1'b0;
+      cfg.ref_enable              = 3'b001;
+      cfg.ref_width               = {3{DIM_W'(width)}};
+      cfg.ref_height              = {3{DIM_W'(height)}};
     end
     stop               = 1'b0;
     pipe_start         = 1'b0;
@@ -658,11 +791,17 @@ module tb_md;
     end
     wait (checked_sbs == sb_count || errors > 0);
     repeat (10) @(negedge clk);
-    if (pass_requests != md_ref_pass_nz_count()) begin
+    if (inter != 0) begin
+      $display("md: static inter frame, %0d of %0d units inter", inter_units,
+               inter_units + intra_units);
+      if (inter_units * 2 < inter_units + intra_units) begin
+        fail("fewer than half the units of a static frame are inter");
+      end
+    end else if (pass_requests != md_ref_pass_nz_count()) begin
       fail($sformatf(
            "%0d requests of 64x64 blocks, expected %0d", pass_requests, md_ref_pass_nz_count()));
     end
-    for (int seg = 0; seg < SEGMENTS; seg++) begin
+    for (int seg = 0; seg < SEGMENTS && inter == 0; seg++) begin
       if (int'(seg_count[seg]) != md_ref_seg_blocks(seg)) begin
         fail($sformatf("segment %0d counts %0d blocks, expected %0d", seg, seg_count[seg],
                        md_ref_seg_blocks(seg)));
