@@ -51,6 +51,12 @@ wv_md_txb         transform blocks through prediction and transform
 wv_md_edge        reconstructed edges of one plane (three instances)
 wv_md_edge_copy   start and best edges of one node level
 wv_md_obank       output banks, their ring and the recon writer
+wv_md_ipath       inter path: port sharing, inter transform blocks, prediction mux
+wv_md_inter       inter candidates of a block and their first tier
+wv_md_mc          motion-compensated prediction through the span port
+wv_md_mc_filt     sixteen lanes of the 8-tap filter
+wv_md_mi          mode-information store of the reference MV list
+wv_md_mvref       reference MV list and inter contexts
 ================  ==============================================================
 
 The transform block engine takes commands into an in-order queue of eight.
@@ -925,6 +931,18 @@ partition mode is modelled by it, segments included.
 ============================  =========================================================
 Test                          Checks
 ============================  =========================================================
+md_mc, md_mc_far,             the motion compensation engine against the testbench's
+md_mc_gaps, md_mc_stalls      own decoder filter (copy, one-pass and two-pass cases),
+                              every block shape, both planes and single components,
+                              far vectors clamped at the frame edges, idle gaps and
+                              held span requests, and back-to-back span reads
+md_inter, md_inter_edge,      the inter first tier of random blocks against the
+md_inter_ties                 testbench's own reading of section 20: merging, window
+                              (every span read must lie in the SB's window), rates
+                              with MV classes, prediction SAD and ties in list order
+md_inter_static_<size>        a searched inter frame whose LAST is the source picture,
+                              through the whole unit: every unit of an inter block
+                              reconstructs the source, and most units are inter
 md_p<size>_64x64              one SB, every fixed size
 md_p<size>_128x128            2x2 SBs, corner modes forced at every SB's first block
 md_p<size>_72x40              two partial SBs, forced splits at both frame edges
@@ -956,8 +974,16 @@ every transform request carries the qindex of the segment of its own
 8x8 unit, and that every block item carries its segment and covers no
 second segment inside the frame.
 
+wv_md_mc_chk, wv_md_inter_chk and wv_md_ipath_chk cover the span request
+handshake and its four-cycle spacing, the prediction jobs, the shared cost
+and source ports (never two reads in one cycle), that motion estimation is
+read on inter frames only, that inter commands come only from a block with
+an inter candidate, and the FIFOs of the inter transform path.
+
 The search mode is checked at the top level only, because the unit
-reference does not model it. The top_search tests of the top-level test
+reference does not model it. The inter tests above check properties and
+the first tier, but not the second tier's choice against the model, which
+the top-level inter tests do once motion estimation is in the top. The top_search tests of the top-level test
 list compare the stream and the recon of every frame with the encoder
 model's, byte for byte, over exhaustive, pruned and guarded settings,
 partial SBs at both frame edges, odd mi counts, two tile columns and two
@@ -1355,16 +1381,30 @@ The span port takes one request in four cycles, so the engine's rate is one
 row of the read region every four cycles: a w x h block costs
 ``4 * (h + 7)`` cycles in luma and ``4 * (h / 2 + 7)`` (twice that for a
 width of 64) in chroma, which is w / 4 predicted luma pixels a cycle, 16 at
-best. A 64x64 candidate takes 284 cycles in luma. The pipeline adds a
-latency of about 14 cycles from the first request, which the next block's
-requests overlap. The first tier of an exhaustive SB with four candidates
-on each of three references would take about 170,000 cycles at this rate,
-far beyond the stage's budget of 8,000, so the search of inter frames
-relies on the guard (section 20.10). The rate is raised by giving mode
-decision more cycles of the window port schedule, by reading two rows a
-request, or by copying the part of the windows that an SB can reach into a
-local store of mode decision that feeds 128 samples a cycle, as the plan of
-the stage assumes.
+best. A 64x64 candidate takes 284 cycles in luma. The first predicted row
+leaves about 40 cycles after the first request, because it needs eight
+filtered rows, and the requests of the next block follow those of the one
+before without a gap. The unit test md_mc (``make build/test/md_mc.result``)
+measures 4.001 cycles a span read over 408 blocks issued back to back.
+
+The first tier predicts whole blocks. The transform passes of the second
+tier predict each inter transform block on its own, as a block of the
+transform's size in its plane (one component for U and V), when the
+transform block engine takes its command. The 16-pixel beats are packed
+into the 32-sample beats of the transform unit in a FIFO of eight beats,
+and the engine holds back new span requests while that FIFO holds two or
+more, so it never overflows. A per-command FIFO selects, in command order,
+whether the transform block engine takes its prediction beats from the
+intra predictor or from this FIFO.
+
+The first tier of an exhaustive SB with four candidates on each of three
+references would take about 170,000 cycles at this rate, far beyond the
+stage's budget of 8,000, so the search of inter frames relies on the guard
+(section 20.10). The rate is raised by giving mode decision more cycles of
+the window port schedule, by reading two rows a request, or by copying the
+part of the windows that an SB can reach into a local store of mode
+decision that feeds 128 samples a cycle, as the plan of the stage
+assumes.
 
 21. Mode information and MV reference list
 ==========================================

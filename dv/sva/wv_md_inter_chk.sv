@@ -12,7 +12,6 @@ module wv_md_inter_chk
     input logic                        clear_i,
     input logic                        cand_en_o,
     input logic [                10:0] cand_addr_o,
-    input wv_me_cand_t                 cand_data_i,
     input logic [INTER_REFS-1:0]       ref_enable_i,
     input logic                        mvref_valid_o,
     input logic                        mvref_ready_i,
@@ -30,8 +29,8 @@ module wv_md_inter_chk
   endclocking
   default disable iff (!rst_ni || clear_i);
 
-  // The candidate table marks valid exactly the enabled references
-  assert property (cand_en_o |=> cand_data_i.valid == $past(ref_enable_i[cand_addr_o[9:8]]));
+  // Only enabled references are read from the candidate table
+  assert property (cand_en_o |-> ref_enable_i[cand_addr_o[9:8]]);
 
   // The list is asked only while the store is ready
   assert property (mvref_valid_o |-> mvref_ready_i);
