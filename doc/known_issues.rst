@@ -110,6 +110,20 @@ The following features of the requirements are not built yet.
        uncompressed header, intra_inter and the frame context's mode and partition probabilities.
        Motion-compensated prediction, the reference MV list, inter candidates in mode decision, the
        syntax of inter blocks, the loop filter's inter rules and the MV field of a frame are not built.
+   * - Inter blocks in mode decision
+     - Mode decision builds inter candidates, their first tier, both luma passes, the motion-compensated
+       prediction through the span port and the inter fields of items and mode information (Partition
+       and Mode Decision Unit document, section 20). Until motion estimation is in the top, the top ties
+       its ports so that no reference is searched, and every block of an inter frame stays intra there.
+       The inter path is tested at unit level only (md_mc, md_inter and md_inter_static tests), and the
+       second tier's choice has not been compared with the model. The search walk does not charge the
+       guard units of inter work (section 20.10) yet, so guarded inter searches will differ from the
+       model. The engine of the 8x8 node lanes that the search rework adds must write the mode-information
+       store for the option that wins, which is not built.
+   * - Throughput of inter mode decision
+     - The prediction engine reads one row of a block in every four cycles through the span port, so the
+       first tier of an exhaustive inter SB takes about 170,000 cycles (section 20.12), far beyond the
+       stage's 8,000. Inter searches rely on the guard until a local reference store is built.
    * - Motion estimation at the top level
      - The motion estimation unit (wv_me) holds the windows with their fills and span reads, the
        integer search, the sub-pel refinement and the candidate table, and is tested as a unit
