@@ -490,8 +490,37 @@ module wv_md_inter
     return rate;
   endfunction
 
-  assign cand_rate = inter_rate(order_head, fixed_q, mv_rate_q);
-  assign cand_c1   = (C1_W'(sad_total) << 8) + C1_W'(satd_lambda_i) * C1_W'(cand_rate);
+  // Rates of all candidates are formed as the SADs start. A finished SAD is
+  // registered with its rate, its C1 is formed in the next cycle and
+  // compared in the one after.
+  logic [INTER_CANDS-1:0][RATE_W-1:0] rate_q;
+  logic                               eval_valid_q;
+  logic [CAND_IDX_W-1:0]              eval_cand_q;
+  logic [SAD_W-1:0]                   eval_sad_q;
+  logic [RATE_W-1:0]                  eval_rate_q;
+  logic                               c1_valid_q;
+  logic [CAND_IDX_W-1:0]              c1_cand_q;
+  logic [C1_W-1:0]                    c1_q;
+
+  assign cand_rate = rate_q[order_head];
+  assign cand_c1   = (C1_W'(eval_sad_q) << 8) + C1_W'(satd_lambda_i) * C1_W'(eval_rate_q);
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_MVRATE) begin
+      for (int c = 0; c < INTER_CANDS; c++) begin
+        rate_q[c] <= inter_rate(CAND_IDX_W'(c), fixed_q, mv_rate_q);
+      end
+    end
+    if (sum_last_q) begin
+      eval_cand_q <= order_head;
+      eval_sad_q  <= sad_total;
+      eval_rate_q <= cand_rate;
+    end
+    if (eval_valid_q) begin
+      c1_cand_q <= eval_cand_q;
+      c1_q      <= cand_c1;
+    end
+  end
 
   // ===========================================================================
   // Sequencer
@@ -548,7 +577,11 @@ module wv_md_inter
       sum_q        <= '0;
       sum_valid_q  <= 1'b0;
       sum_last_q   <= 1'b0;
+      eval_valid_q <= 1'b0;
+      c1_valid_q   <= 1'b0;
     end else if (clear_i) begin
+      eval_valid_q <= 1'b0;
+      c1_valid_q   <= 1'b0;
       state_q     <= ST_IDLE;
       cost_kind_q <= '{default: '0};
       beat_q      <= 1'b0;
@@ -575,6 +608,8 @@ module wv_md_inter
       beat_last_q <= mc_beat_i.last;
       sum_valid_q <= beat_q;
       sum_last_q  <= beat_q && beat_last_q;
+      eval_valid_q <= sum_last_q;
+      c1_valid_q   <= eval_valid_q;
       if (beat_q) begin
         sum_q <= diff_sum;
       end
@@ -700,14 +735,15 @@ module wv_md_inter
           if (!next_found) begin
             issue_done_q <= 1'b1;
           end
-          if (sum_last_q) begin
-            if (!best_valid_q || cand_c1 < best_c1_q) begin
+          if (c1_valid_q) begin
+            if (!best_valid_q || c1_q < best_c1_q) begin
               best_valid_q <= 1'b1;
-              best_q       <= order_head;
-              best_c1_q    <= cand_c1;
+              best_q       <= c1_cand_q;
+              best_c1_q    <= c1_q;
             end
           end
-          if (issue_done_q && !order_valid && !beat_q && !sum_valid_q) begin
+          if (issue_done_q && !order_valid && !beat_q && !sum_valid_q && !eval_valid_q
+              && !c1_valid_q) begin
             state_q <= ST_DONE;
           end
         end
@@ -752,7 +788,7 @@ module wv_md_inter
   assign rsp_o.inter_mode  = wv_inter_mode_e'(best_mode);
   assign rsp_o.mv          = best_valid_q ? cand_mv[best_q] : '0;
   assign rsp_o.mvd         = (best_valid_q && best_mode == 2'd3) ? mvd[best_ref] : '0;
-  assign rsp_o.rate_inter  = inter_rate(best_q, fixed_q, mv_rate_q);
+  assign rsp_o.rate_inter  = rate_q[best_q];
   assign rsp_o.rate_intra  = inter_frame_i ? fixed_q[0] : '0;
   assign rsp_o.mode_ctx    = inter_frame_i ? list_q.mode_ctx : '0;
   assign rsp_o.ref_p1_ctx  = inter_frame_i ? list_q.ref_p1_ctx : '0;
