@@ -118,11 +118,12 @@ module wv_md_inter
   // ===========================================================================
   logic list_sent_q;
 
+  // A sub-8x8 block asks the list of its 8x8 for the neighbour flags
   assign mvref_valid_o              = (state_q == ST_LIST) && !list_sent_q && mvref_ready_i;
   assign mvref_req_o.tag            = '0;
   assign mvref_req_o.bank           = me_bank_i;
   assign mvref_req_o.tile_col_start = tile_col_start_i;
-  assign mvref_req_o.bsize          = shape_bsize(shape_q);
+  assign mvref_req_o.bsize          = sub8x8 ? BLOCK_8X8 : shape_bsize(shape_q);
   assign mvref_req_o.mi_col         = mi_col;
   assign mvref_req_o.mi_row         = mi_row;
 
