@@ -7,10 +7,13 @@
 
 #include <cstdint>
 #include <cstdio>
+#include <memory>
 #include <string>
 #include <vector>
 
+#include "wv_model_inter.h"
 #include "wv_model_lf.h"
+#include "wv_model_me.h"
 #include "wv_model_pred.h"
 #include "wv_model_rc.h"
 #include "wv_model_tables.h"
@@ -177,6 +180,20 @@ struct Item {
     int left_mode[4] = {0, 0, 0, 0};
     int uv_mode = 0;
     int seg_id = 0;
+
+    // Inter frames: the block's reference, mode and contexts, all 0 for an
+    // intra block except intra_inter_ctx, above_inter and left_inter
+    int ref_frame = kRefIntra;
+    int inter_mode = kNearestMv;
+    int mode_ctx = 0;
+    int ref_p1_ctx = 0;
+    int ref_p2_ctx = 0;
+    int intra_inter_ctx = 0;
+    int above_inter = 0;
+    int left_inter = 0;
+    Mv mv;
+    Mv mvd;
+
     uint64_t distortion = 0;   // SSE of the coded transform blocks, all planes
     int64_t rate = 0;          // modes, skip and, unless skipped, coefficients
     std::vector<TxBlock> tx_blocks;
@@ -204,6 +221,9 @@ enum SymKind {
     kSymTileEnd   = 8,
     kSymYMode     = 9,
     kSymIntraInter = 10,
+    kSymRefFrame  = 11,
+    kSymInterMode = 12,
+    kSymMv        = 13,
 };
 
 struct SymRecord {
@@ -235,6 +255,12 @@ constexpr int kProbOfsYMode      = 1796;
 constexpr int kProbOfsUvMode     = 1832;
 constexpr int kProbOfsPartition  = 1922;
 constexpr int kProbOfsMvJoint    = 1970;
+constexpr int kProbOfsMvSign     = 1973;
+constexpr int kProbOfsMvClass    = 1975;
+constexpr int kProbOfsMvClass0   = 1995;
+constexpr int kProbOfsMvBits     = 1997;
+constexpr int kProbOfsMvClass0Fp = 2017;
+constexpr int kProbOfsMvFp       = 2029;
 
 constexpr int kCountWords     = 1024;
 constexpr int kCountFields    = 5;
@@ -281,12 +307,19 @@ constexpr int kCostUvModeBase        = 20032;
 constexpr int kCostPartitionBase     = 20192;
 constexpr int kCostSkipBase          = 20256;
 constexpr int kCostPartitionEdgeBase = 20288;
-constexpr int kCostEntries           = 20352;
+constexpr int kCostInterModeBase     = 20352;
+constexpr int kCostMvJointBase       = 20384;
+constexpr int kCostMvCompBase        = 20416;
+constexpr int kCostIntraInterBase    = 20544;
+constexpr int kCostSingleRef1Base    = 20552;
+constexpr int kCostSingleRef2Base    = 20562;
+constexpr int kCostEntries           = 20576;
 
 struct CostTables {
     std::vector<uint16_t> entry;
 
     void build(const ProbContext &context, bool inter = false);
+    void build_inter(const ProbContext &context);
     int at(int address) const { return entry[address]; }
     static int coef_component(const ProbContext &context, int slice, int band, int ctx,
                               int component);
@@ -296,6 +329,12 @@ int bit_cost(int probability, int bit);
 int intra_mode_cost(int mode, const uint8_t *probs);
 int token_cost(const uint8_t *p, int token, bool with_more);
 int token_of_level(int level);
+
+// Reconstruction of a committed frame, as a picture and as its recon buffer
+struct RefPicture {
+    Picture picture;
+    MeReference buffer;
+};
 
 struct FrameState {
     FrameConfig config;
@@ -316,6 +355,15 @@ struct FrameState {
     Picture recon;
     std::vector<SbItems> sbs;
     std::vector<LfBlock> lf_blocks;
+
+    // Inter frames: the frame's mode info as coded, the previous frame's
+    // MV field (null when use_prev_mvs is 0), the enabled references and
+    // the motion estimation bank of the SB being decided
+    MiGrid mi;
+    const MiGrid *prev_mvs = nullptr;
+    const RefPicture *refs[3] = {nullptr, nullptr, nullptr};
+    int inter_refs = 0;
+    MeBank me_bank;
     std::vector<std::vector<SymRecord>> tile_records;
     std::vector<uint8_t> frame_bytes;
     CostTables costs;
@@ -432,6 +480,7 @@ std::vector<uint8_t> show_existing_frame(int refresh);
 struct RefSlot {
     int width  = 0;
     int height = 0;
+    std::shared_ptr<const RefPicture> recon;
 };
 
 struct CommittedState {
@@ -446,6 +495,7 @@ struct CommittedState {
     int last_layer = 0;
     RefSlot slots[8];
     ProbContext contexts[4];
+    MiGrid last_mvs;    // MV field of the last committed frame
 };
 
 class Encoder {

@@ -43,6 +43,34 @@ static void put_intra_mode(BoolEncoder &coder, int mode, const uint8_t *probs) {
 }
 
 // ----------------------------------------------------------------------------
+// Inter trees and MV components
+// ----------------------------------------------------------------------------
+
+static void put_tree(BoolEncoder &coder, const TreeBits &path, const uint8_t *probs) {
+    for (int i = 0; i < path.length; i++) {
+        coder.put(path.bit[i], probs[path.node[i]]);
+    }
+}
+
+// Sign, class, class0 bit or integer bits from the least significant, then
+// the fraction. No hp bit is coded.
+static void put_mv_component(BoolEncoder &coder, const ProbContext &context, int c, int value) {
+    const MvComponentFields fields = mv_component_fields(value);
+    coder.put(fields.sign, context.at(kProbOfsMvSign)[c]);
+    put_tree(coder, mv_class_bits(fields.mv_class), context.at(kProbOfsMvClass + 10 * c));
+    if (fields.mv_class == 0) {
+        coder.put(fields.class0, context.at(kProbOfsMvClass0)[c]);
+        put_tree(coder, four_leaf_bits(fields.fp),
+                 context.at(kProbOfsMvClass0Fp + 6 * c + 3 * fields.class0));
+    } else {
+        for (int j = 0; j < fields.mv_class; j++) {
+            coder.put((fields.bits >> j) & 1, context.at(kProbOfsMvBits + 10 * c)[j]);
+        }
+        put_tree(coder, four_leaf_bits(fields.fp), context.at(kProbOfsMvFp + 3 * c));
+    }
+}
+
+// ----------------------------------------------------------------------------
 // Coefficient tokens
 // ----------------------------------------------------------------------------
 
@@ -177,6 +205,25 @@ static std::vector<uint8_t> code_tile(const ProbContext &context, bool inter,
             break;
         case kSymIntraInter:
             coder.put(rec.value, context.at(kProbOfsIntraInter + rec.ctx)[0]);
+            break;
+        case kSymRefFrame: {
+            const uint8_t *node0 = context.at(kProbOfsSingleRef + 2 * (rec.ctx & 7));
+            const uint8_t *node1 = context.at(kProbOfsSingleRef + 2 * ((rec.ctx >> 3) & 7) + 1);
+            coder.put(rec.value != kRefLast, node0[0]);
+            if (rec.value != kRefLast) {
+                coder.put(rec.value == kRefAltref, node1[0]);
+            }
+            break;
+        }
+        case kSymInterMode:
+            put_tree(coder, inter_mode_bits(rec.value), context.at(kProbOfsInterMode + 3 * rec.ctx));
+            break;
+        case kSymMv:
+            if (rec.ctx == 0) {
+                put_tree(coder, four_leaf_bits(rec.value), context.at(kProbOfsMvJoint));
+            } else {
+                put_mv_component(coder, context, rec.ctx - 1, rec.value);
+            }
             break;
         case kSymSegId: {
             const int id = rec.value;

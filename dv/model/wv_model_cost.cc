@@ -178,6 +178,72 @@ void CostTables::build(const ProbContext &context, bool inter) {
         entry[kCostPartitionEdgeBase + ctx * 4 + 2] = static_cast<uint16_t>(bit_cost(p[2], 0));
         entry[kCostPartitionEdgeBase + ctx * 4 + 3] = static_cast<uint16_t>(bit_cost(p[2], 1));
     }
+
+    if (inter) {
+        build_inter(context);
+    }
+}
+
+// Path cost of a leaf from the bits at its nodes
+static int path_cost(const TreeBits &path, const uint8_t *probs) {
+    int cost = 0;
+    for (int i = 0; i < path.length; i++) {
+        cost += bit_cost(probs[path.node[i]], path.bit[i]);
+    }
+    return cost;
+}
+
+void CostTables::build_inter(const ProbContext &context) {
+    auto set = [&](int address, int cost) { entry[address] = static_cast<uint16_t>(cost); };
+
+    // Block-level terms
+    for (int ctx = 0; ctx < 4; ctx++) {
+        for (int v = 0; v < 2; v++) {
+            set(kCostIntraInterBase + ctx * 2 + v, bit_cost(context.at(kProbOfsIntraInter)[ctx], v));
+        }
+    }
+    for (int ctx = 0; ctx < 5; ctx++) {
+        const uint8_t *p = context.at(kProbOfsSingleRef + 2 * ctx);
+        for (int b = 0; b < 2; b++) {
+            set(kCostSingleRef1Base + ctx * 2 + b, bit_cost(p[0], b));
+            set(kCostSingleRef2Base + ctx * 2 + b, bit_cost(p[1], b));
+        }
+    }
+    for (int ctx = 0; ctx < 7; ctx++) {
+        for (int m = 0; m < 4; m++) {
+            set(kCostInterModeBase + ctx * 4 + m,
+                path_cost(inter_mode_bits(m), context.at(kProbOfsInterMode + 3 * ctx)));
+        }
+    }
+
+    // MV joint and components
+    for (int j = 0; j < 4; j++) {
+        set(kCostMvJointBase + j, path_cost(four_leaf_bits(j), context.at(kProbOfsMvJoint)));
+    }
+    for (int c = 0; c < 2; c++) {
+        const int base = kCostMvCompBase + 64 * c;
+        for (int s = 0; s < 2; s++) {
+            set(base + s, bit_cost(context.at(kProbOfsMvSign)[c], s));
+        }
+        for (int k = 0; k < 11; k++) {
+            set(base + 2 + k, path_cost(mv_class_bits(k), context.at(kProbOfsMvClass + 10 * c)));
+        }
+        for (int d = 0; d < 2; d++) {
+            set(base + 13 + d, bit_cost(context.at(kProbOfsMvClass0)[c], d));
+            for (int f = 0; f < 4; f++) {
+                set(base + 16 + 4 * d + f,
+                    path_cost(four_leaf_bits(f), context.at(kProbOfsMvClass0Fp + 6 * c + 3 * d)));
+            }
+        }
+        for (int f = 0; f < 4; f++) {
+            set(base + 24 + f, path_cost(four_leaf_bits(f), context.at(kProbOfsMvFp + 3 * c)));
+        }
+        for (int j = 0; j < 10; j++) {
+            for (int b = 0; b < 2; b++) {
+                set(base + 32 + 2 * j + b, bit_cost(context.at(kProbOfsMvBits + 10 * c)[j], b));
+            }
+        }
+    }
 }
 
 // Coefficient components of one context: eob, more, zero, nonzero, one,

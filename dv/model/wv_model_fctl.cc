@@ -604,6 +604,25 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
     frame.last_was_key = state_.last_keyframe;
     frame.geometry.init(config_.width, config_.height, config_.tile_cols_log2);
 
+    // References and the previous frame's MV field, which the decoder uses
+    // after a shown frame of the same size unless the frame is
+    // error-resilient
+    if (frame_type == 1) {
+        const int slots[3] = {resolved.last_slot, resolved.golden_slot, resolved.altref_slot};
+        for (int r = 0; r < 3; r++) {
+            if ((resolved.ref_enable >> r) & 1) {
+                frame.refs[r] = state_.slots[slots[r]].recon.get();
+                frame.inter_refs++;
+            }
+        }
+        const bool use_prev_mvs = !frame.rules.error_res && state_.last_show &&
+                                  state_.last_width == config_.width &&
+                                  state_.last_height == config_.height &&
+                                  state_.last_mvs.mi_rows == frame.geometry.mi_rows &&
+                                  state_.last_mvs.mi_cols == frame.geometry.mi_cols;
+        frame.prev_mvs = use_prev_mvs ? &state_.last_mvs : nullptr;
+    }
+
     // Rate control grant
     RcFrame rc_frame;
     rc_frame.layer = layer;
@@ -699,12 +718,22 @@ bool Encoder::encode(const uint8_t *nv12, std::vector<uint8_t> &frame_bytes,
         state_.contexts[i] = contexts[i];
     }
     const int refresh = keyframe ? 0xFF : resolved.refresh_flags;
+    std::shared_ptr<RefPicture> recon;
+    if (refresh != 0) {
+        recon = std::make_shared<RefPicture>();
+        recon->picture = frame.recon;
+        recon->buffer.width = config_.width;
+        recon->buffer.height = config_.height;
+        recon->buffer.bytes = recon_buffer;
+    }
     for (int slot = 0; slot < 8; slot++) {
         if ((refresh >> slot) & 1) {
             state_.slots[slot].width = config_.width;
             state_.slots[slot].height = config_.height;
+            state_.slots[slot].recon = recon;
         }
     }
+    state_.last_mvs = frame.mi;
     state_.frames_committed++;
     state_.last_width = config_.width;
     state_.last_height = config_.height;

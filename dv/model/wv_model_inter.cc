@@ -6,6 +6,7 @@
 
 #include <algorithm>
 #include <cstdlib>
+#include <initializer_list>
 
 namespace wv {
 
@@ -329,6 +330,56 @@ MvComponentFields mv_component_fields(int value) {
     }
     fields.fp = (offset >> 1) & 3;
     return fields;
+}
+
+namespace {
+
+TreeBits tree_bits(std::initializer_list<int> nodes, std::initializer_list<int> bits) {
+    TreeBits path;
+    for (int node : nodes) {
+        path.node[path.length++] = node;
+    }
+    int i = 0;
+    for (int bit : bits) {
+        path.bit[i++] = bit;
+    }
+    return path;
+}
+
+}  // namespace
+
+TreeBits inter_mode_bits(int inter_mode) {
+    switch (inter_mode) {
+        case kZeroMv: return tree_bits({0}, {0});
+        case kNearestMv: return tree_bits({0, 1}, {1, 0});
+        case kNearMv: return tree_bits({0, 1, 2}, {1, 1, 0});
+        default: return tree_bits({0, 1, 2}, {1, 1, 1});
+    }
+}
+
+TreeBits four_leaf_bits(int leaf) {
+    switch (leaf) {
+        case 0: return tree_bits({0}, {0});
+        case 1: return tree_bits({0, 1}, {1, 0});
+        case 2: return tree_bits({0, 1, 2}, {1, 1, 0});
+        default: return tree_bits({0, 1, 2}, {1, 1, 1});
+    }
+}
+
+TreeBits mv_class_bits(int mv_class) {
+    switch (mv_class) {
+        case 0: return tree_bits({0}, {0});
+        case 1: return tree_bits({0, 1}, {1, 0});
+        case 2: return tree_bits({0, 1, 2, 3}, {1, 1, 0, 0});
+        case 3: return tree_bits({0, 1, 2, 3}, {1, 1, 0, 1});
+        case 4: return tree_bits({0, 1, 2, 4, 5}, {1, 1, 1, 0, 0});
+        case 5: return tree_bits({0, 1, 2, 4, 5}, {1, 1, 1, 0, 1});
+        case 6: return tree_bits({0, 1, 2, 4, 6}, {1, 1, 1, 1, 0});
+        case 7: return tree_bits({0, 1, 2, 4, 6, 7, 8}, {1, 1, 1, 1, 1, 0, 0});
+        case 8: return tree_bits({0, 1, 2, 4, 6, 7, 8}, {1, 1, 1, 1, 1, 0, 1});
+        case 9: return tree_bits({0, 1, 2, 4, 6, 7, 9}, {1, 1, 1, 1, 1, 1, 0});
+        default: return tree_bits({0, 1, 2, 4, 6, 7, 9}, {1, 1, 1, 1, 1, 1, 1});
+    }
 }
 
 }  // namespace wv

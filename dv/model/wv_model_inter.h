@@ -124,6 +124,17 @@ struct MvComponentFields {
 };
 MvComponentFields mv_component_fields(int value);
 
+// Bits coded at each node on the path to a leaf, root first, in the node
+// numbering of the probabilities
+struct TreeBits {
+    int length = 0;
+    int node[10] = {0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    int bit[10] = {0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+};
+TreeBits inter_mode_bits(int inter_mode);
+TreeBits four_leaf_bits(int leaf);     // joint, class0_fp and fp trees
+TreeBits mv_class_bits(int mv_class);
+
 }  // namespace wv
 
 #endif

@@ -69,7 +69,8 @@ static int log2_size(int n) {
 // Saved pixel areas
 // ----------------------------------------------------------------------------
 
-void AreaStore::save(const Picture &picture, int luma_x, int luma_y, int luma_size) {
+void AreaStore::save(const FrameState &frame, int luma_x, int luma_y, int luma_size) {
+    const Picture &picture = frame.recon;
     x = luma_x;
     y = luma_y;
     size = luma_size;
@@ -83,9 +84,19 @@ void AreaStore::save(const Picture &picture, int luma_x, int luma_y, int luma_si
             std::memcpy(&planes[p][static_cast<size_t>(r) * n], &picture.planes[p].row(py + r)[px], n);
         }
     }
+
+    // Mode info of the in-frame units
+    units.clear();
+    const MiGrid &mi = frame.mi;
+    for (int r = y / 8; r < std::min((y + size) / 8, mi.mi_rows); r++) {
+        for (int c = x / 8; c < std::min((x + size) / 8, mi.mi_cols); c++) {
+            units.push_back(mi.at(r, c));
+        }
+    }
 }
 
-void AreaStore::restore(Picture &picture) const {
+void AreaStore::restore(FrameState &frame) const {
+    Picture &picture = frame.recon;
     for (int p = 0; p < 3; p++) {
         const int ss = p ? 1 : 0;
         const int n = size >> ss;
@@ -93,6 +104,13 @@ void AreaStore::restore(Picture &picture) const {
         const int py = y >> ss;
         for (int r = 0; r < n; r++) {
             std::memcpy(&picture.planes[p].row(py + r)[px], &planes[p][static_cast<size_t>(r) * n], n);
+        }
+    }
+    MiGrid &mi = frame.mi;
+    size_t k = 0;
+    for (int r = y / 8; r < std::min((y + size) / 8, mi.mi_rows); r++) {
+        for (int c = x / 8; c < std::min((x + size) / 8, mi.mi_cols); c++) {
+            mi.at(r, c) = units[k++];
         }
     }
 }
@@ -163,7 +181,8 @@ static void block_tx_list(const Geometry &geometry, int mi_row, int mi_col, int 
 
 // Guard units of a block: two for its first tier and the transform unit's
 // latency of every coded transform block
-int md_block_units(const Geometry &geometry, int mi_row, int mi_col, int width, int height) {
+int md_block_units(const Geometry &geometry, int mi_row, int mi_col, int width, int height,
+                   int inter_refs) {
     static const int kLatency[4] = {20, 30, 85, 205};
     const bool sub8x8 = width < 8 || height < 8;
     const int square = sub8x8 ? 4 : std::min(width, height);
@@ -174,11 +193,19 @@ int md_block_units(const Geometry &geometry, int mi_row, int mi_col, int width, 
     std::vector<TxPos> chroma;
     block_tx_list(geometry, mi_row, mi_col, width, height, tx_size, uv_tx_size, luma, chroma);
     int units = 2;
+    int luma_units = 0;
     for (const TxPos &pos : luma) {
-        units += kLatency[pos.tx_size];
+        luma_units += kLatency[pos.tx_size];
     }
+    units += luma_units;
     for (const TxPos &pos : chroma) {
         units += kLatency[pos.tx_size];
+    }
+
+    // Inter first tier, inter luma pass and chroma prediction
+    if (inter_refs > 0 && !sub8x8) {
+        units += 16 * inter_refs * (height + 7) + luma_units +
+                 4 * (height / 2 + 7) * (width == 64 ? 2 : 1);
     }
     return units;
 }
@@ -250,19 +277,41 @@ struct TxTrial {
     std::vector<int16_t> level;
 };
 
-// Predicts from the recon plane, runs the unit with the transform block's
-// nonzero context and writes the recon back
+// Motion-compensated prediction of a whole block in all three planes
+struct BlockPrediction {
+    int x = 0;      // luma origin
+    int y = 0;
+    int width = 0;
+    int height = 0;
+    std::vector<uint8_t> planes[3];
+};
+
+// Predicts from the recon plane, or takes the block's inter prediction,
+// runs the unit with the transform block's nonzero context and writes the
+// recon back
 static void run_tx_block(FrameState &frame, const TxPos &pos, int mode, int nz_ctx,
-                         TxTrial &trial) {
+                         const BlockPrediction *inter, TxTrial &trial) {
     const int p = pos.plane;
     const int n = 4 << pos.tx_size;
     Plane &recon = frame.recon.planes[p];
     const Plane &source = frame.source.planes[p];
 
-    PredEdge edge;
-    gather_edge(recon, frame.geometry, p, pos.x, pos.y, n, pos.extra, edge);
     uint8_t pred[1024];
-    intra_predict(edge, mode, pred, n);
+    if (inter) {
+        const int ss = p ? 1 : 0;
+        const int stride = inter->width >> ss;
+        const int ox = pos.x - (inter->x >> ss);
+        const int oy = pos.y - (inter->y >> ss);
+        for (int r = 0; r < n; r++) {
+            for (int c = 0; c < n; c++) {
+                pred[r * n + c] = inter->planes[p][static_cast<size_t>(oy + r) * stride + ox + c];
+            }
+        }
+    } else {
+        PredEdge edge;
+        gather_edge(recon, frame.geometry, p, pos.x, pos.y, n, pos.extra, edge);
+        intra_predict(edge, mode, pred, n);
+    }
 
     uint8_t src[1024];
     for (int r = 0; r < n; r++) {
@@ -271,7 +320,8 @@ static void run_tx_block(FrameState &frame, const TxPos &pos, int mode, int nz_c
         }
     }
 
-    const int tx_type = (p == 0 && pos.tx_size < kTx32x32) ? kLumaTxType[mode] : kDctDct;
+    const int tx_type =
+        (!inter && p == 0 && pos.tx_size < kTx32x32) ? kLumaTxType[mode] : kDctDct;
     // Every block lies in one segment, so the unit of the transform block's
     // origin gives the block's segment
     const int shift = p ? 2 : 3;
@@ -293,7 +343,8 @@ static void run_tx_block(FrameState &frame, const TxPos &pos, int mode, int nz_c
     trial.eob = result.eob;
     trial.nz_ctx = nz_ctx;
     trial.sse = result.sse;
-    trial.rate = txb_rate(frame.costs, result.level, pos.tx_size, tx_type, p, nz_ctx, result.eob, 0);
+    trial.rate = txb_rate(frame.costs, result.level, pos.tx_size, tx_type, p, nz_ctx, result.eob,
+                          inter ? 1 : 0);
     trial.level.assign(result.level, result.level + n * n);
 }
 
@@ -302,13 +353,13 @@ static void run_tx_block(FrameState &frame, const TxPos &pos, int mode, int nz_c
 // each block completes. Returns the summed SSE and coefficient rate.
 static void run_pass(FrameState &frame, MdContext &ctx, const std::vector<TxPos> &list,
                      const int mode[4], std::vector<TxTrial> *trials, uint64_t &distortion,
-                     int64_t &rate) {
+                     int64_t &rate, const BlockPrediction *inter = nullptr) {
     distortion = 0;
     rate = 0;
     for (const TxPos &pos : list) {
         TxTrial trial;
         run_tx_block(frame, pos, mode[pos.plane ? 0 : pos.sub], nz_context(ctx, frame.geometry, pos),
-                     trial);
+                     inter, trial);
         nz_set(ctx, frame.geometry, pos, trial.eob);
         distortion += trial.sse;
         rate += trial.rate;
@@ -619,6 +670,244 @@ static void first_tier(FrameState &frame, const MdContext &ctx, int mi_row, int 
 }
 
 // ----------------------------------------------------------------------------
+// Inter contexts and rates
+// ----------------------------------------------------------------------------
+
+static int tile_mi_start(const Geometry &geometry, int mi_col) {
+    return geometry.tile_start_sb(geometry.tile_of_sb_col(mi_col >> 3)) << 3;
+}
+
+static int tile_mi_end(const Geometry &geometry, int mi_col) {
+    const int tile = geometry.tile_of_sb_col(mi_col >> 3);
+    return std::min(geometry.tile_start_sb(tile + 1) << 3, geometry.mi_cols);
+}
+
+// intra_inter and single_ref contexts of a block on an inter frame
+static void inter_contexts(const FrameState &frame, int mi_row, int mi_col, Item &item) {
+    const MiGrid &mi = frame.mi;
+    const int tile_start = tile_mi_start(frame.geometry, mi_col);
+    const bool have_above = mi_row > 0;
+    const bool have_left = mi_col > tile_start;
+    const bool above_intra = have_above && mi.at(mi_row - 1, mi_col).ref_frame == kRefIntra;
+    const bool left_intra = have_left && mi.at(mi_row, mi_col - 1).ref_frame == kRefIntra;
+    if (have_above && have_left) {
+        item.intra_inter_ctx = (above_intra && left_intra) ? 3 : ((above_intra || left_intra) ? 1 : 0);
+    } else if (have_above || have_left) {
+        item.intra_inter_ctx = (above_intra || left_intra) ? 2 : 0;
+    } else {
+        item.intra_inter_ctx = 0;
+    }
+    item.above_inter = have_above && !above_intra ? 1 : 0;
+    item.left_inter = have_left && !left_intra ? 1 : 0;
+    single_ref_contexts(mi, tile_start, mi_row, mi_col, item.ref_p1_ctx, item.ref_p2_ctx);
+}
+
+static int intra_inter_rate(const FrameState &frame, const Item &item, int inter) {
+    return frame.costs.at(kCostIntraInterBase + item.intra_inter_ctx * 2 + inter);
+}
+
+// Joint and component terms of a NEWMV difference
+static int64_t mv_rate(const CostTables &costs, const Mv &diff) {
+    int64_t rate = costs.at(kCostMvJointBase + mv_joint(diff));
+    const int values[2] = {diff.row, diff.col};
+    for (int c = 0; c < 2; c++) {
+        if (values[c] == 0) {
+            continue;
+        }
+        const int base = kCostMvCompBase + 64 * c;
+        const MvComponentFields fields = mv_component_fields(values[c]);
+        rate += costs.at(base + fields.sign);
+        rate += costs.at(base + 2 + fields.mv_class);
+        if (fields.mv_class == 0) {
+            rate += costs.at(base + 13 + fields.class0);
+            rate += costs.at(base + 16 + 4 * fields.class0 + fields.fp);
+        } else {
+            for (int j = 0; j < fields.mv_class; j++) {
+                rate += costs.at(base + 32 + 2 * j + ((fields.bits >> j) & 1));
+            }
+            rate += costs.at(base + 24 + fields.fp);
+        }
+    }
+    return rate;
+}
+
+struct InterCandidate {
+    int ref = kRefLast;
+    int mode = kNearestMv;
+    Mv mv;
+    Mv mvd;
+    int mode_ctx = 0;
+    int64_t rate = 0;
+};
+
+static int64_t inter_rate(const FrameState &frame, const Item &item, const InterCandidate &cand) {
+    const CostTables &costs = frame.costs;
+    int64_t rate = intra_inter_rate(frame, item, 1);
+    rate += costs.at(kCostSingleRef1Base + item.ref_p1_ctx * 2 + (cand.ref != kRefLast ? 1 : 0));
+    if (cand.ref != kRefLast) {
+        rate += costs.at(kCostSingleRef2Base + item.ref_p2_ctx * 2 + (cand.ref == kRefAltref ? 1 : 0));
+    }
+    rate += costs.at(kCostInterModeBase + cand.mode_ctx * 4 + cand.mode);
+    if (cand.mode == kNewMv) {
+        rate += mv_rate(costs, cand.mvd);
+    }
+    return rate;
+}
+
+// ----------------------------------------------------------------------------
+// Motion-compensated prediction and the window rule
+// ----------------------------------------------------------------------------
+
+static void predict_block(const FrameState &frame, int ref, int mi_row, int mi_col, int width,
+                          int height, const Mv &mv, bool chroma, BlockPrediction &out) {
+    const Picture &picture = frame.refs[ref - 1]->picture;
+    const int w = frame.geometry.width;
+    const int h = frame.geometry.height;
+    out.x = mi_col * 8;
+    out.y = mi_row * 8;
+    out.width = width;
+    out.height = height;
+    for (int p = 0; p < (chroma ? 3 : 1); p++) {
+        const int ss = p ? 1 : 0;
+        const int pw = width >> ss;
+        const int ph = height >> ss;
+        out.planes[p].resize(static_cast<size_t>(pw) * ph);
+        inter_predict(picture.planes[p], (w + ss) >> ss, (h + ss) >> ss, p != 0, out.x >> ss,
+                      out.y >> ss, pw, ph, mv, out.planes[p].data(), pw);
+    }
+}
+
+// The read region of both planes, clamped to the frame, lies inside the
+// window of the block's SB
+static bool inside_window(const FrameState &frame, int ref, int mi_row, int mi_col, int width,
+                          int height, const Mv &mv) {
+    static const int kReach[3] = {2, 1, 1};
+    static const int kMargin[3] = {56, 40, 40};
+    static const int kRows[3] = {176, 144, 144};
+    const int reach = kReach[ref - 1];
+    const int margin = kMargin[ref - 1];
+    const int rows = kRows[ref - 1];
+    const int frame_w = frame.geometry.width;
+    const int frame_h = frame.geometry.height;
+    const int columns = (frame_w + 63) / 64;
+    const int sb_row = mi_row >> 3;
+    const int sb_col = mi_col >> 3;
+    const int first_strip = std::max(0, sb_col - reach);
+    const int last_strip = std::min(columns - 1, sb_col + reach);
+
+    for (int s = 0; s < 2; s++) {
+        const int plane_w = (frame_w + s) >> s;
+        const int plane_h = (frame_h + s) >> s;
+        const int ix = ((mi_col * 8) >> s) + (mv.col >> (3 + s));
+        const int iy = ((mi_row * 8) >> s) + (mv.row >> (3 + s));
+        const int last_col = s == 0 ? ix + 68 : (width == 64 ? ix + 48 : ix + 32);
+        const int first_row = std::clamp(iy - 3, 0, plane_h - 1);
+        const int last_row = std::clamp(iy + (height >> s) + 3, 0, plane_h - 1);
+        const int first_x = std::clamp(ix - 3, 0, plane_w - 1);
+        const int last_x = std::clamp(last_col, 0, plane_w - 1);
+        const int strip = 64 >> s;
+        const int win_x0 = strip * first_strip;
+        const int win_x1 = strip * last_strip + strip - 1;
+        const int win_y0 = ((64 * sb_row) >> s) - (margin >> s);
+        const int win_y1 = win_y0 + (rows >> s) - 1;
+        if (first_x < win_x0 || last_x > win_x1 || first_row < win_y0 || last_row > win_y1) {
+            return false;
+        }
+    }
+    return true;
+}
+
+// Candidate table index of a block shape and position inside its SB
+static int me_index(int width, int height, int x, int y) {
+    const int bx = (x & 63) / width;
+    const int by = (y & 63) / height;
+    if (width == 64 && height == 64) return 0;
+    if (width == 64 && height == 32) return 1 + by;
+    if (width == 32 && height == 64) return 3 + bx;
+    if (width == 32 && height == 32) return 5 + 2 * by + bx;
+    if (width == 32 && height == 16) return 9 + 2 * by + bx;
+    if (width == 16 && height == 32) return 17 + 4 * by + bx;
+    if (width == 16 && height == 16) return 25 + 4 * by + bx;
+    if (width == 16 && height == 8) return 41 + 4 * by + bx;
+    if (width == 8 && height == 16) return 73 + 8 * by + bx;
+    return 105 + 8 * by + bx;
+}
+
+// ----------------------------------------------------------------------------
+// Inter first tier
+// ----------------------------------------------------------------------------
+
+// Builds the inter list of a block and returns its least C1 candidate, or
+// false for an empty list
+static bool inter_first_tier(const FrameState &frame, int mi_row, int mi_col, int width,
+                             int height, const Item &item, InterCandidate &best) {
+    const Geometry &geometry = frame.geometry;
+    const int64_t satd_lambda = rd_satd_lambda(seg_qindex_of(frame, item.seg_id));
+    MvRefQuery query;
+    query.mi_row = mi_row;
+    query.mi_col = mi_col;
+    query.width = width;
+    query.height = height;
+    query.tile_mi_col_start = tile_mi_start(geometry, mi_col);
+    query.tile_mi_col_end = tile_mi_end(geometry, mi_col);
+
+    bool found = false;
+    int64_t best_cost = 0;
+    BlockPrediction prediction;
+    for (int ref = kRefLast; ref <= kRefAltref; ref++) {
+        if (!frame.refs[ref - 1]) {
+            continue;
+        }
+        query.ref_frame = ref;
+        MvRefList list;
+        find_mv_refs(frame.mi, frame.prev_mvs, query, list);
+        const MeCandidate &entry =
+            frame.me_bank.entry[ref - 1][me_index(width, height, mi_col * 8, mi_row * 8)];
+        Mv newmv;
+        newmv.row = entry.mv_row;
+        newmv.col = entry.mv_col;
+        const Mv vectors[4] = {list.nearest, list.near, Mv(), newmv};
+
+        for (int mode = kNearestMv; mode <= kNewMv; mode++) {
+            bool merged = false;
+            for (int earlier = kNearestMv; earlier < mode; earlier++) {
+                merged = merged || vectors[earlier] == vectors[mode];
+            }
+            if (merged || !inside_window(frame, ref, mi_row, mi_col, width, height, vectors[mode])) {
+                continue;
+            }
+            InterCandidate cand;
+            cand.ref = ref;
+            cand.mode = mode;
+            cand.mv = vectors[mode];
+            if (mode == kNewMv) {
+                cand.mvd.row = cand.mv.row - list.nearest.row;
+                cand.mvd.col = cand.mv.col - list.nearest.col;
+            }
+            cand.mode_ctx = list.mode_ctx;
+            cand.rate = inter_rate(frame, item, cand);
+
+            predict_block(frame, ref, mi_row, mi_col, width, height, cand.mv, false, prediction);
+            const Plane &source = frame.source.planes[0];
+            int64_t sad = 0;
+            for (int r = 0; r < height; r++) {
+                for (int c = 0; c < width; c++) {
+                    sad += std::abs(static_cast<int>(source.at(mi_col * 8 + c, mi_row * 8 + r)) -
+                                    prediction.planes[0][static_cast<size_t>(r) * width + c]);
+                }
+            }
+            const int64_t c1 = (sad << 8) + satd_lambda * cand.rate;
+            if (!found || c1 < best_cost) {
+                found = true;
+                best_cost = c1;
+                best = cand;
+            }
+        }
+    }
+    return found;
+}
+
+// ----------------------------------------------------------------------------
 // Block coding
 // ----------------------------------------------------------------------------
 
@@ -644,7 +933,12 @@ bool md_code_block(FrameState &frame, MdContext &ctx, int mi_row, int mi_col, in
     block_tx_list(geometry, mi_row, mi_col, width, height, item.tx_size, item.uv_tx_size, luma,
                   chroma);
 
-    // Modes
+    const bool inter_frame = frame.rules.frame_type == 1;
+    if (inter_frame) {
+        inter_contexts(frame, mi_row, mi_col, item);
+    }
+
+    // Intra modes
     if (frame.config.fixed_part != 0) {
         BlockCandidates cand;
         if (!ie_candidates(frame, mi_row, mi_col, square, cand, error)) {
@@ -655,6 +949,51 @@ bool md_code_block(FrameState &frame, MdContext &ctx, int mi_row, int mi_col, in
         first_tier(frame, ctx, mi_row, mi_col, width, height, item);
     }
 
+    // Best inter candidate against the intra luma, each from the block's
+    // start, the intra candidate winning a tie
+    bool use_inter = false;
+    InterCandidate inter;
+    BlockPrediction prediction;
+    if (inter_frame && frame.config.fixed_part == 0 && !sub8x8 && frame.inter_refs > 0 &&
+        inter_first_tier(frame, mi_row, mi_col, width, height, item, inter)) {
+        const int64_t rdmult = rd_multiplier(seg_qindex_of(frame, item.seg_id));
+        const MdContext before = ctx;
+        std::vector<uint8_t> saved;
+        copy_tx_area(frame.recon, luma, saved, true);
+
+        uint64_t intra_distortion = 0;
+        int64_t intra_rate = 0;
+        run_pass(frame, ctx, luma, item.y_mode, nullptr, intra_distortion, intra_rate);
+        intra_rate += intra_inter_rate(frame, item, 0) +
+                      y_mode_rate(frame, before, mi_row, mi_col, 0, item.y_mode, item.y_mode[0]);
+        copy_tx_area(frame.recon, luma, saved, false);
+        ctx = before;
+
+        predict_block(frame, inter.ref, mi_row, mi_col, width, height, inter.mv, true, prediction);
+        uint64_t inter_distortion = 0;
+        int64_t inter_luma_rate = 0;
+        run_pass(frame, ctx, luma, item.y_mode, nullptr, inter_distortion, inter_luma_rate,
+                 &prediction);
+        inter_luma_rate += inter.rate;
+        copy_tx_area(frame.recon, luma, saved, false);
+        ctx = before;
+
+        use_inter = rd_cost(inter_distortion, inter_luma_rate, rdmult) <
+                    rd_cost(intra_distortion, intra_rate, rdmult);
+    }
+    if (use_inter) {
+        for (int s = 0; s < 4; s++) {
+            item.y_mode[s] = kDcPred;
+        }
+        item.uv_mode = kDcPred;
+        item.ref_frame = inter.ref;
+        item.inter_mode = inter.mode;
+        item.mode_ctx = inter.mode_ctx;
+        item.mv = inter.mv;
+        item.mvd = inter.mvd;
+    }
+    const BlockPrediction *inter_prediction = use_inter ? &prediction : nullptr;
+
     // Final coding, luma then U then V
     const MdContext start = ctx;
     std::vector<TxTrial> trials;
@@ -662,11 +1001,13 @@ bool md_code_block(FrameState &frame, MdContext &ctx, int mi_row, int mi_col, in
     int64_t coef_rate = 0;
     int64_t plane_rate = 0;
     uint64_t plane_distortion = 0;
-    run_pass(frame, ctx, luma, item.y_mode, &trials, plane_distortion, plane_rate);
+    run_pass(frame, ctx, luma, item.y_mode, &trials, plane_distortion, plane_rate,
+             inter_prediction);
     distortion += plane_distortion;
     coef_rate += plane_rate;
     const int uv_mode[4] = {item.uv_mode, item.uv_mode, item.uv_mode, item.uv_mode};
-    run_pass(frame, ctx, chroma, uv_mode, &trials, plane_distortion, plane_rate);
+    run_pass(frame, ctx, chroma, uv_mode, &trials, plane_distortion, plane_rate,
+             inter_prediction);
     distortion += plane_distortion;
     coef_rate += plane_rate;
 
@@ -682,15 +1023,23 @@ bool md_code_block(FrameState &frame, MdContext &ctx, int mi_row, int mi_col, in
     const int mi_h = std::max(1, height / 8);
     const int row7 = mi_row & 7;
     item.skip_ctx = start.above_skip[mi_col] + start.left_skip[row7];
-    int positions[4];
-    const int count = coded_positions(width, height, positions);
     int64_t rate = 0;
-    for (int i = 0; i < count; i++) {
-        const int s = positions[i];
-        mode_context(start, mi_row, mi_col, s, item.y_mode, item.above_mode[s], item.left_mode[s]);
-        rate += y_mode_rate(frame, start, mi_row, mi_col, s, item.y_mode, item.y_mode[s]);
+    if (use_inter) {
+        rate += inter.rate;
+    } else {
+        int positions[4];
+        const int count = coded_positions(width, height, positions);
+        for (int i = 0; i < count; i++) {
+            const int s = positions[i];
+            mode_context(start, mi_row, mi_col, s, item.y_mode, item.above_mode[s],
+                         item.left_mode[s]);
+            rate += y_mode_rate(frame, start, mi_row, mi_col, s, item.y_mode, item.y_mode[s]);
+        }
+        rate += uv_mode_rate(frame, item.y_mode[3], item.uv_mode);
+        if (inter_frame) {
+            rate += intra_inter_rate(frame, item, 0);
+        }
     }
-    rate += uv_mode_rate(frame, item.y_mode[3], item.uv_mode);
     rate += frame.costs.at(kCostSkipBase + item.skip_ctx * 2 + item.skip);
     if (!item.skip) {
         rate += coef_rate;
@@ -756,8 +1105,14 @@ bool md_code_block(FrameState &frame, MdContext &ctx, int mi_row, int mi_col, in
     lf.tx_size = item.tx_size;
     lf.uv_tx_size = item.uv_tx_size;
     lf.skip = item.skip != 0;
-    lf.intra = true;
+    lf.intra = !use_inter;
     frame.lf_blocks.push_back(lf);
+
+    MiInfo info;
+    info.ref_frame = item.ref_frame;
+    info.inter_mode = item.inter_mode;
+    info.mv = item.mv;
+    frame.mi.set_block(mi_row, mi_col, mi_w, mi_h, info);
     return true;
 }
 
@@ -855,11 +1210,58 @@ bool md_encode_frame(FrameState &frame, std::string &error) {
     ctx.reset_above(geometry);
     frame.sbs.clear();
     frame.lf_blocks.clear();
+    frame.mi.init(geometry.mi_rows, geometry.mi_cols);
+
+    // Motion search of the enabled references, one SB ahead of the decision
+    const bool searched = frame.rules.frame_type == 1 && frame.inter_refs > 0 &&
+                          frame.config.fixed_part == 0;
+    MotionSearch search;
+    std::vector<MeFieldEntry> field;
+    if (searched) {
+        MeFrameParams params;
+        params.width = geometry.width;
+        params.height = geometry.height;
+        params.qindex = frame.qindex;
+        params.ref_enable = frame.config.ref_enable;
+        params.inter = true;
+        params.use_prev_mvs = frame.prev_mvs != nullptr;
+        const MeReference *refs[kMeRefs] = {nullptr, nullptr, nullptr};
+        for (int r = 0; r < kMeRefs; r++) {
+            refs[r] = frame.refs[r] ? &frame.refs[r]->buffer : nullptr;
+        }
+        if (frame.prev_mvs) {
+            field.assign(static_cast<size_t>(64) * geometry.sb_rows * geometry.sb_cols,
+                         MeFieldEntry());
+            for (int r = 0; r < geometry.mi_rows; r++) {
+                for (int c = 0; c < geometry.mi_cols; c++) {
+                    const MiInfo &info = frame.prev_mvs->at(r, c);
+                    MeFieldEntry &entry = field[static_cast<size_t>(r) * 8 * geometry.sb_cols + c];
+                    entry.ref_frame = info.ref_frame;
+                    entry.mv_row = info.mv.row;
+                    entry.mv_col = info.mv.col;
+                }
+            }
+        }
+        if (!search.start_frame(params, refs, frame.prev_mvs ? &field : nullptr, error)) {
+            return false;
+        }
+    }
+
     for (int sb_row = 0; sb_row < geometry.sb_rows; sb_row++) {
         for (int sb_col = 0; sb_col < geometry.sb_cols; sb_col++) {
             const int tile = geometry.tile_of_sb_col(sb_col);
             if (geometry.tile_start_sb(tile) == sb_col) {
                 ctx.reset_left();
+            }
+            if (searched) {
+                uint8_t luma[64 * 64];
+                for (int y = 0; y < 64; y++) {
+                    std::memcpy(&luma[y * 64], &frame.source.planes[0].row(sb_row * 64 + y)[sb_col * 64],
+                                64);
+                }
+                if (!search.search_sb(sb_row, sb_col, luma, frame.me_bank, error)) {
+                    return false;
+                }
             }
             if (frame.dump_ie_table) {
                 ie_dump_sb(frame, sb_row, sb_col, frame.dump_ie_table);

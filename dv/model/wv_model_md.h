@@ -55,9 +55,11 @@ struct AreaStore {
     int y = 0;
     int size = 0;
     std::vector<uint8_t> planes[3];
+    std::vector<MiInfo> units;
 
-    void save(const Picture &picture, int luma_x, int luma_y, int luma_size);
-    void restore(Picture &picture) const;
+    // Pixels of the three planes and the mode info of the node's units
+    void save(const FrameState &frame, int luma_x, int luma_y, int luma_size);
+    void restore(FrameState &frame) const;
 };
 
 // Codes one block of width x height luma pixels (4 and 8 for the sub-8x8
@@ -70,8 +72,10 @@ bool md_code_block(FrameState &frame, MdContext &ctx, int mi_row, int mi_col, in
 // block, for a block of size x size luma pixels at (x, y)
 const IeEntry &md_table_entry(const FrameState &frame, bool chroma, int x, int y, int size);
 
-// Work units that the budget guard charges for a block
-int md_block_units(const Geometry &geometry, int mi_row, int mi_col, int width, int height);
+// Work units that the budget guard charges for a block, with the inter
+// terms on an inter frame of inter_refs enabled references
+int md_block_units(const Geometry &geometry, int mi_row, int mi_col, int width, int height,
+                   int inter_refs);
 
 // Partition item of a visited node, with its context and code
 Item md_partition_item(const FrameState &frame, const MdContext &ctx, int level, int mi_row,

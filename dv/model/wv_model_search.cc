@@ -82,11 +82,13 @@ static std::vector<BlockShape> option_blocks(const Geometry &geometry, int level
     return blocks;
 }
 
-static int64_t option_units(const Geometry &geometry, int level, int mi_row, int mi_col,
+static int64_t option_units(const FrameState &frame, int level, int mi_row, int mi_col,
                             int partition) {
+    const Geometry &geometry = frame.geometry;
     int64_t units = 0;
     for (const BlockShape &b : option_blocks(geometry, level, mi_row, mi_col, partition)) {
-        units += md_block_units(geometry, b.mi_row, b.mi_col, b.width, b.height);
+        units += md_block_units(geometry, b.mi_row, b.mi_col, b.width, b.height,
+                                frame.inter_refs);
     }
     return units;
 }
@@ -163,7 +165,8 @@ static bool code_option(FrameState &frame, MdContext &ctx, const SearchControl &
             }
             result.cost += rd_cost(block_cost.distortion, block_cost.rate,
                                    segment_rdmult(frame, segment_at(frame, b.mi_row, b.mi_col)));
-            result.units += md_block_units(geometry, b.mi_row, b.mi_col, b.width, b.height);
+            result.units += md_block_units(geometry, b.mi_row, b.mi_col, b.width, b.height,
+                                           frame.inter_refs);
             items.push_back(item);
         }
         return true;
@@ -237,7 +240,7 @@ static bool search_node(FrameState &frame, MdContext &ctx, const SearchControl &
     }
     auto leaf = [&](int option) { return option != kPartSplit || level == 3; };
     auto units_of = [&](int option) {
-        return leaf(option) ? option_units(geometry, level, mi_row, mi_col, option) : 0;
+        return leaf(option) ? option_units(frame, level, mi_row, mi_col, option) : 0;
     };
 
     // Guard: a closed node takes its first option only
@@ -256,7 +259,7 @@ static bool search_node(FrameState &frame, MdContext &ctx, const SearchControl &
 
     NodeState start;
     start.ctx = ctx;
-    start.area.save(frame.recon, mi_col * 8, mi_row * 8, 64 >> level);
+    start.area.save(frame, mi_col * 8, mi_row * 8, 64 >> level);
     start.lf_count = frame.lf_blocks.size();
 
     NodeState best;
@@ -289,7 +292,7 @@ static bool search_node(FrameState &frame, MdContext &ctx, const SearchControl &
 
         if (tried) {
             ctx = start.ctx;
-            start.area.restore(frame.recon);
+            start.area.restore(frame);
             frame.lf_blocks.resize(start.lf_count);
         }
         tried = true;
@@ -316,7 +319,7 @@ static bool search_node(FrameState &frame, MdContext &ctx, const SearchControl &
             best_cost = alt_result.cost;
             best_option = option;
             best.ctx = ctx;
-            best.area.save(frame.recon, mi_col * 8, mi_row * 8, 64 >> level);
+            best.area.save(frame, mi_col * 8, mi_row * 8, 64 >> level);
             best_lf.assign(frame.lf_blocks.begin() + start.lf_count, frame.lf_blocks.end());
             best_items.swap(alt);
             best_is_current = true;
@@ -326,7 +329,7 @@ static bool search_node(FrameState &frame, MdContext &ctx, const SearchControl &
     // The winner's state, unless it was the last option tried
     if (!best_is_current) {
         ctx = best.ctx;
-        best.area.restore(frame.recon);
+        best.area.restore(frame);
         frame.lf_blocks.resize(start.lf_count);
         frame.lf_blocks.insert(frame.lf_blocks.end(), best_lf.begin(), best_lf.end());
     }

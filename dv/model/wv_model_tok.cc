@@ -74,6 +74,10 @@ static const int kYModeWord = 595;
 static const int kUvModeWord = 603;
 static const int kSegIdWord = 623;
 static const int kIntraInterWord = 625;
+static const int kSingleRefWord = 629;
+static const int kInterModeWord = 639;
+static const int kMvJointWord = 646;
+static const int kMvCompWord = 647;
 
 void tok_counts(const FrameState &frame, std::vector<uint32_t> &counts) {
     counts.assign(kCountWords * kCountFields, 0);
@@ -104,6 +108,35 @@ void tok_counts(const FrameState &frame, std::vector<uint32_t> &counts) {
                 break;
             case kSymIntraInter:
                 bump(kIntraInterWord + rec.ctx, rec.value);
+                break;
+            case kSymRefFrame:
+                bump(kSingleRefWord + 2 * (rec.ctx & 7), rec.value != kRefLast ? 1 : 0);
+                if (rec.value != kRefLast) {
+                    bump(kSingleRefWord + 2 * ((rec.ctx >> 3) & 7) + 1,
+                         rec.value == kRefAltref ? 1 : 0);
+                }
+                break;
+            case kSymInterMode:
+                bump(kInterModeWord + rec.ctx, rec.value);
+                break;
+            case kSymMv:
+                if (rec.ctx == 0) {
+                    bump(kMvJointWord, rec.value);
+                } else {
+                    const int base = kMvCompWord + 13 * (rec.ctx - 1);
+                    const MvComponentFields fields = mv_component_fields(rec.value);
+                    bump(base, fields.sign);
+                    bump(base + 1 + fields.mv_class / 5, fields.mv_class % 5);
+                    if (fields.mv_class == 0) {
+                        bump(base + 4, fields.class0);
+                        bump(base + 10 + fields.class0, fields.fp);
+                    } else {
+                        for (int j = 0; j < fields.mv_class; j++) {
+                            bump(base + 5 + j / 2, 2 * (j % 2) + ((fields.bits >> j) & 1));
+                        }
+                        bump(base + 12, fields.fp);
+                    }
+                }
                 break;
             case kSymCoef:
                 if (!((rec.ctx >> 10) & 1)) {
@@ -152,13 +185,27 @@ void tok_frame(FrameState &frame) {
                 }
                 out.push_back({kSymSkip, item.skip_ctx, item.skip});
 
-                // Every block of an inter frame is intra, and so are its
-                // neighbours, so the context counts the available edges
+                const bool inter_block = inter && item.ref_frame != kRefIntra;
                 if (inter) {
-                    const bool above = item.mi_row > 0;
-                    const bool left = item.mi_col > (geometry.tile_start_sb(tile) << 3);
-                    const int ctx = (above && left) ? 3 : ((above || left) ? 2 : 0);
-                    out.push_back({kSymIntraInter, ctx, 0});
+                    out.push_back({kSymIntraInter, item.intra_inter_ctx, inter_block ? 1 : 0});
+                }
+                if (inter_block) {
+                    out.push_back({kSymRefFrame, item.ref_p1_ctx | (item.ref_p2_ctx << 3),
+                                   item.ref_frame});
+                    out.push_back({kSymInterMode, item.mode_ctx, item.inter_mode});
+                    if (item.inter_mode == kNewMv) {
+                        out.push_back({kSymMv, 0, mv_joint(item.mvd)});
+                        if (item.mvd.row != 0) {
+                            out.push_back({kSymMv, 1, item.mvd.row});
+                        }
+                        if (item.mvd.col != 0) {
+                            out.push_back({kSymMv, 2, item.mvd.col});
+                        }
+                    }
+                    for (const TxBlock &block : item.tx_blocks) {
+                        tokenize_tx_block(block, 1, out);
+                    }
+                    break;
                 }
 
                 // Sub-8x8 shapes code one mode per 4x4 column and row they split
