@@ -81,6 +81,7 @@ struct FrameConfig {
     // Model options, not descriptor fields
     int debug_candidates = 0;
     int recon_full = 0;
+    int mv_field = 0;
     int dump_ie_table = 0;
     int dump_levels = 0;
     int dump_counts = 0;
@@ -193,6 +194,7 @@ struct Item {
     int left_inter = 0;
     Mv mv;
     Mv mvd;
+    int nearest_source = -1;   // list position of NEARESTMV (MvRefList::source)
 
     uint64_t distortion = 0;   // SSE of the coded transform blocks, all planes
     int64_t rate = 0;          // modes, skip and, unless skipped, coefficients
@@ -513,6 +515,10 @@ private:
     CommittedState state_;
     RateControl rc_;
 };
+
+// MV field of a frame in the DRAM layout: eight bytes per 8x8 unit (mv_row,
+// mv_col, ref_frame), 8 * sb_cols units a row, 8 * sb_rows rows
+void store_mv_field(const MiGrid &mi, const Geometry &geometry, std::vector<uint8_t> &out);
 
 // Rate-control settings of a descriptor
 RcConfig rc_config(const FrameConfig &config);

@@ -107,6 +107,22 @@ void store_recon_buffer(const Picture &recon, const Geometry &geometry, std::vec
     }
 }
 
+void store_mv_field(const MiGrid &mi, const Geometry &geometry, std::vector<uint8_t> &out) {
+    const int stride = 8 * geometry.sb_cols;
+    out.assign(static_cast<size_t>(stride) * 8 * geometry.sb_rows * 8, 0);
+    for (int r = 0; r < mi.mi_rows; r++) {
+        for (int c = 0; c < mi.mi_cols; c++) {
+            const MiInfo &info = mi.at(r, c);
+            uint8_t *entry = &out[(static_cast<size_t>(r) * stride + c) * 8];
+            entry[0] = static_cast<uint8_t>(info.mv.row & 0xFF);
+            entry[1] = static_cast<uint8_t>((info.mv.row >> 8) & 0xFF);
+            entry[2] = static_cast<uint8_t>(info.mv.col & 0xFF);
+            entry[3] = static_cast<uint8_t>((info.mv.col >> 8) & 0xFF);
+            entry[4] = static_cast<uint8_t>(info.ref_frame);
+        }
+    }
+}
+
 // ----------------------------------------------------------------------------
 // Configuration file
 // ----------------------------------------------------------------------------
@@ -180,6 +196,7 @@ bool parse_config(const std::string &path, std::vector<FrameConfig> &configs, st
         {"hold", &config.hold},
         {"debug_candidates", &config.debug_candidates},
         {"recon_full", &config.recon_full},
+        {"mv_field", &config.mv_field},
         {"dump_ie_table", &config.dump_ie_table},
         {"dump_levels", &config.dump_levels},
         {"dump_counts", &config.dump_counts},
@@ -413,6 +430,28 @@ static const char *kSymNames[] = {"PAD", "PARTITION", "SKIP", "KF_Y_MODE", "UV_M
                                   "SEG_ID", "COEF", "EOB", "TILE_END", "Y_MODE",
                                   "INTRA_INTER"};
 
+// Where an inter block's NEARESTMV came from: a neighbour as its (row,
+// column) offset in 8x8 units, prev for the previous frame's unit, each
+// with the suffix /other when found on another reference, or zero
+static std::string nearest_source_name(const Item &item) {
+    const int source = item.nearest_source;
+    if (item.ref_frame == kRefIntra) {
+        return "-";
+    }
+    if (source < 0) {
+        return "zero";
+    }
+    const int position = source % 10;
+    const std::string other = source >= 10 ? "/other" : "";
+    if (position == 8) {
+        return "prev" + other;
+    }
+    int row = 0;
+    int col = 0;
+    mv_ref_offset(item.width, item.height, position, row, col);
+    return std::to_string(row) + "," + std::to_string(col) + other;
+}
+
 static void dump_items(const FrameState &frame, FILE *file, bool levels) {
     for (const SbItems &sb : frame.sbs) {
         std::fprintf(file, "SB row=%d col=%d\n", sb.sb_row, sb.sb_col);
@@ -434,6 +473,16 @@ static void dump_items(const FrameState &frame, FILE *file, bool levels) {
                              item.left_mode[3], item.uv_mode, item.width, item.height,
                              static_cast<long long>(item.rate),
                              static_cast<unsigned long long>(item.distortion));
+                if (frame.rules.frame_type == 1) {
+                    std::fprintf(file,
+                                 "    INTER ref=%d mode=%d mv=%d,%d mvd=%d,%d mode_ctx=%d "
+                                 "ref_ctx=%d,%d ii_ctx=%d above_inter=%d left_inter=%d "
+                                 "nearest_from=%s\n",
+                                 item.ref_frame, item.inter_mode, item.mv.row, item.mv.col,
+                                 item.mvd.row, item.mvd.col, item.mode_ctx, item.ref_p1_ctx,
+                                 item.ref_p2_ctx, item.intra_inter_ctx, item.above_inter,
+                                 item.left_inter, nearest_source_name(item).c_str());
+                }
                 for (const TxBlock &tb : item.tx_blocks) {
                     std::fprintf(file, "    TXB plane=%d x=%d y=%d tx=%d type=%d eob=%d nz_ctx=%d\n",
                                  tb.plane, tb.x, tb.y, tb.tx_size, tb.tx_type, tb.eob, tb.nz_ctx);
@@ -841,6 +890,10 @@ int encode_files(const std::string &config_path, const std::string &input_path,
     if (config.recon_full) {
         full_file.open(output_prefix + ".recon_full.bin", std::ios::binary);
     }
+    std::ofstream field_file;
+    if (config.mv_field) {
+        field_file.open(output_prefix + ".mvf.bin", std::ios::binary);
+    }
     std::ofstream status_file(output_prefix + ".status.txt");
     if (!recon_file || !check_file || !status_file || !stream_file) {
         error = "cannot write outputs at " + output_prefix;
@@ -899,6 +952,13 @@ int encode_files(const std::string &config_path, const std::string &input_path,
         }
         if (config.recon_full) {
             full_file.write(reinterpret_cast<const char *>(recon_buffer.data()), recon_buffer.size());
+        }
+        if (config.mv_field) {
+            Geometry geometry;
+            geometry.init(frame_config.width, frame_config.height, 0);
+            std::vector<uint8_t> field;
+            store_mv_field(encoder.committed().last_mvs, geometry, field);
+            field_file.write(reinterpret_cast<const char *>(field.data()), field.size());
         }
         if (config.layer_streams) {
             coded.push_back({bytes, recon, status});

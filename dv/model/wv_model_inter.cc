@@ -105,12 +105,12 @@ int round_toward_zero_even(int value) {
 // from it, comparing the vectors as found
 struct Collector {
     Mv list[2];
+    int source[2] = {-1, -1};
     int count = 0;
 
-    bool add(const Mv &mv) {
-        if (count == 0) {
-            list[count++] = mv;
-        } else if (mv != list[0]) {
+    bool add(const Mv &mv, int from) {
+        if (count == 0 || mv != list[0]) {
+            source[count] = from;
             list[count++] = mv;
         }
         return count == 2;
@@ -118,6 +118,12 @@ struct Collector {
 };
 
 }  // namespace
+
+void mv_ref_offset(int width, int height, int i, int &row, int &col) {
+    const ShapeOffsets &shape = shape_offsets(width, height);
+    col = shape.offset[i][0];
+    row = shape.offset[i][1];
+}
 
 int inter_mode_context(const MiGrid &grid, const MvRefQuery &query) {
     const ShapeOffsets &shape = shape_offsets(query.width, query.height);
@@ -145,7 +151,7 @@ void find_mv_refs(const MiGrid &grid, const MiGrid *prev, const MvRefQuery &quer
         if (inside(grid, query, col, row)) {
             const MiInfo &info = grid.at(row, col);
             if (info.ref_frame == query.ref_frame) {
-                done = collector.add(info.mv);
+                done = collector.add(info.mv, i);
             }
         }
     }
@@ -154,7 +160,7 @@ void find_mv_refs(const MiGrid &grid, const MiGrid *prev, const MvRefQuery &quer
     if (!done && prev) {
         const MiInfo &info = prev->at(query.mi_row, query.mi_col);
         if (info.ref_frame == query.ref_frame) {
-            done = collector.add(info.mv);
+            done = collector.add(info.mv, 8);
         }
     }
 
@@ -166,20 +172,22 @@ void find_mv_refs(const MiGrid &grid, const MiGrid *prev, const MvRefQuery &quer
         if (inside(grid, query, col, row)) {
             const MiInfo &info = grid.at(row, col);
             if (info.ref_frame != kRefIntra && info.ref_frame != query.ref_frame) {
-                done = collector.add(info.mv);
+                done = collector.add(info.mv, 10 + i);
             }
         }
     }
     if (!done && prev) {
         const MiInfo &info = prev->at(query.mi_row, query.mi_col);
         if (info.ref_frame != kRefIntra && info.ref_frame != query.ref_frame) {
-            done = collector.add(info.mv);
+            done = collector.add(info.mv, 18);
         }
     }
 
     list.found = collector.count;
     list.raw[0] = collector.count > 0 ? collector.list[0] : Mv();
     list.raw[1] = collector.count > 1 ? collector.list[1] : Mv();
+    list.source[0] = collector.source[0];
+    list.source[1] = collector.source[1];
 
     // Clamp to 16 pels beyond the frame's mi grid, which can move a zero
     // fill of a block that crosses the right or bottom edge

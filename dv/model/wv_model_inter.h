@@ -78,6 +78,10 @@ struct MvRefQuery {
 struct MvRefList {
     int found = 0;              // distinct candidates before zero fill, 0 to 2
     Mv raw[2];                  // candidates as found, zero filled
+    // Where each candidate was found: 0 to 7 a neighbour position on the
+    // same reference, 8 the previous frame's unit, 10 to 17 and 18 the same
+    // on another reference, -1 the zero fill
+    int source[2] = {-1, -1};
     Mv nearest;                 // after the clamp and the precision lowering
     Mv near;
     int mode_ctx = 0;           // 0 to 6
@@ -93,6 +97,10 @@ void single_ref_contexts(const MiGrid &grid, int tile_mi_col_start, int mi_row, 
 
 // Inter mode context from the modes of the first two list positions
 int inter_mode_context(const MiGrid &grid, const MvRefQuery &query);
+
+// Neighbour position i (0 to 7) of a block shape as (row, column) offsets in
+// 8x8 units
+void mv_ref_offset(int width, int height, int i, int &row, int &col);
 
 // ----------------------------------------------------------------------------
 // Motion-compensated prediction

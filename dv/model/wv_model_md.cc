@@ -737,6 +737,7 @@ struct InterCandidate {
     Mv mv;
     Mv mvd;
     int mode_ctx = 0;
+    int nearest_source = -1;
     int64_t rate = 0;
 };
 
@@ -885,6 +886,7 @@ static bool inter_first_tier(const FrameState &frame, int mi_row, int mi_col, in
                 cand.mvd.col = cand.mv.col - list.nearest.col;
             }
             cand.mode_ctx = list.mode_ctx;
+            cand.nearest_source = list.source[0];
             cand.rate = inter_rate(frame, item, cand);
 
             predict_block(frame, ref, mi_row, mi_col, width, height, cand.mv, false, prediction);
@@ -991,6 +993,10 @@ bool md_code_block(FrameState &frame, MdContext &ctx, int mi_row, int mi_col, in
         item.mode_ctx = inter.mode_ctx;
         item.mv = inter.mv;
         item.mvd = inter.mvd;
+        item.nearest_source = inter.nearest_source;
+    } else {
+        item.ref_p1_ctx = 0;
+        item.ref_p2_ctx = 0;
     }
     const BlockPrediction *inter_prediction = use_inter ? &prediction : nullptr;
 
