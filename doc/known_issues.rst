@@ -28,6 +28,15 @@ The following table lists the failing tests and the targets that the block misse
        the stage's mean of 8,000 and bound of 12,000. The two tests fail the testbench's throughput check
        (9,000 cycles per SB over the frame, 12,000 between SB fetches) for this reason. This is the first
        attempt at the search engine's throughput.
+   * - Inter blocks at the top level (``top_inter_*``, ``top_seq_inter_search_64``, ``top_roi_seq_64``,
+       ``top_seq_roi_random_inter_12``)
+     - The model codes inter blocks on searched inter frames (Partition and Mode Decision Unit document,
+       section 20), and the RTL's mode decision does not yet, so the RTL's stream of every searched inter
+       frame differs from the model's. The three older tests have searched inter frames, whose expected
+       streams changed with the model. Their model streams decode with ffmpeg and libvpx to the model's
+       recon (``model_inter_*``, ``model_seq_inter_search``, ``model_roi_seq``), and the inputs contain
+       the cases the tests are named for (``model_case_*``). The tests leave this list as the inter
+       blocks land in the RTL.
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
        next, so the transform unit's short path sets the pace, and each sub-block adds its rate and

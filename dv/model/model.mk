@@ -248,12 +248,12 @@ model_seq_inter_search_CMD := $(MODEL_TEST) model_seq_inter_search mandelbrot 64
   libvpx=1 descriptors=dv/tests/top/cfg/seq_inter_search_64.cfg expect=DONE,DONE,DONE
 
 # ============================================================================
-# Inter blocks on pans, references, frame edges and tiles
+# Inter blocks: the inputs of the top-level tests top_inter_*, and a larger
+# pan over three references
 # ============================================================================
 TESTS_SCRIPT += model_inter_pan_slow
-model_inter_pan_slow_CMD := $(MODEL_TEST) model_inter_pan_slow pan_slow 192x128 frames=6 \
-  libvpx=1 descriptors=dv/tests/top/cfg/inter_pan_slow_192x128.cfg \
-  expect=DONE,DONE,DONE,DONE,DONE,DONE
+model_inter_pan_slow_CMD := $(MODEL_TEST) model_inter_pan_slow pan_slow 64x64 frames=4 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_pan_slow_64x64.cfg expect=DONE,DONE,DONE,DONE
 
 TESTS_SCRIPT += model_inter_pan_mid_3ref
 model_inter_pan_mid_3ref_CMD := $(MODEL_TEST) model_inter_pan_mid_3ref pan_mid 192x128 frames=6 \
@@ -261,44 +261,44 @@ model_inter_pan_mid_3ref_CMD := $(MODEL_TEST) model_inter_pan_mid_3ref pan_mid 1
   expect=DONE,DONE,DONE,DONE,DONE,DONE
 
 TESTS_SCRIPT += model_inter_pan_edge
-model_inter_pan_edge_CMD := $(MODEL_TEST) model_inter_pan_edge pan_edge 192x128 frames=5 \
-  libvpx=1 descriptors=dv/tests/top/cfg/inter_pan_edge_192x128.cfg expect=DONE,DONE,DONE,DONE,DONE
+model_inter_pan_edge_CMD := $(MODEL_TEST) model_inter_pan_edge pan_edge 192x64 frames=3 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_pan_edge_192x64.cfg expect=DONE,DONE,DONE
 
 TESTS_SCRIPT += model_inter_pan_fast
-model_inter_pan_fast_CMD := $(MODEL_TEST) model_inter_pan_fast pan_fast 192x128 frames=5 \
-  libvpx=1 descriptors=dv/tests/top/cfg/inter_pan_edge_192x128.cfg expect=DONE,DONE,DONE,DONE,DONE
+model_inter_pan_fast_CMD := $(MODEL_TEST) model_inter_pan_fast pan_fast 192x64 frames=3 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_pan_edge_192x64.cfg expect=DONE,DONE,DONE
 
 TESTS_SCRIPT += model_inter_border
-model_inter_border_CMD := $(MODEL_TEST) model_inter_border pan_back 130x70 frames=6 \
-  libvpx=1 descriptors=dv/tests/top/cfg/inter_border_130x70.cfg expect=DONE,DONE,DONE,DONE,DONE,DONE
+model_inter_border_CMD := $(MODEL_TEST) model_inter_border pan_back 72x40 frames=4 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_border_72x40.cfg expect=DONE,DONE,DONE,DONE
 
 TESTS_SCRIPT += model_inter_occlusion
-model_inter_occlusion_CMD := $(MODEL_TEST) model_inter_occlusion occlusion 128x128 frames=8 \
-  libvpx=1 descriptors=dv/tests/top/cfg/inter_occlusion_128x128.cfg \
-  expect=DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE
+model_inter_occlusion_CMD := $(MODEL_TEST) model_inter_occlusion occlusion 64x64 frames=6 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_occlusion_64x64.cfg \
+  expect=DONE,DONE,DONE,DONE,DONE,DONE
 
 TESTS_SCRIPT += model_inter_static
 model_inter_static_CMD := $(MODEL_TEST) model_inter_static smptebars 128x64 frames=4 \
   libvpx=1 descriptors=dv/tests/top/cfg/inter_static_128x64.cfg expect=DONE,DONE,DONE,DONE
 
 TESTS_SCRIPT += model_inter_prev_mvs
-model_inter_prev_mvs_CMD := $(MODEL_TEST) model_inter_prev_mvs pan_mandel 128x128 frames=8 \
-  libvpx=1 descriptors=dv/tests/top/cfg/inter_prev_mvs_128x128.cfg \
-  expect=DONE,DONE,DONE,DONE,DONE,DONE,DONE,DONE
-
-TESTS_SCRIPT += model_inter_tiles
-model_inter_tiles_CMD := $(MODEL_TEST) model_inter_tiles pan_mid 512x64 frames=4 \
-  libvpx=1 descriptors=dv/tests/top/cfg/inter_tiles_512x64.cfg expect=DONE,DONE,DONE,DONE
-
-TESTS_SCRIPT += model_inter_mvref3
-model_inter_mvref3_CMD := $(MODEL_TEST) model_inter_mvref3 mvref3 192x128 frames=6 \
-  libvpx=1 descriptors=dv/tests/top/cfg/inter_mvref3_192x128.cfg \
+model_inter_prev_mvs_CMD := $(MODEL_TEST) model_inter_prev_mvs pan_mandel 64x64 frames=6 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_prev_mvs_64x64.cfg \
   expect=DONE,DONE,DONE,DONE,DONE,DONE
 
+TESTS_SCRIPT += model_inter_tiles
+model_inter_tiles_CMD := $(MODEL_TEST) model_inter_tiles pan_mid 512x32 frames=3 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_tiles_512x32.cfg expect=DONE,DONE,DONE
+
+TESTS_SCRIPT += model_inter_mvref3
+model_inter_mvref3_CMD := $(MODEL_TEST) model_inter_mvref3 mvref3 192x128 frames=2 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_mvref3_192x128.cfg expect=DONE,DONE
+
 # The inputs of the top-level tests contain the cases they are named for
-TESTS_SCRIPT += model_case_mvref3 model_case_static
-model_case_mvref3_CMD := dv/tests/model_case.sh mvref3
-model_case_static_CMD := dv/tests/model_case.sh static
+TESTS_SCRIPT += model_case_mvref3 model_case_static model_case_occlusion
+model_case_mvref3_CMD    := dv/tests/model_case.sh mvref3
+model_case_static_CMD    := dv/tests/model_case.sh static
+model_case_occlusion_CMD := dv/tests/model_case.sh occlusion
 
 # ============================================================================
 # ROI segmentation

@@ -92,6 +92,23 @@
     end
   endtask
 
+  // Cycles per SB of a run of frames, from the first push to the last
+  // record, against the specification's mean of 9,000
+  task automatic check_run_throughput(longint unsigned cycles, int frames);
+    int  sbs;
+    real mean;
+    sbs  = sb_cols * sb_rows * frames;
+    mean = real'(cycles) / sbs;
+    $display("throughput: %0d cycles for %0d frames of %0d SBs, %.0f cycles per SB", cycles,
+             frames, sb_cols * sb_rows, mean);
+    if (sb_cols * sb_rows >= 60) begin
+      if (mean > 9000.0)
+        note_error($sformatf("mean of %.0f cycles per SB exceeds the specification's 9,000", mean));
+    end else begin
+      $display("throughput figures not checked below 60 SBs a frame");
+    end
+  endtask
+
   // ===========================================================================
   // Registers
   // ===========================================================================
@@ -1094,6 +1111,7 @@
       if (cycle - start > watchdog_limit) fail("sequence did not finish");
       wait_cycles(8);
     end
+    if ($test$plusargs("throughput")) check_run_throughput(cycle - start, frames);
     foreach (events[i])
       if (events[i].abort_phase != 0 && !aborted[i])
         note_error($sformatf("frame %0d: abort in phase %0d never written", i, events[i].abort_phase));

@@ -110,7 +110,7 @@ $(eval $(call top_long_test,seq_kf_642,+test=frames +cfg=$(TOP_CFG)/seq_kf_642.c
 $(eval $(call top_long_test,search_642_q100,+test=encode +cfg=$(TOP_CFG)/search_642_q100.cfg +clip=mandelbrot +watchdog=20000000))
 top_search_642_q100_FILES        := dv/units/md/tb_top_walk.f
 
-SEARCH_LONG_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(SEARCH_LONG)))
+SEARCH_LONG_RESULTS = $(addprefix $(BUILD)/test/,$(addsuffix .result,$(SEARCH_LONG)))
 
 .PHONY: test-search-long
 test-search-long:
@@ -133,6 +133,30 @@ $(eval $(call top_test,seq_random_inter_6,+test=frames +random_seed=6 +random_in
 $(eval $(call top_test,seq_random_inter_10,+test=frames +random_seed=10 +random_inter +frames=8 +size=72x40 +clip=testsrc2 +mem_bp=20 +mem_rd_lat_max=60 +watchdog=6000000))
 $(eval $(call top_test,seq_inter_tiles_512x32,+test=frames +cfg=$(TOP_CFG)/seq_inter_tiles_512x32.cfg +clip=mandelbrot +watchdog=6000000))
 $(eval $(call top_test,seq_inter_search_64,+test=frames +cfg=$(TOP_CFG)/seq_inter_search_64.cfg +clip=mandelbrot +watchdog=8000000))
+# ============================================================================
+# Inter blocks
+# ============================================================================
+# Pans at several speeds, three references, the window limits, frame borders,
+# references across an occlusion, still content, the previous frame's
+# vectors and the design review's NEARESTMV from three mi rows up. Keyframes
+# use fixed 16x16 blocks where the case allows it, to keep the runs short.
+$(eval $(call top_test,inter_pan_slow_64x64,+test=frames +cfg=$(TOP_CFG)/inter_pan_slow_64x64.cfg +clip=pan_slow +watchdog=8000000))
+$(eval $(call top_test,inter_pan_mid_3ref_64x64,+test=frames +cfg=$(TOP_CFG)/inter_pan_mid_3ref_64x64.cfg +clip=pan_mid +mem_bp=20 +mem_rd_lat_max=60 +watchdog=8000000))
+$(eval $(call top_test,inter_pan_edge_192x64,+test=frames +cfg=$(TOP_CFG)/inter_pan_edge_192x64.cfg +clip=pan_edge +watchdog=10000000))
+$(eval $(call top_test,inter_pan_fast_192x64,+test=frames +cfg=$(TOP_CFG)/inter_pan_edge_192x64.cfg +clip=pan_fast +watchdog=10000000))
+$(eval $(call top_test,inter_border_72x40,+test=frames +cfg=$(TOP_CFG)/inter_border_72x40.cfg +clip=pan_back +watchdog=10000000))
+$(eval $(call top_test,inter_occlusion_64x64,+test=frames +cfg=$(TOP_CFG)/inter_occlusion_64x64.cfg +clip=occlusion +mem_apply_at_b +mem_wr_lat_min=50 +mem_wr_lat_max=300 +watchdog=10000000))
+$(eval $(call top_test,inter_static_128x64,+test=frames +cfg=$(TOP_CFG)/inter_static_128x64.cfg +clip=smptebars +watchdog=8000000))
+$(eval $(call top_test,inter_prev_mvs_64x64,+test=frames +cfg=$(TOP_CFG)/inter_prev_mvs_64x64.cfg +clip=pan_mandel +watchdog=10000000))
+$(eval $(call top_test,inter_mvref3_192x128,+test=frames +cfg=$(TOP_CFG)/inter_mvref3_192x128.cfg +clip=mvref3 +watchdog=10000000))
+
+# Longer inter runs with cycles per SB, outside CI (make test-search-long)
+$(eval $(call top_long_test,inter_tiles_512x32,+test=frames +cfg=$(TOP_CFG)/inter_tiles_512x32.cfg +clip=pan_mid +watchdog=20000000))
+$(eval $(call top_long_test,inter_long_640x360_pan_mid,+test=frames +cfg=$(TOP_CFG)/inter_long_640x360.cfg +clip=pan_mid +throughput +watchdog=400000000))
+$(eval $(call top_long_test,inter_long_640x360_pan_mandel,+test=frames +cfg=$(TOP_CFG)/inter_long_640x360.cfg +clip=pan_mandel +throughput +watchdog=400000000))
+$(eval $(call top_long_test,inter_long_1280x720_pan_slow,+test=frames +cfg=$(TOP_CFG)/inter_long_1280x720.cfg +clip=pan_slow +throughput +watchdog=1600000000))
+$(eval $(call top_long_test,inter_long_1280x720_pan_edge,+test=frames +cfg=$(TOP_CFG)/inter_long_1280x720.cfg +clip=pan_edge +throughput +watchdog=1600000000))
+
 # ROI segmentation
 # Keyframes at 64x64 and 128x128, searched and fixed, and a short inter
 # sequence, with two or three rectangles and deltas of both signs, and

@@ -12,8 +12,8 @@ set -uo pipefail
 case $1 in
     mvref3)
         # 32x32 NEARESTMV or NEWMV at mi (8, 16) whose NEARESTMV comes from
-        # three mi rows up, on the fifth frame
-        clip=mvref3 size=192x128 frames=6 frame=5
+        # three mi rows up, on the second frame
+        clip=mvref3 size=192x128 frames=2 frame=2
         config=dv/tests/top/cfg/inter_mvref3_192x128.cfg
         pattern='BLOCK mi=8,16 .*shape=32x32 .*INTER ref=[123] mode=[03] .*nearest_from=-3,0$'
         ;;
@@ -23,6 +23,12 @@ case $1 in
         clip=smptebars size=128x64 frames=4 frame=3
         config=dv/tests/top/cfg/inter_static_128x64.cfg
         pattern='BLOCK mi=0,0 size=64 .*skip=1 .*shape=64x64 .*INTER ref=1 mode=[02] mv=0,0 '
+        ;;
+    occlusion)
+        # An ALTREF block where the content returns on the sixth frame
+        clip=occlusion size=64x64 frames=6 frame=6
+        config=dv/tests/top/cfg/inter_occlusion_64x64.cfg
+        pattern='INTER ref=3 '
         ;;
     *)
         echo "TEST FAILED: unknown case $1"
