@@ -68,7 +68,10 @@ table.
      - Command-line tool and the C entry point for testbenches
    * - wv_model_me.cc
      - Motion estimation windows and search (Motion estimation, sections 3
-       to 8), not yet called by the encoder (section 7)
+       to 8), called by mode decision on searched inter frames (section 8)
+   * - wv_model_inter.cc
+     - Reference MV list, inter mode and single_ref contexts, 8-tap
+       prediction and the fields of a motion vector difference (section 7)
 
 2. Use
 ======
@@ -173,6 +176,11 @@ The keys below are model options and not descriptor fields.
      - With dump_prefix, writes PREFIX.counts.txt, the nonzero fields of the
        count store of every frame as ``word field count`` lines (Tokenizer
        and counts, section 5)
+   * - mv_field
+     - Also writes PREFIX.mvf.bin, the MV field of every coded frame in the
+       DRAM layout of the Motion Estimation Unit document, section 4.3 (8
+       bytes an 8x8 unit, 8 * sb_cols units a row, 8 * sb_rows rows, units
+       past the frame 0)
    * - recon_full
      - Also writes PREFIX.recon_full.bin, the whole recon buffer of every
        frame in the DRAM layout of the External Interface, section 7.2.
@@ -284,7 +292,9 @@ flag and writes the segmentation header with the tree probabilities of the
 Probability Engine Unit, section 4.8.
 An inter frame codes its slots with sign bias 0, takes its size from
 LAST, and codes intra_inter, the y modes by size group, and the uv modes
-and partitions with the frame context's probabilities. Its bit-cost tables
+and partitions with the frame context's probabilities. Under partition
+search its blocks of 8x8 and larger can be inter blocks (section 7), and
+with a fixed partition every block is intra. Its bit-cost tables
 hold the size group 1 y mode probabilities in every row (Probability
 Engine Unit, section 7.2). At the end of each frame the model counts the
 frame's symbols as the tokenizer does, chooses the compressed-header
@@ -315,8 +325,7 @@ frame entering that phase does.
 3.2 Not modelled
 ----------------
 
-Inter blocks are not
-modelled, because mode decision gives none. The model has no build
+The model has no build
 parameters and acts as the default build, so TLAYER_EN=0 must not be
 combined with a layer pattern, nor ROI_EN=0 with ROI rectangles. The transform size, interpolation filter,
 compound and high-precision probabilities hold the specification's
@@ -659,7 +668,11 @@ search are listed below.
        and partition)
 
 Block lines of PREFIX.items.txt carry the block's shape, its rate and its
-distortion.
+distortion. On inter frames each block line is followed by an INTER line
+with the reference, inter mode, vector, difference, contexts and
+``nearest_from``, the list position that gave NEARESTMV as a (row, column)
+offset in 8x8 units, ``prev`` for the previous frame's unit, with
+``/other`` when it was found on another reference, or ``zero``.
 
 6.3 Entry points for unit testbenches
 -------------------------------------
@@ -742,10 +755,120 @@ the production SEARCH_CTRL. LONG_TIMEOUT sets its
 time-out per test in seconds (7,200 by default).
 
 
-7. Motion estimation
-====================
+7. Inter blocks
+===============
 
 7.1 Design
+----------
+
+The inter blocks follow the Partition and Mode Decision Unit document,
+section 20, and the decoder, which ffmpeg's libavcodec settles. The
+committed state keeps the reconstruction of each reference slot and the MV
+field of the last committed frame. A searched inter frame runs the motion
+search of section 8 one SB ahead of mode decision, with its enabled
+references and, when use_prev_mvs is 1, the previous field. use_prev_mvs is
+1 when the frame is not error-resilient and the last committed frame was
+shown and had the same size, as the decoder derives it. Dropped and
+aborted frames leave the field as it was.
+
+Every block of 8x8 and larger gets its reference MV list for each enabled
+reference from the frame's mode info (MiGrid), which every coded block
+writes over its in-frame units and which the search saves and restores
+with the pixels of a node. The list takes the eight neighbour positions of
+the block's shape in the order of the decoder's table, then the previous
+frame's unit, then both again for vectors of other references, keeps the
+first vector and the first that differs from it, clamps both to 16 pels
+past the frame's mi grid and lowers odd components toward zero. The
+zero fill is clamped too, so a block that crosses the right or bottom edge
+can get a NEARESTMV that is not zero. The inter mode context comes from the
+modes of the first two positions.
+
+The candidates, their merging, the window rule, the first tier on the luma
+SAD, the second tier against the best intra candidate, the rate terms and
+the guard units are those of the unit document. The prediction reads the
+reference clamped to its frame, through the two passes of the regular
+filter. Inter blocks code DCT_DCT in every plane with the inter
+coefficient probabilities. The tokenizer writes SYM_REF_FRAME,
+SYM_INTER_MODE and SYM_MV (Tokenizer and counts, sections 2.4 and 5.1), and
+the writer codes them on the trees of the Bitstream Writer Unit, section
+4.1. The cost entries of inter syntax are built on inter frames at the
+addresses of the Probability Engine Unit, section 7.5.
+
+7.2 Entry points
+----------------
+
+The functions below, in wv_model_dpi.cc, give the reference MV list and the
+single_ref contexts on a mode info grid that the caller fills. Vectors are
+in eighth pels, references are 0 intra, 1 LAST, 2 GOLDEN and 3 ALTREF, and
+inter modes are 0 NEARESTMV, 1 NEARMV, 2 ZEROMV and 3 NEWMV.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Function
+     - Result
+   * - ``void wv_model_mvref_frame(mi_rows, mi_cols, use_prev_mvs)``
+     - Starts a frame. Every unit of the frame and of the previous frame's
+       field is intra.
+   * - ``int wv_model_mvref_set_mi(mi_row, mi_col, ref_frame, inter_mode,
+       mv_row, mv_col)``
+     - Sets one unit of the frame, 1 for a unit outside it
+   * - ``int wv_model_mvref_set_prev(mi_row, mi_col, ref_frame, mv_row,
+       mv_col)``
+     - Sets one entry of the previous frame's field
+   * - ``int wv_model_mvref_list(tile_start, tile_end, mi_row, mi_col,
+       width, height, ref_frame, nearest_row, nearest_col, near_row,
+       near_col, mode_ctx)``
+     - NEARESTMV (also the NEWMV base), NEARMV and the inter mode context
+       of a block of width x height luma pixels (8 to 64) in the tile of mi
+       columns [tile_start, tile_end). Returns the candidates found, 0 to 2,
+       or -1 for an invalid query.
+   * - ``int wv_model_mvref_ref_ctx(tile_start, mi_row, mi_col, p1_ctx,
+       p2_ctx)``
+     - single_ref contexts of nodes 0 and 1
+
+The unit tests of the reference MV list in dv/units/md call them.
+
+7.3 Tests
+---------
+
+The model tests of inter blocks are listed in the following table. Each
+decodes its check stream with ffmpeg and libvpx, whose frames must equal
+the model's recon, which checks the list, the prediction and the syntax
+against two decoders.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Entry
+     - Cases
+   * - model_inter_pan_slow, model_inter_pan_edge, model_inter_pan_fast,
+       model_inter_border, model_inter_occlusion, model_inter_static,
+       model_inter_prev_mvs, model_inter_tiles, model_inter_mvref3
+     - The inputs of the top-level tests top_inter_* (Top-Level Testbench,
+       section 3)
+   * - model_inter_pan_mid_3ref
+     - Six frames of 192x128 over three references refreshed in turn
+   * - model_case_mvref3, model_case_static, model_case_occlusion
+     - The input of a top-level test contains its case: the 32x32 block
+       at mi (8, 16) whose NEARESTMV comes from three mi rows up, an SB
+       coded as one skipped 64x64 block of vector zero, and ALTREF blocks
+       after the occlusion (dv/tests/model_case.sh)
+
+On these inputs the window rule removed candidates only in
+model_inter_pan_edge, model_inter_pan_fast, model_inter_pan_mid_3ref and
+model_inter_tiles, counted with a print added to a copy of the model.
+
+The decoder comparison does not check the encoder's choices (candidates,
+tiers, window rule, guard units), which only the comparison with the RTL
+stream checks, as section 4 states for the other decisions.
+
+8. Motion estimation
+====================
+
+8.1 Design
 ----------
 
 The motion search follows the Motion Estimation Unit document and is held
@@ -765,7 +888,7 @@ decision has left SB n - 2 and fills each window as far as the ring allows.
 It stops with an error when the last strip of SB n is not filled or a strip
 of SB n - 1 has been overwritten.
 
-7.2 Entry points
+8.2 Entry points
 ----------------
 
 The entry points are listed in the following table.
@@ -788,7 +911,7 @@ The entry points are listed in the following table.
        ``me_ref_span_dpi`` for a span read and ``me_ref_subpel_dpi`` for
        set_subpel, on frames that the reference builds from a seed
 
-7.3 Test
+8.3 Test
 --------
 
 model_me_check (wv_me_check.cc) runs the model on 18 frames from 18x34 to

@@ -216,6 +216,11 @@ frames of 60 SBs or more, a mean above 9,000 cycles or an interval above
 640x360 and 1280x720 frames. Smaller frames are dominated by frame-level
 work, so their figures are printed and not checked.
 
+A frame sequence given ``+throughput`` prints the cycles from its first
+PUSH to its last record, divided by the SBs of all its frames, which is
+how the plan measures cycles per SB over a run. A mean above 9,000 fails
+the test when a frame has 60 SBs or more.
+
 3. Tests
 ========
 
@@ -345,7 +350,8 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
        (0 on mi row 0, 2 below it) are coded
    * - top_seq_inter_search_64
      - A keyframe and two inter frames under partition search, so that the
-       y modes of rectangular and sub-8x8 blocks are coded by size group
+       y modes of rectangular and sub-8x8 blocks are coded by size group,
+       and the inter frames code inter blocks on LAST
    * - top_seq_inter_refused_64
      - An inter frame that enables no reference ends in CONFIG_ERROR, and
        the next one, with ALTREF alone, is coded. Then a two-phase pattern
@@ -369,6 +375,39 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
        ALTREF slots and enables, and sets LAST in the layer pattern words.
        Seed 6 runs at 64x64 and seed 10 at 72x40 with 20% backpressure and
        read latency up to 60.
+   * - top_inter_pan_slow_64x64
+     - A keyframe of 16x16 blocks and three searched inter frames on LAST
+       over the clip pan_slow, whose content moves 1.5 and 0.5 pels a
+       frame (dv/tests/cases/clips.txt), so the vectors are sub-pel
+   * - top_inter_pan_mid_3ref_64x64
+     - Three references refreshed in turn over pan_mid (12 and 5 pels a
+       frame), with 20% backpressure and read latency up to 60
+   * - top_inter_pan_edge_192x64, top_inter_pan_fast_192x64
+     - LAST and GOLDEN over pans of 60 and 30 pels and of 70 and 36 pels a
+       frame, at and past the window limits, where GOLDEN's narrower window
+       removes candidates that LAST keeps (Partition and Mode Decision Unit
+       document, section 20.4), and vectors read far outside the frame
+   * - top_inter_border_72x40
+     - A partial SB with odd mi counts, searched exhaustively, on a pan
+       that brings content in across the left and top edges, so the
+       reference MV list clamps at every edge
+   * - top_inter_occlusion_64x64
+     - GOLDEN holds the keyframe and ALTREF the first inter frame while a
+       box covers the centre on frames 2 to 4. On the last frame the
+       content returns and ALTREF blocks are coded (``model_case_occlusion``
+       checks the input). Writes are applied at B, 50 to 300 cycles late.
+   * - top_inter_static_128x64
+     - smptebars, which does not move. On the third frame SB (0, 0) is one
+       skipped 64x64 block of vector zero (``model_case_static``).
+   * - top_inter_prev_mvs_64x64
+     - The previous frame's MV field after an inter frame, in an
+       error-resilient frame, after it, and after a hidden intra-only frame
+       (use_prev_mvs 1, 0, 1 and 0)
+   * - top_inter_mvref3_192x128
+     - The design review's case: on the inter frame the 32x32 block at mi
+       (8, 16) takes its NEARESTMV from mi (5, 16), three mi rows up,
+       because the five list positions before it are intra
+       (``model_case_mvref3``)
    * - top_roi_kf_64_q60, top_roi_kf_128_q100, top_roi_kf_128_p3_q100
      - ROI keyframes with two or three rectangles (keys ``roi<r>_x0``,
        ``_y0``, ``_x1``, ``_y1`` and ``_delta``), overlapping and crossing SB
@@ -484,9 +523,14 @@ The following are not covered by the top-level tests yet.
   time of one SB in one stage.
 * base_qindex 0 is tested as a CONFIG_ERROR, as the descriptor checks of
   the interface specification (section 8.4) require.
-* Inter frames code intra blocks only, so references, inter modes and
-  motion vectors are tested only as header fields, and the inter mode,
-  single_ref and motion vector probabilities only as update flags of 0.
+* The RTL codes intra blocks only on inter frames, so every searched
+  inter frame differs from the model's, and the inter tests are listed in
+  dv/known_failing.txt until the inter blocks land. Until then references,
+  inter modes and motion vectors reach the RTL only as header fields and
+  through the unit tests.
+* The window rule removes candidates only where a frame has more strips
+  than a window reaches. The CI tests reach it through GOLDEN at 192x64,
+  and LAST's wider window only in the longer runs.
 * An inter frame whose LAST, GOLDEN or ALTREF slot holds no buffer of its
   size cannot be reached, because the first frame and every change of size
   are keyframes, which refresh all slots. top_seq_inter_refused_64 tests
@@ -497,7 +541,28 @@ The following are not covered by the top-level tests yet.
   outcome and bytes depend on how far the frame got, so they are not
   compared.
 
-5. Planned cases
+5. Longer runs
+==============
+
+``make test-search-long`` (outside CI) also runs the inter sequences below
+with ``+throughput``. Each is ten frames with the production SEARCH_CTRL,
+a searched keyframe and nine inter frames on LAST and GOLDEN.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Input
+   * - top_inter_long_640x360_pan_mid, top_inter_long_640x360_pan_mandel
+     - 640x360, pan_mid and pan_mandel (inter_long_640x360.cfg)
+   * - top_inter_long_1280x720_pan_slow, top_inter_long_1280x720_pan_edge
+     - 1280x720, pan_slow and pan_edge (inter_long_1280x720.cfg)
+   * - top_inter_tiles_512x32
+     - Two tile columns, a keyframe of 16x16 blocks and two searched inter
+       frames on LAST and GOLDEN over pan_mid
+
+6. Planned cases
 ================
 
 The cases below belong to features that are not built yet. Their rules are
@@ -514,6 +579,3 @@ becomes a top-level test when its feature lands.
      - One input encoded under three memory timings (no stall, random
        backpressure, writes applied at B with long latency) with the guard
        active must give the same stream.
-   * - Inter blocks
-     - A 32x32 block at mi (8,16) whose NEARESTMV comes from mi row offset
-       -3.
