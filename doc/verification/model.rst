@@ -734,10 +734,14 @@ table.
        exhaustive, pruned, guard limits of 900 and 0 units, and pruned
        with a guard at qindex 200
    * - model_rate_check
-     - The rate of every coded block and partition of six frames (search,
-       pruning, guard and fixed partitions, frame edges included) must
-       equal the summed bit costs of the symbols that the tokenizer emits
-       for them, taken at the probabilities the cost tables are built from
+     - The rate of every coded block and partition of six keyframes
+       (search, pruning, guard and fixed partitions, frame edges included)
+       and three searched inter frames on LAST must equal the summed bit
+       costs of the symbols that the tokenizer emits for them, taken at the
+       probabilities the cost tables are built from. The check codes the
+       inter syntax on the decoder's trees, written apart from the model's.
+       On inter frames it takes the y modes at size group 1, as the cost
+       tables do. Changing the fp term of the model's MV rate made it fail.
 
 ``make search-quality`` (not in CI) codes one keyframe of 640x360 and
 1280x720 for testsrc2, mandelbrot, smptebars and noise at qindex 40, 100

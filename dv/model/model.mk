@@ -185,8 +185,8 @@ model_search_ctrl_CMD := $(MODEL_TEST) model_search_ctrl smptebars 136x80 frames
 # Search rates against the cost of the symbols the tokenizer emits
 TESTS_SCRIPT += model_rate_check
 model_rate_check_CMD := mkdir -p $(BUILD)/model/rate_clips \
-  && for c in mandelbrot:130x70 smptebars:136x80 testsrc2:72x40; do \
-       dv/tests/cases/gen_clip.sh $${c%:*} $${c\#*:} 1 $(BUILD)/model/rate_clips/$${c%:*}_$${c\#*:}.nv12 \
+  && for c in mandelbrot:130x70 smptebars:136x80 testsrc2:72x40 pan_mid:136x80 pan_back:72x40; do \
+       dv/tests/cases/gen_clip.sh $${c%:*} $${c\#*:} 2 $(BUILD)/model/rate_clips/$${c%:*}_$${c\#*:}.nv12 \
        || exit 1; done \
   && g++ -O2 -std=c++17 -Idv/model dv/model/wv_rate_check.cc $(MODEL_DPI_SRCS) \
        -o $(BUILD)/model/wv_rate_check \
