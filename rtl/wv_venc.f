@@ -98,6 +98,7 @@ rtl/lf/wv_lf_mask.sv
 rtl/lf/wv_lf_param.sv
 rtl/lf/wv_lf.sv
 rtl/tok/wv_tok_walk.sv
+rtl/tok/wv_tok_icnt.sv
 rtl/tok/wv_tok_cnt.sv
 rtl/tok/wv_tok_wr.sv
 rtl/tok/wv_tok.sv
@@ -112,6 +113,7 @@ rtl/prob/wv_prob_cost.sv
 rtl/prob/wv_prob.sv
 rtl/bsw/wv_bool_enc.sv
 rtl/bsw/wv_bsw_pack.sv
+rtl/bsw/wv_bsw_mv_path.sv
 rtl/bsw/wv_bsw_sym_exp.sv
 rtl/bsw/wv_bsw_symfetch.sv
 rtl/bsw/wv_bsw_stgwr.sv
