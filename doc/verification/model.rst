@@ -850,7 +850,8 @@ against two decoders.
      - Cases
    * - model_inter_pan_slow, model_inter_pan_edge, model_inter_pan_fast,
        model_inter_border, model_inter_occlusion, model_inter_static,
-       model_inter_prev_mvs, model_inter_tiles, model_inter_mvref3
+       model_inter_prev_mvs, model_inter_tiles, model_inter_mvref3,
+       model_inter_drop_abort
      - The inputs of the top-level tests top_inter_* (Top-Level Testbench,
        section 3)
    * - model_inter_pan_mid_3ref

@@ -403,6 +403,10 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
      - The previous frame's MV field after an inter frame, in an
        error-resilient frame, after it, and after a hidden intra-only frame
        (use_prev_mvs 1, 0, 1 and 0)
+   * - top_inter_drop_abort_64x64
+     - Searched inter frames around a dropped frame and a frame aborted in
+       its write phase. The frames after them must predict from the last
+       committed frame and take its MV field as the previous one.
    * - top_inter_mvref3_192x128
      - The design review's case: on the inter frame the 32x32 block at mi
        (8, 16) takes its NEARESTMV from mi (5, 16), three mi rows up,

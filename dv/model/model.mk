@@ -290,6 +290,11 @@ TESTS_SCRIPT += model_inter_tiles
 model_inter_tiles_CMD := $(MODEL_TEST) model_inter_tiles pan_mid 512x32 frames=3 \
   libvpx=1 descriptors=dv/tests/top/cfg/inter_tiles_512x32.cfg expect=DONE,DONE,DONE
 
+TESTS_SCRIPT += model_inter_drop_abort
+model_inter_drop_abort_CMD := $(MODEL_TEST) model_inter_drop_abort pan_slow 64x64 frames=6 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_drop_abort_64x64.cfg \
+  expect=DONE,DONE,DROPPED,DONE,ABORTED,DONE
+
 TESTS_SCRIPT += model_inter_mvref3
 model_inter_mvref3_CMD := $(MODEL_TEST) model_inter_mvref3 mvref3 192x128 frames=2 \
   libvpx=1 descriptors=dv/tests/top/cfg/inter_mvref3_192x128.cfg expect=DONE,DONE
