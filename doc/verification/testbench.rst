@@ -204,6 +204,14 @@ hidden ones that refresh no slot. Because the hidden frames are shown, the
 decoder also checks the probabilities that intra-only frames load and
 update.
 
+The MV field buffer checks of tb_top.sv save the in-frame entries of every
+encode pass that reaches its frame end, by tag, so that a restarted frame
+keeps its last pass. The model writes the field of every DONE frame
+(``mv_field``, Encoder Transaction-Level Model, section 2.2), and the
+field that each DONE inter frame wrote must equal the model's entry for
+entry. The buffer checks already require all-zero fields of the other
+frames.
+
 2.4 Throughput
 --------------
 

@@ -413,6 +413,7 @@ module tb_top #(
       end
     end
     mvf_passes_checked++;
+    mvf_save_pass(base);
   endtask
 
   always @(posedge clk) begin

@@ -92,6 +92,78 @@
     end
   endtask
 
+  // ===========================================================================
+  // MV field values against the model
+  // ===========================================================================
+  // The in-frame entries of every encode pass that reached its frame end, by
+  // tag, so that a restarted frame keeps its last pass
+  logic [63:0] mvf_saved[int][$];
+
+  function automatic void mvf_save_pass(longint unsigned base);
+    int tag = int'(mvf_pass_cfg.tag);
+    mvf_saved[tag] = {};
+    for (int mi_row = 0; mi_row < int'(mvf_pass_cfg.mi_rows); mi_row++) begin
+      for (int mi_col = 0; mi_col < int'(mvf_pass_cfg.mi_cols); mi_col++) begin
+        logic [63:0] entry;
+        for (int i = 0; i < 8; i++)
+          entry[8*i+:8] = u_mem.read_byte(base + longint'(mi_row * 8 * int'(mvf_pass_cfg.sb_cols) +
+                                                          mi_col) * 8 + i);
+        mvf_saved[tag].push_back(entry);
+      end
+    end
+  endfunction
+
+  // PREFIX.mvf.bin holds one field a DONE frame, in order. Inter frames are
+  // compared entry for entry, the others are all zero by the buffer checks.
+  task automatic check_mv_fields(string prefix, record_t records[$]);
+    int          fd, mi_cols, mi_rows, entries, index, bad;
+    logic [63:0] field[$];
+    fd = $fopen({prefix, ".mvf.bin"}, "rb");
+    if (fd == 0) begin
+      note_error({"cannot read the model's MV fields ", prefix, ".mvf.bin"});
+      return;
+    end
+    mi_cols = (frame_width + 7) / 8;
+    mi_rows = (frame_height + 7) / 8;
+    entries = 64 * sb_cols * sb_rows;
+    index = 0;
+    foreach (records[i]) begin
+      if (records[i].outcome != OUTCOME_DONE) continue;
+      field.delete();
+      for (int e = 0; e < entries; e++) begin
+        logic [63:0] entry;
+        for (int b = 0; b < 8; b++) begin
+          int c = $fgetc(fd);
+          if (c < 0) begin
+            note_error($sformatf("model MV fields end before frame %0d", i));
+            $fclose(fd);
+            return;
+          end
+          entry[8*b+:8] = c[7:0];
+        end
+        field.push_back(entry);
+      end
+      if (records[i].frame_type != 1) continue;
+      if (!mvf_saved.exists(int'(records[i].tag))) begin
+        note_error($sformatf("frame %0d (tag %0d): no MV field pass was saved", i, records[i].tag));
+        continue;
+      end
+      bad = 0;
+      index = 0;
+      for (int mi_row = 0; mi_row < mi_rows; mi_row++) begin
+        for (int mi_col = 0; mi_col < mi_cols; mi_col++) begin
+          logic [63:0] expected_entry = field[mi_row * 8 * sb_cols + mi_col];
+          logic [63:0] seen_entry = mvf_saved[int'(records[i].tag)][index++];
+          if (seen_entry != expected_entry && bad++ < 4)
+            note_error($sformatf("frame %0d (tag %0d): MV field entry mi (%0d, %0d) is %h, model %h", i,
+                                 records[i].tag, mi_row, mi_col, seen_entry, expected_entry));
+        end
+      end
+      if (bad == 0) $display("frame %0d (tag %0d): MV field equals the model's", i, records[i].tag);
+    end
+    $fclose(fd);
+  endtask
+
   // Cycles per SB of a run of frames, from the first push to the last
   // record, against the specification's mean of 9,000
   task automatic check_run_throughput(longint unsigned cycles, int frames);
@@ -1177,6 +1249,7 @@
           note_error("decoder check failed, see above");
       end
       if (layer_streams) check_layer_streams(records, expected, out_addrs, source);
+      check_mv_fields(prefix, records);
     end
     if (u_mem.protocol_errors != 0)
       note_error($sformatf("%0d AXI protocol errors in the memory model", u_mem.protocol_errors));

@@ -18,4 +18,6 @@ mkdir -p "$root/build/top/model"
 ) 9> "$root/build/top/model/.lock"
 [ -x "$model" ] || { echo "top_model: model binary missing" >&2; exit 2; }
 
-"$model" "$1" "$2" "$3" > "$3.model.log" 2>&1 || { echo "top_model: $(tail -1 "$3.model.log")"; exit 1; }
+# The MV field of every coded frame goes to PREFIX.mvf.bin for the testbench
+{ echo "mv_field=1"; cat "$1"; } > "$3.cfg" || { echo "top_model: cannot write $3.cfg"; exit 1; }
+"$model" "$3.cfg" "$2" "$3" > "$3.model.log" 2>&1 || { echo "top_model: $(tail -1 "$3.model.log")"; exit 1; }
