@@ -55,6 +55,19 @@ rtl/ie/wv_ie_satd.sv
 rtl/ie/wv_ie_cost.sv
 rtl/ie/wv_ie_seq.sv
 rtl/ie/wv_ie.sv
+rtl/me/wv_me_fill.sv
+rtl/me/wv_me_win.sv
+rtl/me/wv_me_ref.sv
+rtl/me/wv_me_span.sv
+rtl/me/wv_me_src.sv
+rtl/me/wv_me_sad.sv
+rtl/me/wv_me_csel.sv
+rtl/me/wv_me_fsel.sv
+rtl/me/wv_me_srch.sv
+rtl/me/wv_me_subpel.sv
+rtl/me/wv_me_cand.sv
+rtl/me/wv_me_mdrd.sv
+rtl/me/wv_me.sv
 rtl/md/wv_md_edge_copy.sv
 rtl/md/wv_md_edge.sv
 rtl/md/wv_md_kept.sv
@@ -106,8 +119,10 @@ rtl/tq/wv_tq.sv
 rtl/lf/wv_lf_lane.sv
 rtl/lf/wv_lf_mask.sv
 rtl/lf/wv_lf_param.sv
+rtl/lf/wv_lf_mvf.sv
 rtl/lf/wv_lf.sv
 rtl/tok/wv_tok_walk.sv
+rtl/tok/wv_tok_icnt.sv
 rtl/tok/wv_tok_cnt.sv
 rtl/tok/wv_tok_wr.sv
 rtl/tok/wv_tok.sv
@@ -122,6 +137,7 @@ rtl/prob/wv_prob_cost.sv
 rtl/prob/wv_prob.sv
 rtl/bsw/wv_bool_enc.sv
 rtl/bsw/wv_bsw_pack.sv
+rtl/bsw/wv_bsw_mv_path.sv
 rtl/bsw/wv_bsw_sym_exp.sv
 rtl/bsw/wv_bsw_symfetch.sv
 rtl/bsw/wv_bsw_stgwr.sv
