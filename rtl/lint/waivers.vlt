@@ -17,6 +17,3 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wv_venc_top.sv"
 
 // The filter mask reads the filter fields of the mode info, and the vector and reference are for the MV field
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lf/wv_lf_mask.sv" -match "*'mi_i'*"
-
-// Mode decision reads a few constants of the motion estimation package before that unit is in the top
-lint_off -rule UNUSEDPARAM -file "*rtl/me/wv_me_pkg.sv"

@@ -279,7 +279,6 @@ module wv_venc_top
   // motion estimation to mode decision
   logic                                                                 md_me_win_done;
   logic                                                                 me_md_cand_valid;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by mode decision once its ports exist
   logic                                                                 me_md_cand_bank;
   logic                                                                 md_me_cand_done;
   logic                   [wv_me_pkg::ME_CAND_ADDR_W-1:0]               md_me_cand_addr;
@@ -293,7 +292,6 @@ module wv_venc_top
   logic                                                                 md_me_pmv_en;
   logic                   [wv_me_pkg::PMV_ADDR_W-1:0]                   md_me_pmv_addr;
   logic                   [   wv_me_pkg::PMV_ENTRY_W-1:0]               me_md_pmv_data;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // candidate table
   logic                                                                 ie_md_cand_valid;
@@ -604,54 +602,8 @@ module wv_venc_top
   );
 
   // ===========================================================================
-  // Temporary tie of mode decision's motion estimation ports
-  // ===========================================================================
-  // Mode decision does not read the candidates, the previous vectors or the
-  // windows yet. Each SB it finishes (its source bank release) is owed to
-  // wv_me, and the tie releases the SB's candidate bank and windows once wv_me
-  // has handed that bank over, so that wv_me never stalls. The tie is replaced
-  // by mode decision's own ports.
-  localparam int unsigned TIE_OWED_W = 3;
-
-  logic [TIE_OWED_W-1:0] tie_md_sb_owed_q;
-  logic                  tie_md_release;
-
-  assign tie_md_release = (tie_md_sb_owed_q != '0) && me_md_cand_valid;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      tie_md_sb_owed_q <= '0;
-    end else if (fctl_stop) begin
-      tie_md_sb_owed_q <= '0;
-    end else if ((md_mem_src_done && fctl_me_en) != tie_md_release) begin
-      tie_md_sb_owed_q <= tie_md_release ? tie_md_sb_owed_q - 1'b1 : tie_md_sb_owed_q + 1'b1;
-    end
-  end
-
-  assign md_me_cand_done    = tie_md_release;
-  assign md_me_win_done     = tie_md_release;
-  assign md_me_cand_addr    = '0;
-  assign md_me_cand_en      = 1'b0;
-  assign md_me_pmv_en       = 1'b0;
-  assign md_me_pmv_addr     = '0;
-  assign md_me_win_rd_valid = 1'b0;
-  assign md_me_win_rd       = '0;
-
-  // ===========================================================================
   // Stage M: mode decision with transform and reconstruction
   // ===========================================================================
-  // Motion estimation is not in the top yet. Its candidate entries read as
-  // invalid, so every block of an inter frame stays intra.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                md_me_cand_done;
-  logic                                md_me_cand_en;
-  logic            [10:0]              md_me_cand_addr;
-  logic                                md_me_win_rd_valid;
-  wv_me_pkg::wv_me_span_req_t          md_me_win_rd;
-  logic                                md_me_win_done;
-  logic                                md_me_pmv_en;
-  logic            [ 6:0]              md_me_pmv_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
   wv_md #(
       .ROI_EN(ROI_EN)
   ) u_md (
@@ -698,21 +650,21 @@ module wv_venc_top
       .tq_prob_cost_addr_o (tq_prob_cost_addr),
       .prob_tq_cost_i      (prob_tq_cost),
       .md_prob_seg_count_o (md_prob_seg_count),
-      .me_md_cand_valid_i  (1'b1),
-      .me_md_cand_bank_i   (1'b0),
+      .me_md_cand_valid_i  (me_md_cand_valid),
+      .me_md_cand_bank_i   (me_md_cand_bank),
       .md_me_cand_done_o   (md_me_cand_done),
       .md_me_cand_en_o     (md_me_cand_en),
       .md_me_cand_addr_o   (md_me_cand_addr),
-      .me_md_cand_data_i   ('0),
+      .me_md_cand_data_i   (me_md_cand_data),
       .md_me_win_rd_valid_o(md_me_win_rd_valid),
-      .me_md_win_rd_ready_i(1'b0),
+      .me_md_win_rd_ready_i(me_md_win_rd_ready),
       .md_me_win_rd_o      (md_me_win_rd),
-      .me_md_win_rd_valid_i(1'b0),
-      .me_md_win_rd_data_i ('0),
+      .me_md_win_rd_valid_i(me_md_win_rd_valid),
+      .me_md_win_rd_data_i (me_md_win_rd_data),
       .md_me_win_done_o    (md_me_win_done),
       .md_me_pmv_en_o      (md_me_pmv_en),
       .md_me_pmv_addr_o    (md_me_pmv_addr),
-      .me_md_pmv_data_i    ('0)
+      .me_md_pmv_data_i    (me_md_pmv_data)
   );
 
   // ===========================================================================
