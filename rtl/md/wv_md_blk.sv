@@ -378,6 +378,7 @@ module wv_md_blk
   // Second tier
   // ===========================================================================
   logic                 chain_done;
+  logic           [1:0] chain_nz_ctx;
   logic                 chain_active;
   logic           [3:0] chain_ymode_known;
   logic                 chain_uv_known;
@@ -416,7 +417,7 @@ module wv_md_blk
       .qindex_i      (qindex_i),
       .done_o        (chain_done),
       .cmd_pos_o     (cmd_pos),
-      .cmd_nz_ctx_i  (cmd_nz_ctx_i),
+      .cmd_nz_ctx_i  (chain_nz_ctx),
       .txb_valid_o   (txb_valid_o),
       .txb_ready_i   (txb_ready_i),
       .txb_o         (chain_txb),
@@ -438,6 +439,45 @@ module wv_md_blk
   end
 
   assign head_tx_type = inter_pass ? TX_DCT_DCT : chain_head_tx_type;
+
+  // ===========================================================================
+  // Nonzero contexts of the luma passes after the first
+  // ===========================================================================
+  // Every pass writes the nonzero flags over the block's own columns and
+  // rows, so a later pass finds there the flags of the pass before and not
+  // those of the neighbours. The first pass records the context sum and the
+  // flag of each luma transform block (at most 2x2), from which the
+  // neighbours' flags follow: above of the right column is its sum less the
+  // left block's flag, and left of the bottom row likewise. Later passes
+  // form their contexts from these and their own flags.
+  logic [1:0][1:0][1:0] first_sum_q;
+  logic [1:0][1:0]      first_flag_q;
+  logic [1:0][1:0]      pass_flag_q;
+  logic                 cmd_row;
+  logic                 cmd_col;
+  logic                 head_row;
+  logic                 head_col;
+  logic [1:0]           above_right;
+  logic [1:0]           left_bottom;
+
+  assign cmd_row     = (cmd_pos.y != {shape_q.row, 3'd0});
+  assign cmd_col     = (cmd_pos.x != {shape_q.col, 3'd0});
+  assign head_row    = (head_pos.y != {shape_q.row, 3'd0});
+  assign head_col    = (head_pos.x != {shape_q.col, 3'd0});
+  assign above_right = first_sum_q[0][1] - 2'(first_flag_q[0][0]);
+  assign left_bottom = first_sum_q[1][0] - 2'(first_flag_q[0][0]);
+
+  always_comb begin
+    chain_nz_ctx = cmd_nz_ctx_i;
+    if ((pass_q == PASS_INTRA || pass_q == PASS_INTER) && cmd_pos.plane == PLANE_Y) begin
+      unique case ({cmd_row, cmd_col})
+        2'b00:   chain_nz_ctx = first_sum_q[0][0];
+        2'b01:   chain_nz_ctx = above_right + 2'(pass_flag_q[0][0]);
+        2'b10:   chain_nz_ctx = 2'(pass_flag_q[0][0]) + left_bottom;
+        default: chain_nz_ctx = 2'(pass_flag_q[0][1]) + 2'(pass_flag_q[1][0]);
+      endcase
+    end
+  end
   assign result       = working && res_valid_i;
   assign cmd_plane_o = cmd_pos.plane;
   assign cmd_x4_o    = 4'(cmd_pos.x >> 2);
@@ -579,6 +619,9 @@ module wv_md_blk
       jy_intra_q     <= '0;
       is_inter_q     <= 1'b0;
       inter_wait_q   <= 1'b0;
+      first_sum_q    <= '0;
+      first_flag_q   <= '0;
+      pass_flag_q    <= '0;
     end else if (clear_i) begin
       state_q   <= ST_IDLE;
       pass_q    <= PASS_NONE;
@@ -628,6 +671,11 @@ module wv_md_blk
         end
         if (head_pos.plane == PLANE_Y) begin
           luma_done_q <= luma_done_q + 3'd1;
+          pass_flag_q[head_row][head_col] <= (res_eob_i != '0);
+          if (pass_q == PASS_TRIAL) begin
+            first_sum_q[head_row][head_col]  <= head_nz_ctx;
+            first_flag_q[head_row][head_col] <= (res_eob_i != '0);
+          end
         end
         if (txb_item_wr) begin
           item_ptr_q <= item_ptr_q + 1'b1;
