@@ -31,7 +31,8 @@ module wv_md_obank_chk
     input logic [           6:0] lf_md_mi_addr_i,
     input logic                  lf_md_mi_en_i,
     input logic [ SRC_WADDR_W:0] lf_md_rec_addr_i,
-    input logic                  lf_md_rec_en_i
+    input logic                  lf_md_rec_en_i,
+    input logic                  lfi_wr_q
 );
 
   default clocking cb @(posedge clk_i);
@@ -40,6 +41,9 @@ module wv_md_obank_chk
 
   // Two banks at most are held
   assert property (tok_count_q <= 2'd2 && lf_count_q <= 2'd2);
+
+  // The registered filter information write lands before its bank is handed over
+  assert property (prod_done_i |-> !lfi_wr_q);
 
   // The producer writes and finishes only a free bank
   assert property (item_wr_i || coef_wr_i || hold_q || prod_done_i |-> prod_ready_o);

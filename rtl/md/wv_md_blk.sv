@@ -115,9 +115,11 @@ module wv_md_blk
   } wv_md_blk_pass_e;
 
   localparam int unsigned ENTRIES = 6;  // luma 0 to 3, chroma 4 and 5
-  localparam int unsigned RDMULT_LO_W = 12;
-  localparam int unsigned PRODUCT_LO_W = RATE_W + RDMULT_LO_W;
-  localparam int unsigned PRODUCT_HI_W = RATE_W + RDMULT_W - RDMULT_LO_W;
+  // The rate is multiplied by three 8-bit slices of the multiplier, whose
+  // products are summed with the distortion in the next cycle.
+  localparam int unsigned SLICE_W = 8;
+  localparam int unsigned SLICES = 3;
+  localparam int unsigned PART_W = RATE_W + SLICE_W;
   localparam int unsigned COST_SUM_W = COST_J_W + 8;
 
   wv_md_blk_state_e                                state_q;
@@ -143,8 +145,8 @@ module wv_md_blk
   logic             [             1:0][COST_W-1:0] skip_rate_q;
   logic             [             2:0]             skip_wait_q;
   logic             [      RATE_W-1:0]             rate_q;
-  logic             [PRODUCT_LO_W-1:0]             product_lo_q;
-  logic             [PRODUCT_HI_W-1:0]             product_hi_q;
+  logic             [      SLICES-1:0][PART_W-1:0] part_q;
+  logic             [      RATE_W-1:0]             ry_q;
   logic             [    COST_J_W-1:0]             cost_q;
   logic             [ ITEM_ADDR_W-1:0]             item_ptr_q;
   logic             [ ITEM_ADDR_W-1:0]             block_item_q;
@@ -155,17 +157,30 @@ module wv_md_blk
   logic             [      RATE_W-1:0]             ymode_rate_q;
   logic             [       SSE_W+1:0]             trial_dist_q;
   logic             [      RATE_W-1:0]             trial_rate_q;
-  logic             [             1:0]             decide_q;
+  logic             [             2:0]             decide_q;
   logic             [    COST_J_W-1:0]             jy_inter_q;
   logic             [    COST_J_W-1:0]             jy_intra_q;
   logic                                            is_inter_q;
   logic                                            inter_wait_q;
 
-  function automatic logic [COST_J_W-1:0] rd_cost(input logic [PRODUCT_LO_W-1:0] lo,
-                                                  input logic [PRODUCT_HI_W-1:0] hi,
+  // The distortion is added ahead of the rounding shift, scaled by 256
+  // more, which gives the same sum as adding it after the shift.
+  function automatic logic [COST_J_W-1:0] rd_cost(input logic [SLICES-1:0][PART_W-1:0] part,
                                                   input logic [SSE_W+1:0] distortion);
-    return COST_J_W'((COST_SUM_W'(lo) + (COST_SUM_W'(hi) << RDMULT_LO_W) + COST_SUM_W'(128)
+    return COST_J_W'((COST_SUM_W'(part[0]) + (COST_SUM_W'(part[1]) << SLICE_W)
+                      + (COST_SUM_W'(part[2]) << (2 * SLICE_W)) + COST_SUM_W'(128)
                       + (COST_SUM_W'(distortion) << 15)) >> 8);
+  endfunction
+
+  function automatic logic [SLICES-1:0][PART_W-1:0] rd_parts(input logic [RATE_W-1:0] rate,
+                                                              input logic [RDMULT_W-1:0] rdmult);
+    logic [SLICES*SLICE_W-1:0]        multiplier;
+    logic [SLICES-1:0][PART_W-1:0] part;
+    multiplier = (SLICES * SLICE_W)'(rdmult);
+    for (int slice = 0; slice < SLICES; slice++) begin
+      part[slice] = PART_W'(rate) * PART_W'(multiplier[slice*SLICE_W+:SLICE_W]);
+    end
+    return part;
   endfunction
 
   // ===========================================================================
@@ -451,7 +466,7 @@ module wv_md_blk
   // left block's flag, and left of the bottom row likewise. Later passes
   // form their contexts from these and their own flags.
   logic [1:0][1:0][1:0] first_sum_q;
-  logic [1:0][1:0]      first_flag_q;
+  logic                 first_flag_q;  // of the top-left block
   logic [1:0][1:0]      pass_flag_q;
   logic                 cmd_row;
   logic                 cmd_col;
@@ -464,8 +479,8 @@ module wv_md_blk
   assign cmd_col     = (cmd_pos.x != {shape_q.col, 3'd0});
   assign head_row    = (head_pos.y != {shape_q.row, 3'd0});
   assign head_col    = (head_pos.x != {shape_q.col, 3'd0});
-  assign above_right = first_sum_q[0][1] - 2'(first_flag_q[0][0]);
-  assign left_bottom = first_sum_q[1][0] - 2'(first_flag_q[0][0]);
+  assign above_right = first_sum_q[0][1] - 2'(first_flag_q);
+  assign left_bottom = first_sum_q[1][0] - 2'(first_flag_q);
 
   always_comb begin
     chain_nz_ctx = cmd_nz_ctx_i;
@@ -602,8 +617,8 @@ module wv_md_blk
       skip_rate_q    <= '0;
       skip_wait_q    <= '0;
       rate_q         <= '0;
-      product_lo_q   <= '0;
-      product_hi_q   <= '0;
+      part_q         <= '0;
+      ry_q           <= '0;
       cost_q         <= '0;
       item_ptr_q     <= '0;
       block_item_q   <= '0;
@@ -673,8 +688,10 @@ module wv_md_blk
           luma_done_q <= luma_done_q + 3'd1;
           pass_flag_q[head_row][head_col] <= (res_eob_i != '0);
           if (pass_q == PASS_TRIAL) begin
-            first_sum_q[head_row][head_col]  <= head_nz_ctx;
-            first_flag_q[head_row][head_col] <= (res_eob_i != '0);
+            first_sum_q[head_row][head_col] <= head_nz_ctx;
+            if (!head_row && !head_col) begin
+              first_flag_q <= (res_eob_i != '0);
+            end
           end
         end
         if (txb_item_wr) begin
@@ -701,20 +718,16 @@ module wv_md_blk
 
         // Luma costs of both kinds, the inter one from the trial pass
         PASS_DECIDE: begin
-          decide_q <= decide_q + 2'd1;
+          decide_q <= decide_q + 3'd1;
           unique case (decide_q)
-            2'd0: begin
-              product_lo_q <= ry_inter * rdmult_i[RDMULT_LO_W-1:0];
-              product_hi_q <= ry_inter * rdmult_i[RDMULT_W-1:RDMULT_LO_W];
+            3'd0: ry_q <= ry_inter;
+            3'd1: part_q <= rd_parts(ry_q, rdmult_i);
+            3'd2: begin
+              jy_inter_q <= rd_cost(part_q, trial_dist_q);
+              ry_q       <= ry_intra;
             end
-            2'd1: begin
-              jy_inter_q   <= rd_cost(product_lo_q, product_hi_q, trial_dist_q);
-              product_lo_q <= ry_intra * rdmult_i[RDMULT_LO_W-1:0];
-              product_hi_q <= ry_intra * rdmult_i[RDMULT_W-1:RDMULT_LO_W];
-            end
-            2'd2: begin
-              jy_intra_q <= rd_cost(product_lo_q, product_hi_q, dist_q);
-            end
+            3'd3: part_q <= rd_parts(ry_q, rdmult_i);
+            3'd4: jy_intra_q <= rd_cost(part_q, dist_q);
             default: begin
               if (jy_inter_q < jy_intra_q) begin
                 restart_q   <= 1'b1;
@@ -835,19 +848,13 @@ module wv_md_blk
           end
         end
 
-        // The rate is multiplied by the two halves of the multiplier, which
-        // are summed with the distortion in the next cycle.
         ST_PRODUCT: begin
-          product_lo_q <= rate_q * rdmult_i[RDMULT_LO_W-1:0];
-          product_hi_q <= rate_q * rdmult_i[RDMULT_W-1:RDMULT_LO_W];
-          state_q      <= ST_COST;
+          part_q  <= rd_parts(rate_q, rdmult_i);
+          state_q <= ST_COST;
         end
 
-        // The distortion is added ahead of the rounding shift, scaled by 256
-        // more, which gives the same sum as adding it after the shift.
         ST_COST: begin
-          cost_q <= COST_J_W'((COST_SUM_W'(product_lo_q) + (COST_SUM_W'(product_hi_q) << RDMULT_LO_W)
-                               + COST_SUM_W'(128) + (COST_SUM_W'(dist_q) << 15)) >> 8);
+          cost_q  <= rd_cost(part_q, dist_q);
           state_q <= ST_END;
         end
 

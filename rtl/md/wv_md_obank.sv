@@ -177,16 +177,43 @@ module wv_md_obank
   // ===========================================================================
   // Loop filter information
   // ===========================================================================
+  // A write is registered with its bank and lands a cycle later, which takes
+  // the walkers' select off the path into the 64 entries.
   wv_lf_mi_t [1:0][63:0] lfi_q;
   wv_lf_mi_t             lfi_rdata_q;
+  logic                  lfi_wr_q;
+  logic                  lfi_bank_q;
+  logic      [2:0]       lfi_row_q;
+  logic      [2:0]       lfi_col_q;
+  logic      [3:0]       lfi_span_w_q;
+  logic      [3:0]       lfi_span_h_q;
+  wv_lf_mi_t             lfi_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lfi_wr_q <= 1'b0;
+    end else if (clear_i) begin
+      lfi_wr_q <= 1'b0;
+    end else begin
+      lfi_wr_q <= lfi_wr_i;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (lfi_wr_i) begin
+      lfi_bank_q   <= prod_bank_q;
+      lfi_row_q    <= lfi_row_i;
+      lfi_col_q    <= lfi_col_i;
+      lfi_span_w_q <= lfi_span_w_i;
+      lfi_span_h_q <= lfi_span_h_i;
+      lfi_data_q   <= lfi_data_i;
+    end
+    if (lfi_wr_q) begin
       for (int row = 0; row < 8; row++) begin
         for (int col = 0; col < 8; col++) begin
-          if (4'(row) >= 4'(lfi_row_i) && 4'(row) < 4'(lfi_row_i) + lfi_span_h_i
-              && 4'(col) >= 4'(lfi_col_i) && 4'(col) < 4'(lfi_col_i) + lfi_span_w_i) begin
-            lfi_q[prod_bank_q][row*8+col] <= lfi_data_i;
+          if (4'(row) >= 4'(lfi_row_q) && 4'(row) < 4'(lfi_row_q) + lfi_span_h_q
+              && 4'(col) >= 4'(lfi_col_q) && 4'(col) < 4'(lfi_col_q) + lfi_span_w_q) begin
+            lfi_q[lfi_bank_q][row*8+col] <= lfi_data_q;
           end
         end
       end

@@ -121,9 +121,11 @@ module wv_md_rd
   // ===========================================================================
   // Cost of each candidate and the least of three
   // ===========================================================================
-  // J = ((R * rdmult + 128) >> 8) + (D << 7). The product is split in two
-  // halves of rdmult to keep each stage to one narrow multiply.
-  localparam int unsigned RDMULT_LO_W = 12;
+  // J = ((R * rdmult + 128) >> 8) + (D << 7). The product is split in three
+  // 8-bit slices of rdmult to keep each stage to one narrow multiply.
+  localparam int unsigned SLICE_W = 8;
+  localparam int unsigned SLICES = 3;
+  localparam int unsigned PART_W = RATE_W + SLICE_W;
   localparam int unsigned PRODUCT_W = RATE_W + RDMULT_W;
 
   logic [4:0]                                  valid_q;
@@ -131,14 +133,16 @@ module wv_md_rd
   logic [2:0][                     DIST_W-1:0] dist_s0_q;
   logic [2:0][                     DIST_W-1:0] dist_s1_q;
   logic [2:0][                     DIST_W-1:0] dist_s2_q;
-  logic [2:0][         RATE_W+RDMULT_LO_W-1:0] product_lo_q;
-  logic [2:0][RATE_W+RDMULT_W-RDMULT_LO_W-1:0] product_hi_q;
+  logic [2:0][SLICES-1:0][PART_W-1:0]          part_q;
+  logic [SLICES*SLICE_W-1:0]                   multiplier;
   logic [2:0][                  PRODUCT_W-1:0] product_q;
   logic [2:0][                   COST_J_W-1:0] j_q;
   logic                                        j1_below_j0_q;
   logic                                        j2_below_j0_q;
   logic                                        j2_below_j1_q;
   logic [2:0][                     COST_W-1:0] mode_cost;
+
+  assign multiplier = (SLICES * SLICE_W)'(rdmult_i);
 
   always_comb begin
     for (int k = 0; k < 3; k++) begin
@@ -165,14 +169,16 @@ module wv_md_rd
     end
     if (valid_q[0]) begin
       for (int k = 0; k < 3; k++) begin
-        product_lo_q[k] <= rate_q[k] * rdmult_i[RDMULT_LO_W-1:0];
-        product_hi_q[k] <= rate_q[k] * rdmult_i[RDMULT_W-1:RDMULT_LO_W];
-        dist_s1_q[k]    <= dist_s0_q[k];
+        for (int slice = 0; slice < SLICES; slice++) begin
+          part_q[k][slice] <= PART_W'(rate_q[k]) * PART_W'(multiplier[slice*SLICE_W+:SLICE_W]);
+        end
+        dist_s1_q[k] <= dist_s0_q[k];
       end
     end
     if (valid_q[1]) begin
       for (int k = 0; k < 3; k++) begin
-        product_q[k] <= PRODUCT_W'(product_lo_q[k]) + (PRODUCT_W'(product_hi_q[k]) << RDMULT_LO_W);
+        product_q[k] <= PRODUCT_W'(part_q[k][0]) + (PRODUCT_W'(part_q[k][1]) << SLICE_W)
+                        + (PRODUCT_W'(part_q[k][2]) << (2 * SLICE_W));
         dist_s2_q[k] <= dist_s1_q[k];
       end
     end

@@ -99,6 +99,11 @@ module wv_md_tier
   logic [  C1_W-1:0]      best_q;
   logic [       3:0]      best_mode_q;
   logic [COST_W-1:0]      best_rate_q;
+  logic [SLOTS-1:0][EST_W-1:0] estimate_q;
+  logic                   c1_valid_q;
+  logic [  C1_W-1:0]      c1_q;
+  logic [       3:0]      c1_mode_q;
+  logic [COST_W-1:0]      c1_rate_q;
   logic                   issue;
   logic [  C1_W-1:0]      c1;
   logic [       2:0]      ret_slot;
@@ -117,8 +122,10 @@ module wv_md_tier
   assign cost_en_o   = issue;
   assign cost_addr_o = rate_base_q + COST_ADDR_W'(slot_mode[next_slot]);
   assign ret_slot    = ret_slot_q[1];
-  assign c1          = (C1_W'(slot_estimate[ret_slot]) << 8) + C1_W'(satd_lambda_i) * C1_W'(cost_i);
-  assign done_o      = active_q && !issue && (ret_valid_q == '0);
+  // The estimates are registered a cycle after the start, before the first
+  // rate returns, and each C1 is compared in the cycle after it is formed.
+  assign c1          = (C1_W'(estimate_q[ret_slot]) << 8) + C1_W'(satd_lambda_i) * C1_W'(cost_i);
+  assign done_o      = active_q && !issue && (ret_valid_q == '0) && !c1_valid_q;
   assign mode_o      = best_mode_q;
   assign rate_o      = best_rate_q;
 
@@ -132,6 +139,7 @@ module wv_md_tier
       best_q       <= '0;
       best_mode_q  <= '0;
       best_rate_q  <= '0;
+      c1_valid_q   <= 1'b0;
       entry_a_q    <= '0;
       entry_b_q    <= '0;
       two_q        <= 1'b0;
@@ -139,6 +147,7 @@ module wv_md_tier
     end else if (clear_i) begin
       active_q    <= 1'b0;
       ret_valid_q <= '0;
+      c1_valid_q  <= 1'b0;
     end else begin
       if (start_i) begin
         active_q     <= 1'b1;
@@ -155,13 +164,23 @@ module wv_md_tier
       end
       ret_valid_q <= {ret_valid_q[0], cost_en_o};
       ret_slot_q  <= {ret_slot_q[0], next_slot};
+      c1_valid_q  <= ret_valid_q[1];
       // Least C1 wins, a tie keeping the earlier slot
-      if (ret_valid_q[1] && (!best_valid_q || c1 < best_q)) begin
+      if (c1_valid_q && (!best_valid_q || c1_q < best_q)) begin
         best_valid_q <= 1'b1;
-        best_q       <= c1;
-        best_mode_q  <= slot_mode[ret_slot];
-        best_rate_q  <= cost_i;
+        best_q       <= c1_q;
+        best_mode_q  <= c1_mode_q;
+        best_rate_q  <= c1_rate_q;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    estimate_q <= slot_estimate;
+    if (ret_valid_q[1]) begin
+      c1_q      <= c1;
+      c1_mode_q <= slot_mode[ret_slot];
+      c1_rate_q <= cost_i;
     end
   end
 
