@@ -1397,6 +1397,20 @@ more, so it never overflows. A per-command FIFO selects, in command order,
 whether the transform block engine takes its prediction beats from the
 intra predictor or from this FIFO.
 
+The block engine runs the luma passes of a block with an inter candidate
+in the order inter, intra, and inter again when inter wins. The first inter
+pass feeds neither the working edges nor the output bank, so the intra pass
+predicts from the block's start state, and the last pass leaves the
+winner's reconstruction, levels and items behind. The coding walk rewinds
+the item pointer to the block's first transform block item before the
+second inter pass. Every pass writes the nonzero flags over the block's own
+columns and rows, so a later pass would find the flags of the pass before
+where its context needs the neighbours'. The first pass therefore records
+the context sum and the flag of each of its (at most four) luma transform
+blocks, and the later passes form their contexts from those sums, less the
+first pass's own flags, and their own flags. The intra pass holds its chroma
+until the choice is made.
+
 The first tier of an exhaustive SB with four candidates on each of three
 references would take about 170,000 cycles at this rate, far beyond the
 stage's budget of 8,000, so the search of inter frames relies on the guard
