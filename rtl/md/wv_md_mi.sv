@@ -9,6 +9,7 @@ module wv_md_mi
 (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    input  logic                             stop_i,
     // SB sequence
     input  logic                             sb_start_i,
     input  logic            [  SB_COL_W-1:0] sb_col_i,
@@ -94,6 +95,11 @@ module wv_md_mi
       start_left_q <= 1'b0;
       rd_valid_q   <= 1'b0;
       rd_row_q     <= '0;
+    end else if (stop_i) begin
+      lb_state_q   <= LB_IDLE;
+      lb_step_q    <= '0;
+      start_pend_q <= 1'b0;
+      rd_valid_q   <= 1'b0;
     end else begin
       rd_valid_q <= read_now;
       rd_row_q   <= read_row;

@@ -8,6 +8,7 @@ module wv_md_mvref
 (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    input  logic                             stop_i,
     // frame
     input  logic            [  MI_ROW_W-1:0] mi_rows_i,
     input  logic            [  MI_COL_W-1:0] mi_cols_i,
@@ -147,7 +148,7 @@ module wv_md_mvref
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= req_valid_i;
+      s1_valid_q <= req_valid_i && !stop_i;
     end
   end
 
@@ -185,7 +186,7 @@ module wv_md_mvref
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
     end else begin
-      s2_valid_q <= s1_valid_q;
+      s2_valid_q <= s1_valid_q && !stop_i;
     end
   end
 
@@ -339,7 +340,7 @@ module wv_md_mvref
     if (!rst_ni) begin
       s3_valid_q <= 1'b0;
     end else begin
-      s3_valid_q <= s2_valid_q;
+      s3_valid_q <= s2_valid_q && !stop_i;
     end
   end
 
@@ -404,7 +405,7 @@ module wv_md_mvref
     if (!rst_ni) begin
       s4_valid_q <= 1'b0;
     end else begin
-      s4_valid_q <= s3_valid_q;
+      s4_valid_q <= s3_valid_q && !stop_i;
     end
   end
 
@@ -456,7 +457,7 @@ module wv_md_mvref
     if (!rst_ni) begin
       res_valid_o <= 1'b0;
     end else begin
-      res_valid_o <= s4_valid_q;
+      res_valid_o <= s4_valid_q && !stop_i;
     end
   end
 

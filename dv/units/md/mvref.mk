@@ -26,5 +26,7 @@ $(eval $(call mvref_case,tiles,+case=rand +frames=3 +most_tiles +max_width=1032 
 $(eval $(call mvref_case,noprev,+case=noprev +frames=3,3))
 # 4096 wide: the last SB columns of the line buffer and the widest borders
 $(eval $(call mvref_case,wide,+case=wide +frames=1 +max_height=64,4))
+# Stops with lists in flight, the end writes running and a start held
+$(eval $(call mvref_case,stop,+case=rand +frames=6 +stop +max_width=200 +max_height=200,7))
 # The 32x32 block at mi (8,16) whose NEARESTMV lies three mi rows up
 $(eval $(call mvref_case,review,+case=review,5))

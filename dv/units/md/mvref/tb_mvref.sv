@@ -60,6 +60,7 @@ module tb_mvref;
   // ===========================================================================
   // Design
   // ===========================================================================
+  logic                                   stop;
   logic                                   sb_start;
   logic             [     SB_COL_W-1:0]   sb_col;
   logic                                   have_top;
@@ -87,6 +88,7 @@ module tb_mvref;
   wv_md_mi u_mi (
       .clk_i        (clk),
       .rst_ni       (rst_n),
+      .stop_i       (stop),
       .sb_start_i   (sb_start),
       .sb_col_i     (sb_col),
       .have_top_i   (have_top),
@@ -104,6 +106,7 @@ module tb_mvref;
   wv_md_mvref u_mvref (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .stop_i          (stop),
       .mi_rows_i       (mi_rows),
       .mi_cols_i       (mi_cols),
       .use_prev_mvs_i  (use_prev),
@@ -145,6 +148,12 @@ module tb_mvref;
   int tile_end;
   int sb_row;
   int sb_column;
+  int sb_count;
+  int stop_sb = -1;
+  int stops_seen = 0;
+  bit frame_stopped;
+  bit stop_test;
+  int frame_index = 0;
   int bank;
   bit review;
 
@@ -330,6 +339,16 @@ module tb_mvref;
     end
   end
 
+  // The review block must take its LAST NEARESTMV from mi row 5 on the model
+  function automatic void check_review(expect_t e);
+    if (e.nearest_row[0] != 24 || e.nearest_col[0] != -40) begin
+      $display("ERROR: review case not set up, the model gives LAST nearest (%0d,%0d)",
+               e.nearest_row[0], e.nearest_col[0]);
+      errors++;
+    end
+    review_seen++;
+  endfunction
+
   // ===========================================================================
   // Drive
   // ===========================================================================
@@ -385,6 +404,9 @@ module tb_mvref;
       repeats = ($urandom_range(7) == 0) ? $urandom_range(5, 1) : 0;
       for (int copy_idx = 0; copy_idx <= repeats; copy_idx++) begin
         expected.push_back(model_expect(frame_row, frame_col, width, height, tag_count));
+        if (review && frame_row == 8 && frame_col == 16 && width == 32 && height == 32) begin
+          check_review(expected[expected.size()-1]);
+        end
         req_valid <= 1'b1;
         req <= '{tag: MVREF_TAG_W'(tag_count), bank: 1'(bank),
                  tile_col_start: MI_COL_W'(tile_start), bsize: bsize_of(width, height),
@@ -612,11 +634,13 @@ module tb_mvref;
   // ===========================================================================
   // SBs and frames
   // ===========================================================================
+  // Outputs are sampled at the falling edge, away from the driver's own edge
   task automatic wait_ready();
     int guard;
     guard = 0;
+    @(negedge clk);
     while (!mi_ready) begin
-      @(posedge clk);
+      @(negedge clk);
       guard++;
       if (guard > 100) begin
         $display("ERROR: store not ready 100 cycles after an SB start");
@@ -663,9 +687,41 @@ module tb_mvref;
 
     // Results drain before the end writes
     flush();
-    repeat (MVREF_TAG_W + 2) cycle(0);
+    if (sb_count == stop_sb) begin
+      stop_in_flight();
+    end else begin
+      repeat (8) cycle(0);
+      sb_end <= 1'b1;
+      cycle(0);
+    end
+    sb_count++;
+  endtask
+
+  // Two lists in flight, the end writes running and a start held when the
+  // stop comes: nothing may come out, and the store is ready at once
+  task automatic stop_in_flight();
+    for (int idx = 0; idx < 2; idx++) begin
+      req_valid <= 1'b1;
+      req <= '{tag: MVREF_TAG_W'(tag_count), bank: 1'(bank), tile_col_start: MI_COL_W'(tile_start),
+               bsize: BLOCK_8X8, mi_col: MI_COL_W'(sb_column * 8), mi_row: MI_ROW_W'(sb_row * 8)};
+      cycle(0);
+    end
     sb_end <= 1'b1;
     cycle(0);
+    sb_start  <= 1'b1;
+    sb_col    <= SB_COL_W'(sb_column);
+    cycle(0);
+    stop <= 1'b1;
+    cycle(0);
+    stop <= 1'b0;
+    @(negedge clk);
+    if (!mi_ready) begin
+      $display("ERROR: store not ready after the stop");
+      errors++;
+    end
+    repeat (10) cycle(0);
+    frame_stopped = 1;
+    stops_seen++;
   endtask
 
   task automatic run_frame(int width, int height, int tile_log2, bit prev_on, bit raster);
@@ -702,6 +758,10 @@ module tb_mvref;
       end
     end
 
+    frame_stopped = 0;
+    sb_count      = 0;
+    stop_sb       = (stop_test && frame_index % 2 == 0) ? $urandom_range(sb_rows * sb_cols - 1) : -1;
+    frame_index++;
     mi_rows  <= MI_ROW_W'(frame_rows);
     mi_cols  <= MI_COL_W'(frame_cols);
     use_prev <= prev_on;
@@ -712,7 +772,8 @@ module tb_mvref;
         for (int tile = 0; tile < tiles; tile++) begin
           tile_start = tile_sb[tile] * 8;
           tile_end   = (tile_sb[tile+1] * 8 < frame_cols) ? tile_sb[tile+1] * 8 : frame_cols;
-          for (sb_column = tile_sb[tile]; sb_column < tile_sb[tile+1]; sb_column++) begin
+          for (sb_column = tile_sb[tile]; sb_column < tile_sb[tile+1] && !frame_stopped;
+               sb_column++) begin
             run_sb(tile_sb[tile]);
           end
         end
@@ -722,30 +783,14 @@ module tb_mvref;
         tile_start = tile_sb[tile] * 8;
         tile_end   = (tile_sb[tile+1] * 8 < frame_cols) ? tile_sb[tile+1] * 8 : frame_cols;
         for (sb_row = 0; sb_row < sb_rows; sb_row++) begin
-          for (sb_column = tile_sb[tile]; sb_column < tile_sb[tile+1]; sb_column++) begin
+          for (sb_column = tile_sb[tile]; sb_column < tile_sb[tile+1] && !frame_stopped;
+               sb_column++) begin
             run_sb(tile_sb[tile]);
           end
         end
       end
     end
   endtask
-
-  // ===========================================================================
-  // Review case: the list of the 32x32 block at mi (8,16) on LAST
-  // ===========================================================================
-  always @(posedge clk) begin
-    if (review && req_valid && req.mi_row == 9'd8 && req.mi_col == 10'd16
-        && req.bsize == BLOCK_32X32) begin
-      expect_t e;
-      e = expected[expected.size()-1];
-      if (e.nearest_row[0] != 24 || e.nearest_col[0] != -40) begin
-        $display("ERROR: review case not set up, the model gives LAST nearest (%0d,%0d)",
-                 e.nearest_row[0], e.nearest_col[0]);
-        errors++;
-      end
-      review_seen++;
-    end
-  end
 
   // ===========================================================================
   // Main
@@ -762,6 +807,7 @@ module tb_mvref;
     bit    most_tiles;
 
     idle_inputs();
+    stop           = 1'b0;
     mi_write_shape = '0;
     mi_write_entry = '0;
     req            = '0;
@@ -777,6 +823,7 @@ module tb_mvref;
     if (!$value$plusargs("max_width=%d", max_width)) max_width = 512;
     if (!$value$plusargs("max_height=%d", max_height)) max_height = 256;
     most_tiles = $test$plusargs("most_tiles");
+    stop_test  = $test$plusargs("stop");
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -807,6 +854,10 @@ module tb_mvref;
         tile_log2 = most_tiles ? max_log2 : $urandom_range(max_log2);
         run_frame(width, height, tile_log2, (test_case == "noprev") ? 0 : $urandom_range(3) != 0,
                   $urandom_range(1));
+      end
+      if (stop_test && stops_seen == 0) begin
+        $display("ERROR: no stop was made");
+        errors++;
       end
       for (int found = 0; found < 3; found++) begin
         if (found_count[found] == 0) begin

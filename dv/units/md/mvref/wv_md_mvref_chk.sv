@@ -8,6 +8,7 @@ module wv_md_mvref_chk
 (
     input logic                             clk_i,
     input logic                             rst_ni,
+    input logic                             stop_i,
     input logic                             req_valid_i,
     input wv_md_mvref_req_t                 req_i,
     input logic             [ MI_COL_W-1:0] mi_cols_i,
@@ -39,7 +40,7 @@ module wv_md_mvref_chk
   assert property (md_me_pmv_en_o |-> s1_valid_q);
 
   // Fixed latency, one result per request
-  assert property (req_valid_i |-> ##LATENCY res_valid_o);
+  assert property (disable iff (!rst_ni || stop_i) req_valid_i |-> ##LATENCY res_valid_o);
   assert property (res_valid_o |-> $past(req_valid_i, LATENCY));
 
   // Contexts in range, and every vector at quarter-pel precision
