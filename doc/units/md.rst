@@ -1435,6 +1435,7 @@ Port                Dir  Type                    Meaning
 ==================  ===  ======================  ================================================
 clk_i               in   logic                   clock
 rst_ni              in   logic                   asynchronous reset, active low
+stop_i              in   logic                   fctl_md_stop_i: ends a transfer and drops a held start
 sb_start_i          in   logic                   SB start, pulse
 sb_col_i            in   [SB_COL_W-1:0]          SB column of that start
 have_top_i          in   logic                   an SB row above in the frame
@@ -1551,6 +1552,7 @@ Port                Dir  Type                    Meaning
 ==================  ===  ======================  ================================================
 clk_i               in   logic                   clock
 rst_ni              in   logic                   asynchronous reset, active low
+stop_i              in   logic                   fctl_md_stop_i: drops every list in flight
 mi_rows_i           in   [MI_ROW_W-1:0]          frame height in mi units
 mi_cols_i           in   [MI_COL_W-1:0]          frame width in mi units
 use_prev_mvs_i      in   logic                   the previous frame's field is used
@@ -1609,6 +1611,8 @@ mvref_small       thirty frames up to 200x200 (partial SBs, one SB row or column
 mvref_tiles       frames 512 to 1032 wide with the most tile columns allowed
 mvref_noprev      use_prev_mvs 0
 mvref_wide        a 4096-wide frame, SB columns up to 63 and up to eight tiles
+mvref_stop        a stop with two lists in flight, the end writes running and a
+                  start held, then the next frame
 mvref_review      the 32x32 block at mi (8,16) whose NEARESTMV on LAST comes
                   from mi row 5, checked to be set up as such on the model
 ================  ==============================================================
