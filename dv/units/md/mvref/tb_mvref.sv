@@ -365,7 +365,8 @@ module tb_mvref;
     req_valid <= 1'b0;
   endtask
 
-  // One cycle, carrying the pending write when asked
+  // One cycle, carrying the pending write when asked. Inputs change at the
+  // falling edge, so no simulator can read them on the edge that drives them.
   task automatic cycle(bit with_write);
     if (with_write && pend_write) begin
       mi_write       <= 1'b1;
@@ -374,6 +375,7 @@ module tb_mvref;
       pend_write = 0;
     end
     @(posedge clk);
+    @(negedge clk);
     idle_inputs();
   endtask
 
@@ -634,11 +636,9 @@ module tb_mvref;
   // ===========================================================================
   // SBs and frames
   // ===========================================================================
-  // Outputs are sampled at the falling edge, away from the driver's own edge
   task automatic wait_ready();
     int guard;
     guard = 0;
-    @(negedge clk);
     while (!mi_ready) begin
       @(negedge clk);
       guard++;
@@ -714,7 +714,6 @@ module tb_mvref;
     stop <= 1'b1;
     cycle(0);
     stop <= 1'b0;
-    @(negedge clk);
     if (!mi_ready) begin
       $display("ERROR: store not ready after the stop");
       errors++;
@@ -828,6 +827,7 @@ module tb_mvref;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+    @(negedge clk);
 
     if (test_case == "review") begin
       review = 1;
