@@ -7,27 +7,27 @@ module wv_md_mi
   import wv_md_pkg::*;
   import wv_md_mi_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             stop_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           stop_i,
     // SB sequence
-    input  logic                             sb_start_i,
-    input  logic            [  SB_COL_W-1:0] sb_col_i,
-    input  logic                             have_top_i,
-    input  logic                             have_left_i,
-    input  logic                             sb_end_i,
-    output logic                             ready_o,
+    input  logic                           sb_start_i,
+    input  logic            [SB_COL_W-1:0] sb_col_i,
+    input  logic                           have_top_i,
+    input  logic                           have_left_i,
+    input  logic                           sb_end_i,
+    output logic                           ready_o,
     // copies of the search walk
     /* verilator lint_off UNUSEDSIGNAL */  // no start copy is kept
-    input  wv_md_copy_t                      copy_i,
+    input  wv_md_copy_t                    copy_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // block writes
-    input  logic                             write_i,
-    input  wv_md_shape_t                     write_shape_i,
-    input  wv_md_mi_entry_t                  write_entry_i,
+    input  logic                           write_i,
+    input  wv_md_shape_t                   write_shape_i,
+    input  wv_md_mi_entry_t                write_entry_i,
     // reads
-    input  wv_md_mi_pos_t   [MI_READS-1:0]   read_pos_i,
-    output wv_md_mi_entry_t [MI_READS-1:0]   read_entry_o
+    input  wv_md_mi_pos_t   [MI_READS-1:0] read_pos_i,
+    output wv_md_mi_entry_t [MI_READS-1:0] read_entry_o
 );
 
   // ===========================================================================
@@ -52,24 +52,24 @@ module wv_md_mi
     LB_DRAIN = 2'd3
   } lb_state_e;
 
-  lb_state_e               lb_state_q;
-  logic      [        1:0] lb_step_q;
+  lb_state_e                lb_state_q;
+  logic      [         1:0] lb_step_q;
   logic      [SB_COL_W-1:0] sb_col_q;
-  logic                    start_pend_q;
+  logic                     start_pend_q;
   logic      [SB_COL_W-1:0] start_col_q;
-  logic                    start_top_q;
-  logic                    start_left_q;
-  logic                    rd_valid_q;
-  logic      [        1:0] rd_row_q;
+  logic                     start_top_q;
+  logic                     start_left_q;
+  logic                     rd_valid_q;
+  logic      [         1:0] rd_row_q;
 
-  logic                    start_now;
+  logic                     start_now;
   logic      [SB_COL_W-1:0] start_col;
-  logic                    start_top;
-  logic                    start_left;
-  logic                    write_now;
-  logic      [        1:0] write_row;
-  logic                    read_now;
-  logic      [        1:0] read_row;
+  logic                     start_top;
+  logic                     start_left;
+  logic                     write_now;
+  logic      [         1:0] write_row;
+  logic                     read_now;
+  logic      [         1:0] read_row;
   logic      [SB_COL_W-1:0] read_col;
 
   // A start that arrives while the end writes run is kept until they finish
@@ -248,14 +248,12 @@ module wv_md_mi
   always_ff @(posedge clk_i) begin
     for (int row = 0; row < 8; row++) begin
       for (int col = 0; col < 8; col++) begin
-        if (copy_i.best_load && copy_i.level == 2'd1
-            && row[2] == copy_i.row[2] && col[2] == copy_i.col[2]) begin
+        if (copy_i.best_load && copy_i.level == 2'd1 && row[2] == copy_i.row[2] && col[2] == copy_i.col[2]) begin
           sb_q[row][col] <= best_l1_q[row[1:0]][col[1:0]];
         end else if (copy_i.best_load && copy_i.level == 2'd2
                      && row[2:1] == copy_i.row[2:1] && col[2:1] == copy_i.col[2:1]) begin
           sb_q[row][col] <= best_l2_q[row[0]][col[0]];
-        end else if (copy_i.best_load && copy_i.level == 2'd3
-                     && 3'(row) == copy_i.row && 3'(col) == copy_i.col) begin
+        end else if (copy_i.best_load && copy_i.level == 2'd3 && 3'(row) == copy_i.row && 3'(col) == copy_i.col) begin
           sb_q[row][col] <= best_l3_q;
         end else if (write_i
                      && 4'(row) >= {1'b0, write_shape_i.row}
@@ -278,10 +276,12 @@ module wv_md_mi
     for (int port = 0; port < MI_READS; port++) begin
       read_above_row[port] = 2'(read_pos_i[port].row + 4'sd3);
       read_side_col[port]  = 2'(read_pos_i[port].col + 4'sd3);
-      unique case ({read_pos_i[port].row[3], read_pos_i[port].col[3]})
-        2'b00: read_entry_o[port] = sb_q[read_pos_i[port].row[2:0]][read_pos_i[port].col[2:0]];
-        2'b10: read_entry_o[port] = above_q[read_above_row[port]][read_pos_i[port].col[2:0]];
-        2'b11: read_entry_o[port] = corner_q[read_above_row[port]][read_side_col[port]];
+      unique case ({
+        read_pos_i[port].row[3], read_pos_i[port].col[3]
+      })
+        2'b00:   read_entry_o[port] = sb_q[read_pos_i[port].row[2:0]][read_pos_i[port].col[2:0]];
+        2'b10:   read_entry_o[port] = above_q[read_above_row[port]][read_pos_i[port].col[2:0]];
+        2'b11:   read_entry_o[port] = corner_q[read_above_row[port]][read_side_col[port]];
         default: read_entry_o[port] = left_q[read_pos_i[port].row[2:0]][read_side_col[port]];
       endcase
     end

@@ -8,15 +8,15 @@ package wv_md_mi_pkg;
   // ===========================================================================
   // Store
   // ===========================================================================
-  localparam int unsigned MI_READS    = 10;
-  localparam int unsigned MI_CANDS    = 8;
-  localparam int unsigned MI_ABOVE    = 8;   // read port of the above unit
-  localparam int unsigned MI_LEFT     = 9;   // read port of the left unit
-  localparam int unsigned MI_LB_ROWS  = 3;
+  localparam int unsigned MI_READS = 10;
+  localparam int unsigned MI_CANDS = 8;
+  localparam int unsigned MI_ABOVE = 8;  // read port of the above unit
+  localparam int unsigned MI_LEFT = 9;  // read port of the left unit
+  localparam int unsigned MI_LB_ROWS = 3;
   localparam int unsigned MI_LB_DEPTH = MI_LB_ROWS * (1 << SB_COL_W);
-  localparam int unsigned MI_LB_AW    = $clog2(MI_LB_DEPTH);
-  localparam int unsigned MI_LB_W     = 256;
-  localparam int unsigned MV_REFS     = 3;
+  localparam int unsigned MI_LB_AW = $clog2(MI_LB_DEPTH);
+  localparam int unsigned MI_LB_W = 256;
+  localparam int unsigned MV_REFS = 3;
 
   typedef struct packed {
     wv_ref_frame_e  ref_frame;
@@ -33,7 +33,7 @@ package wv_md_mi_pkg;
   // ===========================================================================
   // Reference list
   // ===========================================================================
-  localparam int unsigned MVREF_TAG_W   = 4;
+  localparam int unsigned MVREF_TAG_W = 4;
 
   typedef struct packed {
     logic [MVREF_TAG_W-1:0] tag;
@@ -46,15 +46,15 @@ package wv_md_mi_pkg;
 
   // Index 0 LAST, 1 GOLDEN, 2 ALTREF
   typedef struct packed {
-    logic [MVREF_TAG_W-1:0]   tag;
-    wv_mv_t [MV_REFS-1:0]     best_mv;
-    wv_mv_t [MV_REFS-1:0]     near_mv;
-    wv_mv_t [MV_REFS-1:0]     nearest_mv;
-    logic [2:0]               mode_ctx;
-    logic [2:0]               ref_p1_ctx;
-    logic [2:0]               ref_p2_ctx;
-    logic                     above_inter;
-    logic                     left_inter;
+    logic [MVREF_TAG_W-1:0] tag;
+    wv_mv_t [MV_REFS-1:0]   best_mv;
+    wv_mv_t [MV_REFS-1:0]   near_mv;
+    wv_mv_t [MV_REFS-1:0]   nearest_mv;
+    logic [2:0]             mode_ctx;
+    logic [2:0]             ref_p1_ctx;
+    logic [2:0]             ref_p2_ctx;
+    logic                   above_inter;
+    logic                   left_inter;
   } wv_md_mvref_res_t;
 
 endpackage : wv_md_mi_pkg

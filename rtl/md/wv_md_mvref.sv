@@ -6,28 +6,28 @@ module wv_md_mvref
   import wv_pkg::*;
   import wv_md_mi_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             stop_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            stop_i,
     // frame
-    input  logic            [  MI_ROW_W-1:0] mi_rows_i,
-    input  logic            [  MI_COL_W-1:0] mi_cols_i,
-    input  logic                             use_prev_mvs_i,
+    input  logic             [MI_ROW_W-1:0] mi_rows_i,
+    input  logic             [MI_COL_W-1:0] mi_cols_i,
+    input  logic                            use_prev_mvs_i,
     // request
-    input  logic                             req_valid_i,
-    input  wv_md_mvref_req_t                 req_i,
+    input  logic                            req_valid_i,
+    input  wv_md_mvref_req_t                req_i,
     // mode-info store
-    output wv_md_mi_pos_t   [  MI_READS-1:0] mi_pos_o,
-    input  wv_md_mi_entry_t [  MI_READS-1:0] mi_entry_i,
+    output wv_md_mi_pos_t    [MI_READS-1:0] mi_pos_o,
+    input  wv_md_mi_entry_t  [MI_READS-1:0] mi_entry_i,
     // previous frame's MV field
-    output logic                             md_me_pmv_en_o,
-    output logic            [           6:0] md_me_pmv_addr_o,
+    output logic                            md_me_pmv_en_o,
+    output logic             [         6:0] md_me_pmv_addr_o,
     /* verilator lint_off UNUSEDSIGNAL */  // reserved bytes and the high bits of each component
-    input  logic            [          63:0] me_md_pmv_data_i,
+    input  logic             [        63:0] me_md_pmv_data_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // result
-    output logic                             res_valid_o,
-    output wv_md_mvref_res_t                 res_o
+    output logic                            res_valid_o,
+    output wv_md_mvref_res_t                res_o
 );
 
   localparam int unsigned CANDS = MI_CANDS + 1;  // neighbours and the previous frame
@@ -51,31 +51,23 @@ module wv_md_mvref
   } offset_t;
 
   // ===========================================================================
-  // Candidate positions, (column, row) in mi units, in search order
+  // Candidate positions
   // ===========================================================================
+  // Each byte is one (column, row) offset in mi units, column in the high
+  // nibble, listed from position 7 down to position 0.
   function automatic offset_t [MI_CANDS-1:0] positions(input wv_bsize_e bsize);
     offset_t [MI_CANDS-1:0] offsets;
     unique case (bsize)
-      BLOCK_64X64:
-      offsets = {8'sh6F, 8'sh0F, 8'shF0, 8'shFF, 8'shF4, 8'sh4F, 8'shF3, 8'sh3F};
-      BLOCK_64X32:
-      offsets = {8'sh2F, 8'shD0, 8'sh0D, 8'shFF, 8'shF2, 8'sh4F, 8'shF0, 8'sh0F};
-      BLOCK_32X64:
-      offsets = {8'shF2, 8'sh0D, 8'shD0, 8'shFF, 8'sh2F, 8'shF4, 8'sh0F, 8'shF0};
-      BLOCK_32X32:
-      offsets = {8'shDD, 8'shD0, 8'sh0D, 8'shFF, 8'shF2, 8'sh2F, 8'shF1, 8'sh1F};
-      BLOCK_32X16:
-      offsets = {8'shDD, 8'shD0, 8'sh0D, 8'shF1, 8'shFF, 8'sh2F, 8'shF0, 8'sh0F};
-      BLOCK_16X32:
-      offsets = {8'shDD, 8'sh0D, 8'shD0, 8'sh1F, 8'shFF, 8'shF2, 8'sh0F, 8'shF0};
-      BLOCK_16X16:
-      offsets = {8'shDD, 8'shD0, 8'sh0D, 8'shFF, 8'shF1, 8'sh1F, 8'shF0, 8'sh0F};
-      BLOCK_16X8:
-      offsets = {8'shFE, 8'shEF, 8'shE0, 8'sh0E, 8'shFF, 8'sh1F, 8'shF0, 8'sh0F};
-      BLOCK_8X16:
-      offsets = {8'shEF, 8'shFE, 8'sh0E, 8'shE0, 8'shFF, 8'shF1, 8'sh0F, 8'shF0};
-      default:
-      offsets = {8'shEE, 8'shEF, 8'shFE, 8'shE0, 8'sh0E, 8'shFF, 8'shF0, 8'sh0F};
+      BLOCK_64X64: offsets = {8'sh6F, 8'sh0F, 8'shF0, 8'shFF, 8'shF4, 8'sh4F, 8'shF3, 8'sh3F};
+      BLOCK_64X32: offsets = {8'sh2F, 8'shD0, 8'sh0D, 8'shFF, 8'shF2, 8'sh4F, 8'shF0, 8'sh0F};
+      BLOCK_32X64: offsets = {8'shF2, 8'sh0D, 8'shD0, 8'shFF, 8'sh2F, 8'shF4, 8'sh0F, 8'shF0};
+      BLOCK_32X32: offsets = {8'shDD, 8'shD0, 8'sh0D, 8'shFF, 8'shF2, 8'sh2F, 8'shF1, 8'sh1F};
+      BLOCK_32X16: offsets = {8'shDD, 8'shD0, 8'sh0D, 8'shF1, 8'shFF, 8'sh2F, 8'shF0, 8'sh0F};
+      BLOCK_16X32: offsets = {8'shDD, 8'sh0D, 8'shD0, 8'sh1F, 8'shFF, 8'shF2, 8'sh0F, 8'shF0};
+      BLOCK_16X16: offsets = {8'shDD, 8'shD0, 8'sh0D, 8'shFF, 8'shF1, 8'sh1F, 8'shF0, 8'sh0F};
+      BLOCK_16X8: offsets = {8'shFE, 8'shEF, 8'shE0, 8'sh0E, 8'shFF, 8'sh1F, 8'shF0, 8'sh0F};
+      BLOCK_8X16: offsets = {8'shEF, 8'shFE, 8'sh0E, 8'shE0, 8'shFF, 8'shF1, 8'sh0F, 8'shF0};
+      default: offsets = {8'shEE, 8'shEF, 8'shFE, 8'shE0, 8'sh0E, 8'shFF, 8'shF0, 8'sh0F};
     endcase
     return offsets;
   endfunction
@@ -102,9 +94,9 @@ module wv_md_mvref
   // ===========================================================================
   // Stage 0: positions, frame and tile edges, clamp borders
   // ===========================================================================
-  offset_t [MI_READS-1:0] s0_offset;
-  logic    [MI_READS-1:0] s0_inside;
-  bounds_t                s0_bounds;
+  offset_t     [MI_READS-1:0]              s0_offset;
+  logic        [MI_READS-1:0]              s0_inside;
+  bounds_t                                 s0_bounds;
 
   logic signed [MI_READS-1:0][COORD_W-1:0] s0_frame_row;
   logic signed [MI_READS-1:0][COORD_W-1:0] s0_frame_col;
@@ -116,33 +108,33 @@ module wv_md_mvref
     for (int port = 0; port < MI_READS; port++) begin
       s0_frame_row[port] = $signed({3'b000, req_i.mi_row}) + COORD_W'(s0_offset[port].row);
       s0_frame_col[port] = $signed({2'b00, req_i.mi_col}) + COORD_W'(s0_offset[port].col);
-      s0_inside[port] = ($signed(s0_frame_row[port]) >= 0)
-                        && ($signed(s0_frame_row[port]) < $signed({3'b000, mi_rows_i}))
-                        && ($signed(s0_frame_col[port]) >= $signed({2'b00, req_i.tile_col_start}))
-                        && ($signed(s0_frame_col[port]) < $signed({2'b00, mi_cols_i}));
+      s0_inside[port] = ($signed(s0_frame_row[port]) >= 0) &&
+          ($signed(s0_frame_row[port]) < $signed({3'b000, mi_rows_i})) &&
+          ($signed(s0_frame_col[port]) >= $signed({2'b00, req_i.tile_col_start})) &&
+          ($signed(s0_frame_col[port]) < $signed({2'b00, mi_cols_i}));
     end
   end
 
   always_comb begin
     s0_bounds.col_min = -(bound_t'(128) + (bound_t'(req_i.mi_col) <<< 6));
     s0_bounds.row_min = -(bound_t'(128) + (bound_t'(req_i.mi_row) <<< 6));
-    s0_bounds.col_max = bound_t'(128)
-                        + ((bound_t'(mi_cols_i) - bound_t'(req_i.mi_col) - bound_t'(width_mi(req_i.bsize))) <<< 6);
-    s0_bounds.row_max = bound_t'(128)
-                        + ((bound_t'(mi_rows_i) - bound_t'(req_i.mi_row) - bound_t'(height_mi(req_i.bsize))) <<< 6);
+    s0_bounds.col_max = bound_t'(128) +
+        ((bound_t'(mi_cols_i) - bound_t'(req_i.mi_col) - bound_t'(width_mi(req_i.bsize))) <<< 6);
+    s0_bounds.row_max = bound_t'(128) +
+        ((bound_t'(mi_rows_i) - bound_t'(req_i.mi_row) - bound_t'(height_mi(req_i.bsize))) <<< 6);
   end
 
   // ===========================================================================
   // Stage 1: store read and previous-frame read
   // ===========================================================================
-  logic                   s1_valid_q;
+  logic                            s1_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the edges were taken from the request itself
-  wv_md_mvref_req_t       s1_req_q;
+  wv_md_mvref_req_t                s1_req_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  offset_t [MI_READS-1:0] s1_offset_q;
-  logic    [MI_READS-1:0] s1_inside_q;
-  bounds_t                s1_bounds_q;
-  logic                   s1_prev_q;
+  offset_t          [MI_READS-1:0] s1_offset_q;
+  logic             [MI_READS-1:0] s1_inside_q;
+  bounds_t                         s1_bounds_q;
+  logic                            s1_prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,12 +167,12 @@ module wv_md_mvref
   // ===========================================================================
   // Stage 2: first candidate of each reference, mode and reference contexts
   // ===========================================================================
-  logic                                     s2_valid_q;
-  logic            [   MVREF_TAG_W-1:0]     s2_tag_q;
-  wv_md_mi_entry_t [      MI_READS-1:0]     s2_entry_q;
-  logic            [      MI_READS-1:0]     s2_inside_q;
-  bounds_t                                  s2_bounds_q;
-  logic                                     s2_prev_q;
+  logic                              s2_valid_q;
+  logic            [MVREF_TAG_W-1:0] s2_tag_q;
+  wv_md_mi_entry_t [   MI_READS-1:0] s2_entry_q;
+  logic            [   MI_READS-1:0] s2_inside_q;
+  bounds_t                           s2_bounds_q;
+  logic                              s2_prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,11 +194,11 @@ module wv_md_mvref
 
   // Previous frame's entry: the field holds 16-bit components of vectors
   // that fit MV_COMP_W bits
-  wv_ref_frame_e                 prev_ref;
-  wv_mv_t                        prev_mv;
-  wv_mv_t        [CANDS-1:0]     s2_mv;
-  wv_ref_frame_e [CANDS-1:0]     s2_ref;
-  logic          [CANDS-1:0]     s2_cand_inside;
+  wv_ref_frame_e             prev_ref;
+  wv_mv_t                    prev_mv;
+  wv_mv_t        [CANDS-1:0] s2_mv;
+  wv_ref_frame_e [CANDS-1:0] s2_ref;
+  logic          [CANDS-1:0] s2_cand_inside;
 
   assign prev_ref = s2_prev_q ? wv_ref_frame_e'(me_md_pmv_data_i[33:32]) : REF_INTRA;
   assign prev_mv  = '{row: me_md_pmv_data_i[MV_COMP_W-1:0], col: me_md_pmv_data_i[16+:MV_COMP_W]};
@@ -266,25 +258,25 @@ module wv_md_mvref
       end
     end
     unique case (s2_count)
-      5'd0:                 s2_mode_ctx = 3'd2;
-      5'd1, 5'd4:           s2_mode_ctx = 3'd3;
-      5'd2:                 s2_mode_ctx = 3'd4;
-      5'd3:                 s2_mode_ctx = 3'd1;
-      5'd6:                 s2_mode_ctx = 3'd0;
-      5'd9, 5'd10, 5'd12:   s2_mode_ctx = 3'd5;
-      default:              s2_mode_ctx = 3'd6;
+      5'd0:               s2_mode_ctx = 3'd2;
+      5'd1, 5'd4:         s2_mode_ctx = 3'd3;
+      5'd2:               s2_mode_ctx = 3'd4;
+      5'd3:               s2_mode_ctx = 3'd1;
+      5'd6:               s2_mode_ctx = 3'd0;
+      5'd9, 5'd10, 5'd12: s2_mode_ctx = 3'd5;
+      default:            s2_mode_ctx = 3'd6;
     endcase
   end
 
   // single_ref contexts of nodes 0 and 1
-  wv_ref_frame_e above_ref;
-  wv_ref_frame_e left_ref;
-  logic          have_above;
-  logic          have_left;
-  logic          above_inter;
-  logic          left_inter;
-  logic [2:0]    s2_p1_ctx;
-  logic [2:0]    s2_p2_ctx;
+  wv_ref_frame_e       above_ref;
+  wv_ref_frame_e       left_ref;
+  logic                have_above;
+  logic                have_left;
+  logic                above_inter;
+  logic                left_inter;
+  logic          [2:0] s2_p1_ctx;
+  logic          [2:0] s2_p2_ctx;
 
   assign above_ref   = s2_entry_q[MI_ABOVE].ref_frame;
   assign left_ref    = s2_entry_q[MI_LEFT].ref_frame;
@@ -324,17 +316,17 @@ module wv_md_mvref
   // ===========================================================================
   // Stage 3: second candidate
   // ===========================================================================
-  logic                                 s3_valid_q;
-  logic   [   MVREF_TAG_W-1:0]          s3_tag_q;
-  bounds_t                              s3_bounds_q;
-  wv_mv_t [         CANDS-1:0]          s3_mv_q;
-  logic   [       MV_REFS-1:0][SEQ-1:0] s3_seq_q;
-  wv_mv_t [       MV_REFS-1:0]          s3_mv0_q;
-  logic   [               2:0]          s3_mode_ctx_q;
-  logic   [               2:0]          s3_p1_ctx_q;
-  logic   [               2:0]          s3_p2_ctx_q;
-  logic                                 s3_above_inter_q;
-  logic                                 s3_left_inter_q;
+  logic                               s3_valid_q;
+  logic    [MVREF_TAG_W-1:0]          s3_tag_q;
+  bounds_t                            s3_bounds_q;
+  wv_mv_t  [      CANDS-1:0]          s3_mv_q;
+  logic    [    MV_REFS-1:0][SEQ-1:0] s3_seq_q;
+  wv_mv_t  [    MV_REFS-1:0]          s3_mv0_q;
+  logic    [            2:0]          s3_mode_ctx_q;
+  logic    [            2:0]          s3_p1_ctx_q;
+  logic    [            2:0]          s3_p2_ctx_q;
+  logic                               s3_above_inter_q;
+  logic                               s3_left_inter_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -361,13 +353,13 @@ module wv_md_mvref
 
   // Candidates before the first are absent and the first equals itself, so
   // the earliest candidate that differs from it is entry 1 without a mask
-  logic   [MV_REFS-1:0]          s3_found0;
-  logic   [MV_REFS-1:0]          s3_found1;
-  logic   [MV_REFS-1:0][SEQ-1:0] s3_other;
-  logic   [MV_REFS-1:0][SEQ-1:0] s3_second;
-  wv_mv_t [MV_REFS-1:0]          s3_mv1;
+  logic   [MV_REFS-1:0]            s3_found0;
+  logic   [MV_REFS-1:0]            s3_found1;
+  logic   [MV_REFS-1:0][  SEQ-1:0] s3_other;
+  logic   [MV_REFS-1:0][  SEQ-1:0] s3_second;
+  wv_mv_t [MV_REFS-1:0]            s3_mv1;
 
-  logic [MV_REFS-1:0][CANDS-1:0] s3_differs;
+  logic   [MV_REFS-1:0][CANDS-1:0] s3_differs;
 
   always_comb begin
     for (int ref_idx = 0; ref_idx < MV_REFS; ref_idx++) begin
@@ -390,16 +382,16 @@ module wv_md_mvref
   // ===========================================================================
   // Stage 4: clamp to the block's borders and lower to quarter pel
   // ===========================================================================
-  logic                                 s4_valid_q;
-  logic   [   MVREF_TAG_W-1:0]          s4_tag_q;
-  bounds_t                              s4_bounds_q;
-  wv_mv_t [       MV_REFS-1:0]          s4_mv0_q;
-  wv_mv_t [       MV_REFS-1:0]          s4_mv1_q;
-  logic   [               2:0]          s4_mode_ctx_q;
-  logic   [               2:0]          s4_p1_ctx_q;
-  logic   [               2:0]          s4_p2_ctx_q;
-  logic                                 s4_above_inter_q;
-  logic                                 s4_left_inter_q;
+  logic                      s4_valid_q;
+  logic    [MVREF_TAG_W-1:0] s4_tag_q;
+  bounds_t                   s4_bounds_q;
+  wv_mv_t  [    MV_REFS-1:0] s4_mv0_q;
+  wv_mv_t  [    MV_REFS-1:0] s4_mv1_q;
+  logic    [            2:0] s4_mode_ctx_q;
+  logic    [            2:0] s4_p1_ctx_q;
+  logic    [            2:0] s4_p2_ctx_q;
+  logic                      s4_above_inter_q;
+  logic                      s4_left_inter_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -411,8 +403,8 @@ module wv_md_mvref
 
   always_ff @(posedge clk_i) begin
     if (s3_valid_q) begin
-      s4_tag_q         <= s3_tag_q;
-      s4_bounds_q      <= s3_bounds_q;
+      s4_tag_q    <= s3_tag_q;
+      s4_bounds_q <= s3_bounds_q;
       for (int ref_idx = 0; ref_idx < MV_REFS; ref_idx++) begin
         s4_mv0_q[ref_idx] <= s3_found0[ref_idx] ? s3_mv0_q[ref_idx] : '0;
         s4_mv1_q[ref_idx] <= s3_found1[ref_idx] ? s3_mv1[ref_idx] : '0;
@@ -427,8 +419,8 @@ module wv_md_mvref
 
   // The borders are even, so an odd component is lowered only when it is
   // not clamped, and the lowering can run beside the compare
-  function automatic logic signed [MV_COMP_W-1:0] fit(input logic signed [MV_COMP_W-1:0] value,
-                                                      input bound_t low, input bound_t high);
+  function automatic logic signed [MV_COMP_W-1:0] fit(input logic signed [MV_COMP_W-1:0] value, input bound_t low,
+                                                      input bound_t high);
     bound_t wide;
     wide = bound_t'(value);
     if (wide < low) begin

@@ -10,23 +10,47 @@ module tb_mvref;
   // ===========================================================================
   // Model
   // ===========================================================================
-  import "DPI-C" function void wv_model_mvref_frame(input int mi_rows, input int mi_cols,
-                                                    input int use_prev_mvs);
-  import "DPI-C" function int wv_model_mvref_set_mi(input int mi_row, input int mi_col,
-                                                    input int ref_frame, input int inter_mode,
-                                                    input int mv_row, input int mv_col);
-  import "DPI-C" function int wv_model_mvref_set_prev(input int mi_row, input int mi_col,
-                                                      input int ref_frame, input int mv_row,
-                                                      input int mv_col);
-  import "DPI-C" function int wv_model_mvref_list(input int tile_start, input int tile_end,
-                                                  input int mi_row, input int mi_col,
-                                                  input int width, input int height,
-                                                  input int ref_frame, output int nearest_row,
-                                                  output int nearest_col, output int near_row,
-                                                  output int near_col, output int mode_ctx);
-  import "DPI-C" function int wv_model_mvref_ref_ctx(input int tile_start, input int mi_row,
-                                                     input int mi_col, output int p1_ctx,
-                                                     output int p2_ctx);
+  import "DPI-C" function void wv_model_mvref_frame(
+    input int mi_rows,
+    input int mi_cols,
+    input int use_prev_mvs
+  );
+  import "DPI-C" function int wv_model_mvref_set_mi(
+    input int mi_row,
+    input int mi_col,
+    input int ref_frame,
+    input int inter_mode,
+    input int mv_row,
+    input int mv_col
+  );
+  import "DPI-C" function int wv_model_mvref_set_prev(
+    input int mi_row,
+    input int mi_col,
+    input int ref_frame,
+    input int mv_row,
+    input int mv_col
+  );
+  import "DPI-C" function int wv_model_mvref_list(
+    input  int tile_start,
+    input  int tile_end,
+    input  int mi_row,
+    input  int mi_col,
+    input  int width,
+    input  int height,
+    input  int ref_frame,
+    output int nearest_row,
+    output int nearest_col,
+    output int near_row,
+    output int near_col,
+    output int mode_ctx
+  );
+  import "DPI-C" function int wv_model_mvref_ref_ctx(
+    input  int tile_start,
+    input  int mi_row,
+    input  int mi_col,
+    output int p1_ctx,
+    output int p2_ctx
+  );
 
   localparam int MAX_MI_ROWS = 64;
   localparam int MAX_MI_COLS = 512;
@@ -60,30 +84,30 @@ module tb_mvref;
   // ===========================================================================
   // Design
   // ===========================================================================
-  logic                                   stop;
-  logic                                   sb_start;
-  logic             [     SB_COL_W-1:0]   sb_col;
-  logic                                   have_top;
-  logic                                   have_left;
-  logic                                   sb_end;
-  logic                                   mi_ready;
-  wv_md_copy_t                            copy;
-  logic                                   mi_write;
-  wv_md_shape_t                           mi_write_shape;
-  wv_md_mi_entry_t                        mi_write_entry;
-  wv_md_mi_pos_t    [     MI_READS-1:0]   mi_pos;
-  wv_md_mi_entry_t  [     MI_READS-1:0]   mi_entry;
+  logic                            stop;
+  logic                            sb_start;
+  logic             [SB_COL_W-1:0] sb_col;
+  logic                            have_top;
+  logic                            have_left;
+  logic                            sb_end;
+  logic                            mi_ready;
+  wv_md_copy_t                     copy;
+  logic                            mi_write;
+  wv_md_shape_t                    mi_write_shape;
+  wv_md_mi_entry_t                 mi_write_entry;
+  wv_md_mi_pos_t    [MI_READS-1:0] mi_pos;
+  wv_md_mi_entry_t  [MI_READS-1:0] mi_entry;
 
-  logic             [     MI_ROW_W-1:0]   mi_rows;
-  logic             [     MI_COL_W-1:0]   mi_cols;
-  logic                                   use_prev;
-  logic                                   req_valid;
-  wv_md_mvref_req_t                       req;
-  logic                                   pmv_en;
-  logic             [              6:0]   pmv_addr;
-  logic             [             63:0]   pmv_data;
-  logic                                   res_valid;
-  wv_md_mvref_res_t                       res;
+  logic             [MI_ROW_W-1:0] mi_rows;
+  logic             [MI_COL_W-1:0] mi_cols;
+  logic                            use_prev;
+  logic                            req_valid;
+  wv_md_mvref_req_t                req;
+  logic                            pmv_en;
+  logic             [         6:0] pmv_addr;
+  logic             [        63:0] pmv_data;
+  logic                            res_valid;
+  wv_md_mvref_res_t                res;
 
   wv_md_mi u_mi (
       .clk_i        (clk),
@@ -137,29 +161,29 @@ module tb_mvref;
   // ===========================================================================
   // Frame state seen by the decoder
   // ===========================================================================
-  wv_md_mi_entry_t cur[MAX_MI_ROWS][MAX_MI_COLS];
-  wv_md_mi_entry_t prev_field[MAX_MI_ROWS][MAX_MI_COLS];
+  wv_md_mi_entry_t cur             [MAX_MI_ROWS][MAX_MI_COLS];
+  wv_md_mi_entry_t prev_field      [MAX_MI_ROWS][MAX_MI_COLS];
 
-  int frame_rows;
-  int frame_cols;
-  int intra_percent;
-  int frame_prev;
-  int tile_start;
-  int tile_end;
-  int sb_row;
-  int sb_column;
-  int sb_count;
-  int stop_sb = -1;
-  int stops_seen = 0;
-  bit frame_stopped;
-  bit stop_test;
-  int frame_index = 0;
-  int bank;
-  bit review;
+  int              frame_rows;
+  int              frame_cols;
+  int              intra_percent;
+  int              frame_prev;
+  int              tile_start;
+  int              tile_end;
+  int              sb_row;
+  int              sb_column;
+  int              sb_count;
+  int              stop_sb = -1;
+  int              stops_seen = 0;
+  bit              frame_stopped;
+  bit              stop_test;
+  int              frame_index = 0;
+  int              bank;
+  bit              review;
 
   // Decisions of the search walk, by level and node origin in the SB
-  int              decision_option[int];
-  wv_md_mi_entry_t decision_entry [int][2];
+  int              decision_option [int];
+  wv_md_mi_entry_t decision_entry  [int]        [          2];
 
   function automatic int node_key(int level, int row, int col);
     return (level << 6) | (row << 3) | col;
@@ -173,28 +197,31 @@ module tb_mvref;
   endfunction
 
   function automatic wv_bsize_e bsize_of(int width, int height);
-    unique case ({width, height})
-      {32'd64, 32'd64}: return BLOCK_64X64;
-      {32'd64, 32'd32}: return BLOCK_64X32;
-      {32'd32, 32'd64}: return BLOCK_32X64;
-      {32'd32, 32'd32}: return BLOCK_32X32;
-      {32'd32, 32'd16}: return BLOCK_32X16;
-      {32'd16, 32'd32}: return BLOCK_16X32;
-      {32'd16, 32'd16}: return BLOCK_16X16;
-      {32'd16, 32'd8}:  return BLOCK_16X8;
-      {32'd8, 32'd16}:  return BLOCK_8X16;
-      {32'd8, 32'd8}:   return BLOCK_8X8;
-      {32'd8, 32'd4}:   return BLOCK_8X4;
-      {32'd4, 32'd8}:   return BLOCK_4X8;
-      default:          return BLOCK_4X4;
+    unique case ({
+      width, height
+    })
+      {32'd64, 32'd64} : return BLOCK_64X64;
+      {32'd64, 32'd32} : return BLOCK_64X32;
+      {32'd32, 32'd64} : return BLOCK_32X64;
+      {32'd32, 32'd32} : return BLOCK_32X32;
+      {32'd32, 32'd16} : return BLOCK_32X16;
+      {32'd16, 32'd32} : return BLOCK_16X32;
+      {32'd16, 32'd16} : return BLOCK_16X16;
+      {32'd16, 32'd8} :  return BLOCK_16X8;
+      {32'd8, 32'd16} :  return BLOCK_8X16;
+      {32'd8, 32'd8} :   return BLOCK_8X8;
+      {32'd8, 32'd4} :   return BLOCK_8X4;
+      {32'd4, 32'd8} :   return BLOCK_4X8;
+      default:           return BLOCK_4X4;
     endcase
   endfunction
 
   function automatic void model_set(int row, int col, wv_md_mi_entry_t entry);
     if (row < frame_rows && col < frame_cols) begin
       cur[row][col] = entry;
-      void'(wv_model_mvref_set_mi(row, col, int'(entry.ref_frame), int'(entry.inter_mode),
-                                  int'(entry.mv.row), int'(entry.mv.col)));
+      void'(wv_model_mvref_set_mi(
+          row, col, int'(entry.ref_frame), int'(entry.inter_mode), int'(entry.mv.row), int'(entry.mv.col)
+      ));
     end
   endfunction
 
@@ -218,7 +245,7 @@ module tb_mvref;
     entry = '0;
     if ($urandom_range(99) < intra_percent) return entry;
     pick = $urandom_range(99);
-    entry.ref_frame  = wv_ref_frame_e'($urandom_range(3, 1));
+    entry.ref_frame = wv_ref_frame_e'($urandom_range(3, 1));
     entry.inter_mode = wv_inter_mode_e'($urandom_range(3));
     if (entry.inter_mode == IMODE_ZERO) return entry;
 
@@ -236,24 +263,24 @@ module tb_mvref;
   // Expected results
   // ===========================================================================
   typedef struct {
-    int              tag;
-    int              mi_row;
-    int              mi_col;
-    wv_bsize_e       bsize;
-    int              nearest_row[3];
-    int              nearest_col[3];
-    int              near_row[3];
-    int              near_col[3];
-    int              mode_ctx;
-    int              p1_ctx;
-    int              p2_ctx;
-    bit              above_inter;
-    bit              left_inter;
+    int        tag;
+    int        mi_row;
+    int        mi_col;
+    wv_bsize_e bsize;
+    int        nearest_row[3];
+    int        nearest_col[3];
+    int        near_row[3];
+    int        near_col[3];
+    int        mode_ctx;
+    int        p1_ctx;
+    int        p2_ctx;
+    bit        above_inter;
+    bit        left_inter;
   } expect_t;
 
-  expect_t expected[$];
+  expect_t expected          [$];
   int      lists_checked = 0;
-  int      found_count[3];
+  int      found_count       [3];
   int      review_seen = 0;
 
   function automatic expect_t model_expect(int row, int col, int width, int height, int tag);
@@ -265,9 +292,20 @@ module tb_mvref;
     e.mi_col = col;
     e.bsize  = bsize_of(width, height);
     for (int ref_idx = 0; ref_idx < 3; ref_idx++) begin
-      found = wv_model_mvref_list(tile_start, tile_end, row, col, width, height, ref_idx + 1,
-                                  e.nearest_row[ref_idx], e.nearest_col[ref_idx],
-                                  e.near_row[ref_idx], e.near_col[ref_idx], ctx);
+      found = wv_model_mvref_list(
+          tile_start,
+          tile_end,
+          row,
+          col,
+          width,
+          height,
+          ref_idx + 1,
+          e.nearest_row[ref_idx],
+          e.nearest_col[ref_idx],
+          e.near_row[ref_idx],
+          e.near_col[ref_idx],
+          ctx
+      );
       if (found < 0) begin
         $display("ERROR: model refused the list at (%0d,%0d) %0dx%0d", row, col, width, height);
         errors++;
@@ -307,10 +345,8 @@ module tb_mvref;
         bad = 0;
         if (int'(res.tag) != e.tag) bad = 1;
         for (int ref_idx = 0; ref_idx < 3; ref_idx++) begin
-          if (!mv_matches(res.nearest_mv[ref_idx], e.nearest_row[ref_idx], e.nearest_col[ref_idx]))
-            bad = 1;
-          if (!mv_matches(res.best_mv[ref_idx], e.nearest_row[ref_idx], e.nearest_col[ref_idx]))
-            bad = 1;
+          if (!mv_matches(res.nearest_mv[ref_idx], e.nearest_row[ref_idx], e.nearest_col[ref_idx])) bad = 1;
+          if (!mv_matches(res.best_mv[ref_idx], e.nearest_row[ref_idx], e.nearest_col[ref_idx])) bad = 1;
           if (!mv_matches(res.near_mv[ref_idx], e.near_row[ref_idx], e.near_col[ref_idx])) bad = 1;
         end
         if (int'(res.mode_ctx) != e.mode_ctx || int'(res.ref_p1_ctx) != e.p1_ctx
@@ -322,17 +358,16 @@ module tb_mvref;
         if (bad) begin
           errors++;
           if (errors <= 20) begin
-            $display("ERROR: list at mi (%0d,%0d) %s tag %0d", e.mi_row, e.mi_col, e.bsize.name(),
-                     e.tag);
+            $display("ERROR: list at mi (%0d,%0d) %s tag %0d", e.mi_row, e.mi_col, e.bsize.name(), e.tag);
             for (int ref_idx = 0; ref_idx < 3; ref_idx++) begin
               $display("  ref %0d nearest (%0d,%0d) expected (%0d,%0d), near (%0d,%0d) expected (%0d,%0d)",
-                       ref_idx + 1, res.nearest_mv[ref_idx].row, res.nearest_mv[ref_idx].col,
-                       e.nearest_row[ref_idx], e.nearest_col[ref_idx], res.near_mv[ref_idx].row,
-                       res.near_mv[ref_idx].col, e.near_row[ref_idx], e.near_col[ref_idx]);
+                       ref_idx + 1, res.nearest_mv[ref_idx].row, res.nearest_mv[ref_idx].col, e.nearest_row[ref_idx],
+                       e.nearest_col[ref_idx], res.near_mv[ref_idx].row, res.near_mv[ref_idx].col, e.near_row[ref_idx],
+                       e.near_col[ref_idx]);
             end
-            $display("  mode_ctx %0d/%0d p1 %0d/%0d p2 %0d/%0d above %0d/%0d left %0d/%0d tag %0d",
-                     res.mode_ctx, e.mode_ctx, res.ref_p1_ctx, e.p1_ctx, res.ref_p2_ctx, e.p2_ctx,
-                     res.above_inter, e.above_inter, res.left_inter, e.left_inter, res.tag);
+            $display("  mode_ctx %0d/%0d p1 %0d/%0d p2 %0d/%0d above %0d/%0d left %0d/%0d tag %0d", res.mode_ctx,
+                     e.mode_ctx, res.ref_p1_ctx, e.p1_ctx, res.ref_p2_ctx, e.p2_ctx, res.above_inter, e.above_inter,
+                     res.left_inter, e.left_inter, res.tag);
           end
         end
       end
@@ -342,8 +377,8 @@ module tb_mvref;
   // The review block must take its LAST NEARESTMV from mi row 5 on the model
   function automatic void check_review(expect_t e);
     if (e.nearest_row[0] != 24 || e.nearest_col[0] != -40) begin
-      $display("ERROR: review case not set up, the model gives LAST nearest (%0d,%0d)",
-               e.nearest_row[0], e.nearest_col[0]);
+      $display("ERROR: review case not set up, the model gives LAST nearest (%0d,%0d)", e.nearest_row[0],
+               e.nearest_col[0]);
       errors++;
     end
     review_seen++;
@@ -358,21 +393,22 @@ module tb_mvref;
   int              tag_count = 0;
 
   task automatic idle_inputs();
-    sb_start  <= 1'b0;
-    sb_end    <= 1'b0;
-    copy      <= '0;
-    mi_write  <= 1'b0;
-    req_valid <= 1'b0;
+    sb_start  = 1'b0;
+    sb_end    = 1'b0;
+    copy      = '0;
+    mi_write  = 1'b0;
+    req_valid = 1'b0;
   endtask
 
   // One cycle, carrying the pending write when asked. Inputs change at the
-  // falling edge, so no simulator can read them on the edge that drives them.
+  // falling edge with blocking assignments, because simulators differ in how
+  // they order nonblocking assignments made inside tasks that wait.
   task automatic cycle(bit with_write);
     if (with_write && pend_write) begin
-      mi_write       <= 1'b1;
-      mi_write_shape <= pend_shape;
-      mi_write_entry <= pend_entry;
-      pend_write = 0;
+      mi_write       = 1'b1;
+      mi_write_shape = pend_shape;
+      mi_write_entry = pend_entry;
+      pend_write     = 0;
     end
     @(posedge clk);
     @(negedge clk);
@@ -383,11 +419,17 @@ module tb_mvref;
     if (pend_write) cycle(1);
   endtask
 
-  task automatic copy_op(int level, int row, int col, bit start_save, bit start_load,
-                         bit best_save, bit best_load);
+  task automatic copy_op(int level, int row, int col, bit start_save, bit start_load, bit best_save, bit best_load);
     flush();
-    copy <= '{start_save: start_save, start_load: start_load, best_save: best_save,
-              best_load: best_load, level: 2'(level), row: 3'(row), col: 3'(col)};
+    copy = '{
+        start_save: start_save,
+        start_load: start_load,
+        best_save: best_save,
+        best_load: best_load,
+        level: 2'(level),
+        row: 3'(row),
+        col: 3'(col)
+    };
     cycle(0);
   endtask
 
@@ -409,10 +451,15 @@ module tb_mvref;
         if (review && frame_row == 8 && frame_col == 16 && width == 32 && height == 32) begin
           check_review(expected[expected.size()-1]);
         end
-        req_valid <= 1'b1;
-        req <= '{tag: MVREF_TAG_W'(tag_count), bank: 1'(bank),
-                 tile_col_start: MI_COL_W'(tile_start), bsize: bsize_of(width, height),
-                 mi_col: MI_COL_W'(frame_col), mi_row: MI_ROW_W'(frame_row)};
+        req_valid = 1'b1;
+        req = '{
+            tag: MVREF_TAG_W'(tag_count),
+            bank: 1'(bank),
+            tile_col_start: MI_COL_W'(tile_start),
+            bsize: bsize_of(width, height),
+            mi_col: MI_COL_W'(frame_col),
+            mi_row: MI_ROW_W'(frame_row)
+        };
         tag_count = (tag_count + 1) % (1 << MVREF_TAG_W);
         cycle(1);
       end
@@ -427,8 +474,12 @@ module tb_mvref;
       end
     end
     pend_write = 1;
-    pend_shape = '{row: 3'(row), col: 3'(col), width_log: 3'(size_log(width / 4)),
-                   height_log: 3'(size_log(height / 4))};
+    pend_shape = '{
+        row: 3'(row),
+        col: 3'(col),
+        width_log: 3'(size_log(width / 4)),
+        height_log: 3'(size_log(height / 4))
+    };
     pend_entry = entry;
     if ($urandom_range(1) == 0) flush();
   endtask
@@ -471,11 +522,11 @@ module tb_mvref;
   endfunction
 
   task automatic pick_options(int level, int row, int col, output int options[$]);
-    int  span;
-    int  half;
-    bit  has_rows;
-    bit  has_cols;
-    int  pool[$];
+    int span;
+    int half;
+    bit has_rows;
+    bit has_cols;
+    int pool[$];
     span     = 8 >> level;
     half     = span / 2;
     has_rows = (level == 3) || unit_inside(row + half, 0);
@@ -511,14 +562,14 @@ module tb_mvref;
   task automatic search_node(int level, int row, int col, output longint cost);
     int              span;
     int              half;
-    int              options[$];
+    int              options     [$];
     int              winner;
     longint          best_cost;
     longint          option_cost;
     longint          child_cost;
-    wv_md_mi_entry_t start_copy[8][8];
-    wv_md_mi_entry_t best_copy[8][8];
-    wv_md_mi_entry_t entries[2];
+    wv_md_mi_entry_t start_copy  [8] [8];
+    wv_md_mi_entry_t best_copy   [8] [8];
+    wv_md_mi_entry_t entries     [2];
     int              key;
 
     cost = 0;
@@ -670,10 +721,10 @@ module tb_mvref;
     end
 
     flush();
-    sb_start  <= 1'b1;
-    sb_col    <= SB_COL_W'(sb_column);
-    have_top  <= (sb_row > 0);
-    have_left <= (sb_column > tile_first_sb);
+    sb_start  = 1'b1;
+    sb_col    = SB_COL_W'(sb_column);
+    have_top  = (sb_row > 0);
+    have_left = (sb_column > tile_first_sb);
     cycle(0);
     wait_ready();
 
@@ -691,7 +742,7 @@ module tb_mvref;
       stop_in_flight();
     end else begin
       repeat (8) cycle(0);
-      sb_end <= 1'b1;
+      sb_end = 1'b1;
       cycle(0);
     end
     sb_count++;
@@ -701,19 +752,25 @@ module tb_mvref;
   // stop comes: nothing may come out, and the store is ready at once
   task automatic stop_in_flight();
     for (int idx = 0; idx < 2; idx++) begin
-      req_valid <= 1'b1;
-      req <= '{tag: MVREF_TAG_W'(tag_count), bank: 1'(bank), tile_col_start: MI_COL_W'(tile_start),
-               bsize: BLOCK_8X8, mi_col: MI_COL_W'(sb_column * 8), mi_row: MI_ROW_W'(sb_row * 8)};
+      req_valid = 1'b1;
+      req = '{
+          tag: MVREF_TAG_W'(tag_count),
+          bank: 1'(bank),
+          tile_col_start: MI_COL_W'(tile_start),
+          bsize: BLOCK_8X8,
+          mi_col: MI_COL_W'(sb_column * 8),
+          mi_row: MI_ROW_W'(sb_row * 8)
+      };
       cycle(0);
     end
-    sb_end <= 1'b1;
+    sb_end = 1'b1;
     cycle(0);
-    sb_start  <= 1'b1;
-    sb_col    <= SB_COL_W'(sb_column);
+    sb_start = 1'b1;
+    sb_col   = SB_COL_W'(sb_column);
     cycle(0);
-    stop <= 1'b1;
+    stop = 1'b1;
     cycle(0);
-    stop <= 1'b0;
+    stop = 1'b0;
     if (!mi_ready) begin
       $display("ERROR: store not ready after the stop");
       errors++;
@@ -727,22 +784,22 @@ module tb_mvref;
     int sb_cols;
     int sb_rows;
     int tiles;
-    int tile_sb[9];
+    int tile_sb [9];
 
-    frame_cols = (width + 7) / 8;
-    frame_rows = (height + 7) / 8;
-    frame_prev = prev_on;
+    frame_cols    = (width + 7) / 8;
+    frame_rows    = (height + 7) / 8;
+    frame_prev    = prev_on;
 
     // Many intra neighbours push the list out to its later positions
     intra_percent = (review) ? 0 : 15 + 25 * $urandom_range(3);
-    sb_cols    = (frame_cols + 7) / 8;
-    sb_rows    = (frame_rows + 7) / 8;
-    tiles      = 1 << tile_log2;
+    sb_cols       = (frame_cols + 7) / 8;
+    sb_rows       = (frame_rows + 7) / 8;
+    tiles         = 1 << tile_log2;
     for (int tile = 0; tile <= tiles; tile++) begin
       tile_sb[tile] = (tile * sb_cols) >> tile_log2;
     end
-    $display("frame %0dx%0d mi %0dx%0d tiles %0d prev %0d intra %0d%% %s order", width, height,
-             frame_cols, frame_rows, tiles, prev_on, intra_percent, raster ? "raster" : "tile");
+    $display("frame %0dx%0d mi %0dx%0d tiles %0d prev %0d intra %0d%% %s order", width, height, frame_cols, frame_rows,
+             tiles, prev_on, intra_percent, raster ? "raster" : "tile");
 
     wv_model_mvref_frame(frame_rows, frame_cols, prev_on);
     for (int row = 0; row < frame_rows; row++) begin
@@ -750,9 +807,13 @@ module tb_mvref;
         cur[row][col] = '0;
         prev_field[row][col] = review ? '0 : random_entry(0, 0);
         if (prev_field[row][col].ref_frame != REF_INTRA) begin
-          void'(wv_model_mvref_set_prev(row, col, int'(prev_field[row][col].ref_frame),
-                                        int'(prev_field[row][col].mv.row),
-                                        int'(prev_field[row][col].mv.col)));
+          void'(wv_model_mvref_set_prev(
+              row,
+              col,
+              int'(prev_field[row][col].ref_frame),
+              int'(prev_field[row][col].mv.row),
+              int'(prev_field[row][col].mv.col)
+          ));
         end
       end
     end
@@ -761,9 +822,9 @@ module tb_mvref;
     sb_count      = 0;
     stop_sb       = (stop_test && frame_index % 2 == 0) ? $urandom_range(sb_rows * sb_cols - 1) : -1;
     frame_index++;
-    mi_rows  <= MI_ROW_W'(frame_rows);
-    mi_cols  <= MI_COL_W'(frame_cols);
-    use_prev <= prev_on;
+    mi_rows  = MI_ROW_W'(frame_rows);
+    mi_cols  = MI_COL_W'(frame_cols);
+    use_prev = prev_on;
     cycle(0);
 
     if (raster) begin
@@ -771,8 +832,7 @@ module tb_mvref;
         for (int tile = 0; tile < tiles; tile++) begin
           tile_start = tile_sb[tile] * 8;
           tile_end   = (tile_sb[tile+1] * 8 < frame_cols) ? tile_sb[tile+1] * 8 : frame_cols;
-          for (sb_column = tile_sb[tile]; sb_column < tile_sb[tile+1] && !frame_stopped;
-               sb_column++) begin
+          for (sb_column = tile_sb[tile]; sb_column < tile_sb[tile+1] && !frame_stopped; sb_column++) begin
             run_sb(tile_sb[tile]);
           end
         end
@@ -782,8 +842,7 @@ module tb_mvref;
         tile_start = tile_sb[tile] * 8;
         tile_end   = (tile_sb[tile+1] * 8 < frame_cols) ? tile_sb[tile+1] * 8 : frame_cols;
         for (sb_row = 0; sb_row < sb_rows; sb_row++) begin
-          for (sb_column = tile_sb[tile]; sb_column < tile_sb[tile+1] && !frame_stopped;
-               sb_column++) begin
+          for (sb_column = tile_sb[tile]; sb_column < tile_sb[tile+1] && !frame_stopped; sb_column++) begin
             run_sb(tile_sb[tile]);
           end
         end
@@ -824,10 +883,9 @@ module tb_mvref;
     most_tiles = $test$plusargs("most_tiles");
     stop_test  = $test$plusargs("stop");
 
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (2) @(posedge clk);
-    @(negedge clk);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
 
     if (test_case == "review") begin
       review = 1;
@@ -852,8 +910,7 @@ module tb_mvref;
         max_log2 = 0;
         while ((((width + 63) / 64) >> (max_log2 + 1)) >= 4 && max_log2 < TILE_LOG2_MAX) max_log2++;
         tile_log2 = most_tiles ? max_log2 : $urandom_range(max_log2);
-        run_frame(width, height, tile_log2, (test_case == "noprev") ? 0 : $urandom_range(3) != 0,
-                  $urandom_range(1));
+        run_frame(width, height, tile_log2, (test_case == "noprev") ? 0 : $urandom_range(3) != 0, $urandom_range(1));
       end
       if (stop_test && stops_seen == 0) begin
         $display("ERROR: no stop was made");
@@ -873,8 +930,8 @@ module tb_mvref;
       $display("ERROR: %0d results never came", expected.size());
       errors++;
     end
-    $display("lists checked %0d, candidates found 0/1/2: %0d/%0d/%0d", lists_checked,
-             found_count[0], found_count[1], found_count[2]);
+    $display("lists checked %0d, candidates found 0/1/2: %0d/%0d/%0d", lists_checked, found_count[0], found_count[1],
+             found_count[2]);
     if (lists_checked == 0) begin
       $display("ERROR: no list was checked");
       errors++;

@@ -7,17 +7,17 @@ module wv_md_mi_chk
   import wv_md_pkg::*;
   import wv_md_mi_pkg::*;
 (
-    input logic         clk_i,
-    input logic         rst_ni,
-    input logic         sb_start_i,
-    input logic         sb_end_i,
-    input logic         ready_o,
-    input wv_md_copy_t  copy_i,
-    input logic         write_i,
-    input wv_md_shape_t write_shape_i,
-    input logic         start_pend_q,
-    input logic [3:0]   span_cols,
-    input logic [3:0]   span_rows
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               sb_start_i,
+    input logic               sb_end_i,
+    input logic               ready_o,
+    input wv_md_copy_t        copy_i,
+    input logic               write_i,
+    input wv_md_shape_t       write_shape_i,
+    input logic               start_pend_q,
+    input logic         [3:0] span_cols,
+    input logic         [3:0] span_rows
 );
 
   default clocking cb @(posedge clk_i);

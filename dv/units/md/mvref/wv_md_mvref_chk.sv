@@ -6,18 +6,18 @@ module wv_md_mvref_chk
   import wv_pkg::*;
   import wv_md_mi_pkg::*;
 (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input logic                             stop_i,
-    input logic                             req_valid_i,
-    input wv_md_mvref_req_t                 req_i,
-    input logic             [ MI_COL_W-1:0] mi_cols_i,
-    input logic             [ MI_ROW_W-1:0] mi_rows_i,
-    input logic                             s1_valid_q,
-    input wv_md_mi_pos_t    [ MI_READS-1:0] mi_pos_o,
-    input logic                             md_me_pmv_en_o,
-    input logic                             res_valid_o,
-    input wv_md_mvref_res_t                 res_o
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            stop_i,
+    input logic                            req_valid_i,
+    input wv_md_mvref_req_t                req_i,
+    input logic             [MI_COL_W-1:0] mi_cols_i,
+    input logic             [MI_ROW_W-1:0] mi_rows_i,
+    input logic                            s1_valid_q,
+    input wv_md_mi_pos_t    [MI_READS-1:0] mi_pos_o,
+    input logic                            md_me_pmv_en_o,
+    input logic                            res_valid_o,
+    input wv_md_mvref_res_t                res_o
 );
 
   localparam int unsigned LATENCY = 5;
@@ -44,8 +44,7 @@ module wv_md_mvref_chk
   assert property (res_valid_o |-> $past(req_valid_i, LATENCY));
 
   // Contexts in range, and every vector at quarter-pel precision
-  assert property (res_valid_o |-> res_o.mode_ctx <= 3'd6 && res_o.ref_p1_ctx <= 3'd4
-                                   && res_o.ref_p2_ctx <= 3'd4);
+  assert property (res_valid_o |-> res_o.mode_ctx <= 3'd6 && res_o.ref_p1_ctx <= 3'd4 && res_o.ref_p2_ctx <= 3'd4);
   for (genvar ref_idx = 0; ref_idx < MV_REFS; ref_idx++) begin : g_even
     assert property (res_valid_o |-> !res_o.nearest_mv[ref_idx].row[0]
                                      && !res_o.nearest_mv[ref_idx].col[0]
