@@ -58,7 +58,7 @@ module wv_md_mvref
   function automatic offset_t [MI_CANDS-1:0] positions(input wv_bsize_e bsize);
     offset_t [MI_CANDS-1:0] offsets;
     unique case (bsize)
-      BLOCK_64X64: offsets = {8'sh6F, 8'sh0F, 8'shF0, 8'shFF, 8'shF4, 8'sh4F, 8'shF3, 8'sh3F};
+      BLOCK_64X64: offsets = {8'sh6F, 8'shF0, 8'sh0F, 8'shFF, 8'shF4, 8'sh4F, 8'shF3, 8'sh3F};
       BLOCK_64X32: offsets = {8'sh2F, 8'shD0, 8'sh0D, 8'shFF, 8'shF2, 8'sh4F, 8'shF0, 8'sh0F};
       BLOCK_32X64: offsets = {8'shF2, 8'sh0D, 8'shD0, 8'shFF, 8'sh2F, 8'shF4, 8'sh0F, 8'shF0};
       BLOCK_32X32: offsets = {8'shDD, 8'shD0, 8'sh0D, 8'shFF, 8'shF2, 8'sh2F, 8'shF1, 8'sh1F};
