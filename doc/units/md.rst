@@ -1609,6 +1609,8 @@ Test              Stimulus
 mvref_rand        six random frames up to 512x256, raster and tile order
 mvref_small       thirty frames up to 200x200 (partial SBs, one SB row or column)
 mvref_tiles       frames 512 to 1032 wide with the most tile columns allowed
+mvref_sparse      half the units intra, three vectors in all and large blocks
+                  always tried, so that the later positions decide the lists
 mvref_noprev      use_prev_mvs 0
 mvref_wide        a 4096-wide frame, SB columns up to 63 and up to eight tiles
 mvref_stop        a stop with two lists in flight, the end writes running and a

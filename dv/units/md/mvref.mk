@@ -22,6 +22,9 @@ $(eval $(call mvref_case,rand,+case=rand +frames=6,1))
 $(eval $(call mvref_case,small,+case=rand +frames=30 +max_width=200 +max_height=200,2))
 # Two to four tile columns at 512 to 1032 wide, left edges inside the frame
 $(eval $(call mvref_case,tiles,+case=rand +frames=3 +most_tiles +max_width=1032 +max_height=136,6))
+# Large blocks among neighbours with three vectors only, so that the later
+# positions decide the lists
+$(eval $(call mvref_case,sparse,+case=rand +frames=8 +intra=50 +few_mvs +big_blocks +max_width=320 +max_height=256,8))
 # No previous-frame field, with garbage on its port
 $(eval $(call mvref_case,noprev,+case=noprev +frames=3,3))
 # 4096 wide: the last SB columns of the line buffer and the widest borders

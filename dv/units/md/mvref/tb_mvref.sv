@@ -161,8 +161,8 @@ module tb_mvref;
   // ===========================================================================
   // Frame state seen by the decoder
   // ===========================================================================
-  wv_md_mi_entry_t cur             [MAX_MI_ROWS][MAX_MI_COLS];
-  wv_md_mi_entry_t prev_field      [MAX_MI_ROWS][MAX_MI_COLS];
+  wv_md_mi_entry_t cur              [MAX_MI_ROWS][MAX_MI_COLS];
+  wv_md_mi_entry_t prev_field       [MAX_MI_ROWS][MAX_MI_COLS];
 
   int              frame_rows;
   int              frame_cols;
@@ -177,13 +177,16 @@ module tb_mvref;
   int              stops_seen = 0;
   bit              frame_stopped;
   bit              stop_test;
+  bit              big_blocks;
+  bit              few_mvs;
+  int              fixed_intra = -1;
   int              frame_index = 0;
   int              bank;
   bit              review;
 
   // Decisions of the search walk, by level and node origin in the SB
-  int              decision_option [int];
-  wv_md_mi_entry_t decision_entry  [int]        [          2];
+  int              decision_option  [int];
+  wv_md_mi_entry_t decision_entry   [int]        [          2];
 
   function automatic int node_key(int level, int row, int col);
     return (level << 6) | (row << 3) | col;
@@ -248,6 +251,18 @@ module tb_mvref;
     entry.ref_frame = wv_ref_frame_e'($urandom_range(3, 1));
     entry.inter_mode = wv_inter_mode_e'($urandom_range(3));
     if (entry.inter_mode == IMODE_ZERO) return entry;
+
+    // Three vectors only, so that a list looks far for its second entry
+    if (few_mvs) begin
+      unique case ($urandom_range(
+          2
+      ))
+        0: entry.mv = '{row: 14'sd8, col: -14'sd8};
+        1: entry.mv = '{row: -14'sd16, col: 14'sd24};
+        default: entry.mv = '{row: 14'sd40, col: 14'sd0};
+      endcase
+      return entry;
+    end
 
     // Reuse a decided neighbour's vector often, so that lists meet duplicates
     if (pick < 60 && row > 0 && col > 0) begin
@@ -557,6 +572,11 @@ module tb_mvref;
       if (pool.size() == 1 || $urandom_range(3) != 0 || options.size() == 0 && idx == pool.size() - 1)
         options.push_back(pool[idx]);
     end
+
+    // Large blocks ask for most of the lists when they are always tried
+    if (big_blocks && level < 2 && has_rows && has_cols && !(OPT_NONE inside {options})) begin
+      options.push_back(OPT_NONE);
+    end
   endtask
 
   task automatic search_node(int level, int row, int col, output longint cost);
@@ -791,7 +811,7 @@ module tb_mvref;
     frame_prev    = prev_on;
 
     // Many intra neighbours push the list out to its later positions
-    intra_percent = (review) ? 0 : 15 + 25 * $urandom_range(3);
+    intra_percent = review ? 0 : (fixed_intra >= 0) ? fixed_intra : 15 + 25 * $urandom_range(3);
     sb_cols       = (frame_cols + 7) / 8;
     sb_rows       = (frame_rows + 7) / 8;
     tiles         = 1 << tile_log2;
@@ -882,6 +902,9 @@ module tb_mvref;
     if (!$value$plusargs("max_height=%d", max_height)) max_height = 256;
     most_tiles = $test$plusargs("most_tiles");
     stop_test  = $test$plusargs("stop");
+    big_blocks = $test$plusargs("big_blocks");
+    few_mvs    = $test$plusargs("few_mvs");
+    if (!$value$plusargs("intra=%d", fixed_intra)) fixed_intra = -1;
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
