@@ -1424,7 +1424,13 @@ copy.start_load are ignored. Every position that a block reads lies above
 or to the left of it in decode order, so inside its own node it reads only
 units that an earlier block of the same option has written, and an option
 never sees what an earlier option of its node left behind. For the same
-reason the coding walk needs no load at the SB start. The unit testbench
+reason the coding walk needs no load at the SB start.
+
+An 8x8 node whose sub-8x8 options run in lanes of their own (option
+lanes of the search walk) evaluates only NONE on the working state. Only
+that block writes the store, and when a sub-8x8 option wins, intra_load_i
+sets the node's unit (copy.row, copy.col) to the intra entry. A NONE winner
+needs no action. The unit testbench
 restores its own reference state at the start of every option, so a read
 that broke this rule would show as a mismatch.
 
@@ -1443,6 +1449,7 @@ have_left_i         in   logic                   an SB to the left in the tile
 sb_end_i            in   logic                   SB end, pulse, after the last write of the coding walk
 ready_o             out  logic                   no line buffer transfer pending or running
 copy_i              in   wv_md_copy_t            best copies of the search walk
+intra_load_i        in   logic                   the 8x8 node at copy_i.row, copy_i.col ends intra
 write_i             in   logic                   block write
 write_shape_i       in   wv_md_shape_t           the block
 write_entry_i       in   wv_md_mi_entry_t        its entry
@@ -1588,7 +1595,9 @@ The unit testbench (tb_mvref) drives the store and the list together. For
 each SB it emulates both walks: the search walk tries a random subset of
 the legal options of every node in random order with random costs and
 random mode information, pulses the copies as section 1.1 gives them, and
-the coding walk then codes the winners again. Every block of 8x8 or larger
+the coding walk then codes the winners again. Half of the 8x8 nodes are
+evaluated as option lanes, with NONE alone writing and intra_load_i
+pulsed for a sub-8x8 winner. Every block of 8x8 or larger
 asks for its list before its write, at times in the same cycle as the
 previous block's write and at times repeated back to back, so that up to
 five lists are in flight. The previous frame's field is served from a

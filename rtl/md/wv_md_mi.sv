@@ -21,6 +21,7 @@ module wv_md_mi
     /* verilator lint_off UNUSEDSIGNAL */  // no start copy is kept
     input  wv_md_copy_t                    copy_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           intra_load_i,
     // block writes
     input  logic                           write_i,
     input  wv_md_shape_t                   write_shape_i,
@@ -255,6 +256,8 @@ module wv_md_mi
           sb_q[row][col] <= best_l2_q[row[0]][col[0]];
         end else if (copy_i.best_load && copy_i.level == 2'd3 && 3'(row) == copy_i.row && 3'(col) == copy_i.col) begin
           sb_q[row][col] <= best_l3_q;
+        end else if (intra_load_i && 3'(row) == copy_i.row && 3'(col) == copy_i.col) begin
+          sb_q[row][col] <= '0;
         end else if (write_i
                      && 4'(row) >= {1'b0, write_shape_i.row}
                      && 4'(row) < {1'b0, write_shape_i.row} + span_rows

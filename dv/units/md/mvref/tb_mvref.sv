@@ -85,6 +85,7 @@ module tb_mvref;
   // Design
   // ===========================================================================
   logic                            stop;
+  logic                            intra_load;
   logic                            sb_start;
   logic             [SB_COL_W-1:0] sb_col;
   logic                            have_top;
@@ -120,6 +121,7 @@ module tb_mvref;
       .sb_end_i     (sb_end),
       .ready_o      (mi_ready),
       .copy_i       (copy),
+      .intra_load_i (intra_load),
       .write_i      (mi_write),
       .write_shape_i(mi_write_shape),
       .write_entry_i(mi_write_entry),
@@ -408,11 +410,12 @@ module tb_mvref;
   int              tag_count = 0;
 
   task automatic idle_inputs();
-    sb_start  = 1'b0;
-    sb_end    = 1'b0;
-    copy      = '0;
-    mi_write  = 1'b0;
-    req_valid = 1'b0;
+    intra_load = 1'b0;
+    sb_start   = 1'b0;
+    sb_end     = 1'b0;
+    copy       = '0;
+    mi_write   = 1'b0;
+    req_valid  = 1'b0;
   endtask
 
   // One cycle, carrying the pending write when asked. Inputs change at the
@@ -579,6 +582,51 @@ module tb_mvref;
     end
   endtask
 
+  // An 8x8 node whose sub-8x8 options run in lanes of their own: only NONE
+  // writes, and a sub-8x8 winner is loaded as an intra unit at the end
+  task automatic lane_node(int row, int col, output longint cost);
+    int              options     [$];
+    int              winner;
+    longint          best_cost;
+    longint          option_cost;
+    wv_md_mi_entry_t entries     [2];
+    int              key;
+
+    key = node_key(3, row, col);
+    pick_options(3, row, col, options);
+    copy_op(3, row, col, 1, 0, 0, 0);
+    best_cost = 64'h7FFF_FFFF_FFFF_FFFF;
+    winner    = -1;
+    foreach (options[idx]) begin
+      option_cost = $urandom_range(1000);
+      entries[0]  = pick_entry(row, col);
+      entries[1]  = entries[0];
+      if (options[idx] == OPT_NONE) do_block(row, col, 8, 8, entries[0]);
+      if (option_cost < best_cost) begin
+        best_cost = option_cost;
+        winner    = options[idx];
+        decision_option[key] = winner;
+        decision_entry[key]  = entries;
+      end
+    end
+    if (winner != OPT_NONE) begin
+      model_set(sb_row * 8 + row, sb_column * 8 + col, '0);
+      flush();
+      intra_load = 1'b1;
+      copy = '{
+          start_save: 1'b0,
+          start_load: 1'b0,
+          best_save: 1'b0,
+          best_load: 1'b0,
+          level: 2'd3,
+          row: 3'(row),
+          col: 3'(col)
+      };
+      cycle(0);
+    end
+    cost = best_cost;
+  endtask
+
   task automatic search_node(int level, int row, int col, output longint cost);
     int              span;
     int              half;
@@ -594,6 +642,10 @@ module tb_mvref;
 
     cost = 0;
     if (!unit_inside(row, col)) return;
+    if (level == 3 && !review && $urandom_range(1) == 0) begin
+      lane_node(row, col, cost);
+      return;
+    end
     span = 8 >> level;
     half = span / 2;
     key  = node_key(level, row, col);

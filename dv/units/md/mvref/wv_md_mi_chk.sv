@@ -13,6 +13,7 @@ module wv_md_mi_chk
     input logic               sb_end_i,
     input logic               ready_o,
     input wv_md_copy_t        copy_i,
+    input logic               intra_load_i,
     input logic               write_i,
     input wv_md_shape_t       write_shape_i,
     input logic               start_pend_q,
@@ -34,6 +35,7 @@ module wv_md_mi_chk
 
   // A load and a write never meet, and a save sees the write of the cycle before
   assert property (copy_i.best_load |-> !write_i);
+  assert property (intra_load_i |-> ready_o && !write_i && !copy_i.best_load);
   assert property (!(copy_i.best_save && copy_i.best_load));
 
   // A block lies inside the SB
