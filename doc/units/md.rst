@@ -1424,15 +1424,15 @@ copy.start_load are ignored. Every position that a block reads lies above
 or to the left of it in decode order, so inside its own node it reads only
 units that an earlier block of the same option has written, and an option
 never sees what an earlier option of its node left behind. For the same
-reason the coding walk needs no load at the SB start.
-
-An 8x8 node whose sub-8x8 options run in lanes of their own (option
-lanes of the search walk) evaluates only NONE on the working state. Only
-that block writes the store, and when a sub-8x8 option wins, intra_load_i
-sets the node's unit (copy.row, copy.col) to the intra entry. A NONE winner
-needs no action. The unit testbench
+reason the coding walk needs no load at the SB start. The unit testbench
 restores its own reference state at the start of every option, so a read
 that broke this rule would show as a mismatch.
+
+An 8x8 node whose sub-8x8 options run in lanes of their own (option lanes
+of the search walk) evaluates only NONE on the working state. Only that
+block writes the store, and when a sub-8x8 option wins, intra_load_i sets
+the node's unit (copy.row, copy.col) to the intra entry. A NONE winner
+needs no action.
 
 The ports are listed in the following table.
 
@@ -1577,9 +1577,9 @@ res_o               out  wv_md_mvref_res_t       lists and contexts, with the re
 Read positions 0 to 7 are the candidate positions of the table above,
 8 is the above unit and 9 the left unit. The request carries mi_row and
 mi_col of the block in the frame, bsize, tile_col_start in mi units, the
-candidate bank of the SB and a 4-bit tag. The result holds nearest, near
-and best for LAST, GOLDEN and ALTREF (index 0 to 2), mode_ctx, ref_p1_ctx,
-ref_p2_ctx, above_inter and left_inter.
+candidate bank of the SB and a 4-bit tag. The result holds nearest_mv,
+near_mv and best_mv for LAST, GOLDEN and ALTREF (index 0 to 2), mode_ctx,
+ref_p1_ctx, ref_p2_ctx, above_inter, left_inter and the tag.
 
 The list is a pipeline of five stages and takes a request in every cycle.
 A request in cycle t reads the store and sends the previous-frame read in
@@ -1597,10 +1597,10 @@ the legal options of every node in random order with random costs and
 random mode information, pulses the copies as section 1.1 gives them, and
 the coding walk then codes the winners again. Half of the 8x8 nodes are
 evaluated as option lanes, with NONE alone writing and intra_load_i
-pulsed for a sub-8x8 winner. Every block of 8x8 or larger
-asks for its list before its write, at times in the same cycle as the
-previous block's write and at times repeated back to back, so that up to
-five lists are in flight. The previous frame's field is served from a
+pulsed for a sub-8x8 winner. Every block of 8x8 or larger asks for its
+list before its write, at times in the same cycle as the previous block's
+write and at times repeated back to back, so that up to five lists are in
+flight. The previous frame's field is served from a
 two-bank store one cycle after the enable, and the port carries garbage
 when it is not enabled.
 
