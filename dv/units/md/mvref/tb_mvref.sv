@@ -350,6 +350,22 @@ module tb_mvref;
     return int'(mv.row) == row && int'(mv.col) == col;
   endfunction
 
+  // Clamps met on the way, read inside the list as a measure of the stimulus
+  int clamps_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_mvref.s4_valid_q) begin
+      for (int ref_idx = 0; ref_idx < 3; ref_idx++) begin
+        if (int'(u_mvref.s4_mv0_q[ref_idx].row) < int'(u_mvref.s4_bounds_q.row_min)
+            || int'(u_mvref.s4_mv0_q[ref_idx].row) > int'(u_mvref.s4_bounds_q.row_max)
+            || int'(u_mvref.s4_mv0_q[ref_idx].col) < int'(u_mvref.s4_bounds_q.col_min)
+            || int'(u_mvref.s4_mv0_q[ref_idx].col) > int'(u_mvref.s4_bounds_q.col_max)) begin
+          clamps_seen++;
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && res_valid) begin
       expect_t e;
@@ -705,13 +721,13 @@ module tb_mvref;
         decision_option[key] = winner;
         decision_entry[key]  = entries;
         save_square(row, col, span, best_copy);
-        if (level > 0) copy_op(level, row, col, 0, 0, 1, 0);
+        copy_op(level, row, col, 0, 0, 1, 0);
       end
     end
 
     if (winner != options[options.size()-1]) begin
       load_square(row, col, span, best_copy);
-      if (level > 0) copy_op(level, row, col, 0, 0, 0, 1);
+      copy_op(level, row, col, 0, 0, 0, 1);
     end
     cost = best_cost;
   endtask
@@ -991,6 +1007,10 @@ module tb_mvref;
         $display("ERROR: no stop was made");
         errors++;
       end
+      if (clamps_seen == 0) begin
+        $display("ERROR: no list met the frame borders");
+        errors++;
+      end
       for (int found = 0; found < 3; found++) begin
         if (found_count[found] == 0) begin
           $display("ERROR: no list with %0d candidates was met", found);
@@ -1005,6 +1025,7 @@ module tb_mvref;
       $display("ERROR: %0d results never came", expected.size());
       errors++;
     end
+    $display("clamped first entries %0d", clamps_seen);
     $display("lists checked %0d, candidates found 0/1/2: %0d/%0d/%0d", lists_checked, found_count[0], found_count[1],
              found_count[2]);
     if (lists_checked == 0) begin
