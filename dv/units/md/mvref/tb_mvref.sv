@@ -347,7 +347,7 @@ module tb_mvref;
   endfunction
 
   function automatic bit mv_matches(wv_mv_t mv, int row, int col);
-    return int'(mv.row) == row && int'(mv.col) == col;
+    return int'(mv.row) === row && int'(mv.col) === col;
   endfunction
 
   // Clamps met on the way, read inside the list as a measure of the stimulus
@@ -376,15 +376,15 @@ module tb_mvref;
       end else begin
         e   = expected.pop_front();
         bad = 0;
-        if (int'(res.tag) != e.tag) bad = 1;
+        if ($isunknown(res) || int'(res.tag) !== e.tag) bad = 1;
         for (int ref_idx = 0; ref_idx < 3; ref_idx++) begin
           if (!mv_matches(res.nearest_mv[ref_idx], e.nearest_row[ref_idx], e.nearest_col[ref_idx])) bad = 1;
           if (!mv_matches(res.best_mv[ref_idx], e.nearest_row[ref_idx], e.nearest_col[ref_idx])) bad = 1;
           if (!mv_matches(res.near_mv[ref_idx], e.near_row[ref_idx], e.near_col[ref_idx])) bad = 1;
         end
-        if (int'(res.mode_ctx) != e.mode_ctx || int'(res.ref_p1_ctx) != e.p1_ctx
-            || int'(res.ref_p2_ctx) != e.p2_ctx || res.above_inter != e.above_inter
-            || res.left_inter != e.left_inter) begin
+        if (int'(res.mode_ctx) !== e.mode_ctx || int'(res.ref_p1_ctx) !== e.p1_ctx
+            || int'(res.ref_p2_ctx) !== e.p2_ctx || res.above_inter !== e.above_inter
+            || res.left_inter !== e.left_inter) begin
           bad = 1;
         end
         lists_checked++;
