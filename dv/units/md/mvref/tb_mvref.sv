@@ -455,15 +455,15 @@ module tb_mvref;
 
   task automatic copy_op(int level, int row, int col, bit start_save, bit start_load, bit best_save, bit best_load);
     flush();
-    copy = '{
-        start_save: start_save,
-        start_load: start_load,
-        best_save: best_save,
-        best_load: best_load,
-        level: 2'(level),
-        row: 3'(row),
-        col: 3'(col)
-    };
+    // Field by field, so that fields added to the copy type stay 0
+    copy            = '0;
+    copy.start_save = start_save;
+    copy.start_load = start_load;
+    copy.best_save  = best_save;
+    copy.best_load  = best_load;
+    copy.level      = 2'(level);
+    copy.row        = 3'(row);
+    copy.col        = 3'(col);
     cycle(0);
   endtask
 
@@ -629,15 +629,10 @@ module tb_mvref;
       model_set(sb_row * 8 + row, sb_column * 8 + col, '0);
       flush();
       intra_load = 1'b1;
-      copy = '{
-          start_save: 1'b0,
-          start_load: 1'b0,
-          best_save: 1'b0,
-          best_load: 1'b0,
-          level: 2'd3,
-          row: 3'(row),
-          col: 3'(col)
-      };
+      copy       = '0;
+      copy.level = 2'd3;
+      copy.row   = 3'(row);
+      copy.col   = 3'(col);
       cycle(0);
     end
     cost = best_cost;
