@@ -28,6 +28,15 @@ The following table lists the failing tests and the targets that the block misse
        the stage's mean of 8,000 and bound of 12,000. The two tests fail the testbench's throughput check
        (9,000 cycles per SB over the frame, 12,000 between SB fetches) for this reason. This is the first
        attempt at the search engine's throughput.
+   * - Inter blocks at the top level (``top_inter_*``, ``top_seq_inter_search_64``, ``top_roi_seq_64``,
+       ``top_seq_roi_random_inter_12``)
+     - The model codes inter blocks on searched inter frames (Partition and Mode Decision Unit document,
+       section 20), and the RTL's mode decision does not yet, so the RTL's stream of every searched inter
+       frame differs from the model's. The three older tests have searched inter frames, whose expected
+       streams changed with the model. Their model streams decode with ffmpeg and libvpx to the model's
+       recon (``model_inter_*``, ``model_seq_inter_search``, ``model_roi_seq``), and the inputs contain
+       the cases the tests are named for (``model_case_*``). The tests leave this list as the inter
+       blocks land in the RTL.
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
        next, so the transform unit's short path sets the pace, and each sub-block adds its rate and
@@ -110,6 +119,20 @@ The following features of the requirements are not built yet.
        uncompressed header, intra_inter and the frame context's mode and partition probabilities.
        Motion-compensated prediction, the reference MV list, inter candidates in mode decision, the
        syntax of inter blocks, the loop filter's inter rules and the MV field of a frame are not built.
+   * - Inter blocks in mode decision
+     - Mode decision builds inter candidates, their first tier, both luma passes, the motion-compensated
+       prediction through the span port and the inter fields of items and mode information (Partition
+       and Mode Decision Unit document, section 20). Until motion estimation is in the top, the top ties
+       its ports so that no reference is searched, and every block of an inter frame stays intra there.
+       The inter path is tested at unit level only (md_mc, md_inter and md_inter_static tests), and the
+       second tier's choice has not been compared with the model. The search walk does not charge the
+       guard units of inter work (section 20.10) yet, so guarded inter searches will differ from the
+       model. The engine of the 8x8 node lanes that the search rework adds must write the mode-information
+       store for the option that wins, which is not built.
+   * - Throughput of inter mode decision
+     - The prediction engine reads one row of a block in every four cycles through the span port, so the
+       first tier of an exhaustive inter SB takes about 170,000 cycles (section 20.12), far beyond the
+       stage's 8,000. Inter searches rely on the guard until a local reference store is built.
    * - Motion estimation at the top level
      - The motion estimation unit (wv_me) holds the windows with their fills and span reads, the
        integer search, the sub-pel refinement and the candidate table, and is tested as a unit

@@ -6,6 +6,7 @@ module wv_md_srch
   import wv_pkg::*;
   import wv_quant_pkg::*;
   import wv_md_pkg::*;
+  import wv_md_inter_pkg::*;
 (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
@@ -25,6 +26,7 @@ module wv_md_srch
     input  logic                                         have_left_sb_i,
     input  logic                                         prune_en_i,
     input  logic                                         guard_en_i,
+    input  logic                                         inter_frame_i,
     input  logic           [                       15:0] guard_limit_i,
     // segments of the node and the block
     output logic           [                        2:0] node_level_o,
@@ -71,7 +73,10 @@ module wv_md_srch
     // cost table
     output logic                                         cost_en_o,
     output logic           [            COST_ADDR_W-1:0] cost_addr_o,
-    input  logic           [                 COST_W-1:0] cost_i
+    input  logic           [                 COST_W-1:0] cost_i,
+    // inter first tier of the block engine
+    input  wv_md_inter_rsp_t                             md_blk_inter_i,
+    output wv_md_inter_req_t                             blk_md_inter_o
 );
 
   // ===========================================================================
@@ -429,7 +434,9 @@ module wv_md_srch
   logic [ UNITS_W-1:0]   decide_units;
   logic                  decide_better;
 
-  assign lane_node   = (level == 2'd3) && !code_q && !closed_q[level] && full && none_ok_i && horz_ok_i
+  // Inter frames run every option in lane 0, because the block engine's
+  // inter passes and the mode-info store follow one option at a time.
+  assign lane_node   = (level == 2'd3) && !code_q && !inter_frame_i && !closed_q[level] && full && none_ok_i && horz_ok_i
                        && vert_ok_i;
   assign lane_allow  = (UNITS_W + 1)'(allow_q[level]);
   assign units_none  = (UNITS_W + 1)'(option_units_q[PARTITION_NONE]);
@@ -450,7 +457,7 @@ module wv_md_srch
   // Launch of the next lane
   assign launch_lane    = LANE_W'(launch_q);
   assign launch_pending = (state_q == ST_LANE_RUN) && (launch_q != (LANE_W + 1)'(LANES));
-  assign port_busy      = port_busy_q && !lane_rank_done[port_lane_q] && !lane_killed_q[port_lane_q];
+  assign port_busy      = !inter_frame_i && port_busy_q && !lane_rank_done[port_lane_q] && !lane_killed_q[port_lane_q];
   assign launch_skip    = launch_pending
                           && (!lane_eligible_q[launch_lane]
                               || (launch_lane == 2'd1 && pruned_all)
@@ -475,7 +482,8 @@ module wv_md_srch
     lane_start[3] = launch_start[3] || vert_start;
   end
 
-  assign vert_launch = (level == 2'd1 || level == 2'd2) && !code_q && run_option && (option == PARTITION_HORZ)
+  assign vert_launch = (level == 2'd1 || level == 2'd2) && !code_q && !inter_frame_i
+                       && run_option && (option == PARTITION_HORZ)
                        && (step_q[level] == 2'd2) && has_rows && vert_ok_i && none_ok_i
                        && !(guard_open && (allow_q[level] < spent_q[level] + option_units_q[PARTITION_HORZ]
                                                             + option_units_q[PARTITION_VERT]));
@@ -667,7 +675,9 @@ module wv_md_srch
       .lfi_col_o       (lfi_col_o),
       .lfi_span_w_o    (lfi_span_w_o),
       .lfi_span_h_o    (lfi_span_h_o),
-      .lfi_data_o      (lfi_data_o)
+      .lfi_data_o      (lfi_data_o),
+      .inter_i         (md_blk_inter_i),
+      .inter_o         (blk_md_inter_o)
   );
 
   // Sub-8x8 lanes: BLOCK_4X4, BLOCK_8X4 and BLOCK_4X8 of the node. They
@@ -683,6 +693,7 @@ module wv_md_srch
     logic [            3:0] lfi_span_w;
     logic [            3:0] lfi_span_h;
     wv_lf_mi_t              lfi_data;
+    wv_md_inter_req_t       inter_req;
     /* verilator lint_on UNUSEDSIGNAL */
 
     if (lane == LANES - 1) begin : g_vert
@@ -692,7 +703,9 @@ module wv_md_srch
       assign lane_shape[lane] = lane_sub_shape(node_r, node_c, LANE_W'(lane));
     end
 
-    wv_md_blk u_blk (
+    wv_md_blk #(
+        .INTER_OWNER(1'b0)
+    ) u_blk (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .clear_i         (stop_i || lane_kill[lane]),
@@ -758,7 +771,9 @@ module wv_md_srch
         .lfi_col_o       (lfi_col),
         .lfi_span_w_o    (lfi_span_w),
         .lfi_span_h_o    (lfi_span_h),
-        .lfi_data_o      (lfi_data)
+        .lfi_data_o      (lfi_data),
+        .inter_i         (md_blk_inter_i),
+        .inter_o         (inter_req)
     );
   end
 
