@@ -95,6 +95,7 @@ module wv_md
   logic                                               walk_done;
   logic                                               search;
   logic                                               prune_en;
+  logic                                   [      1:0] inter_refs;
   logic                                               inter_frame;
   logic                                               guard_en;
   logic           [                       15:0]       guard_limit;
@@ -309,6 +310,7 @@ module wv_md
       .fixed_level_o (fixed_level),
       .search_o      (search),
       .prune_en_o    (prune_en),
+      .inter_refs_o  (inter_refs),
       .inter_frame_o (inter_frame),
       .guard_en_o    (guard_en),
       .guard_limit_o (guard_limit),
@@ -396,6 +398,7 @@ module wv_md
       .have_top_sb_i (have_top_sb),
       .have_left_sb_i(have_left_sb),
       .prune_en_i    (prune_en),
+      .inter_refs_i  (inter_refs),
       .inter_frame_i (inter_frame),
       .guard_en_i    (guard_en),
       .guard_limit_i (guard_limit),

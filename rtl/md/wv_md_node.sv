@@ -5,6 +5,7 @@
 module wv_md_node
   import wv_pkg::*;
   import wv_md_pkg::*;
+  import wv_md_inter_pkg::*;
 (
     // node
     input  logic          [            2:0]              level_i,
@@ -14,6 +15,7 @@ module wv_md_node
     input  logic                                         has_cols_i,
     input  logic          [            6:0]              luma_w_i,
     input  logic          [            6:0]              luma_h_i,
+    input  logic          [            1:0]              refs_i,
     // segments allow the option's blocks
     input  logic                                         none_ok_i,
     input  logic                                         horz_ok_i,
@@ -122,6 +124,11 @@ module wv_md_node
     return (option != PARTITION_SPLIT) || (level == 3'd3);
   endfunction
 
+  // Units of a block, with the inter units on an inter frame
+  function automatic logic [BLK_UNITS_W-1:0] block_units(input wv_md_shape_t shape);
+    return shape_units(shape, luma_w_i, luma_h_i) + BLK_UNITS_W'(inter_units(shape, luma_w_i, luma_h_i, refs_i));
+  endfunction
+
   // Guard units of every option, each from the node position alone, so that
   // the block sums do not wait for the option of the step.
   wv_partition_e                        candidate;
@@ -133,10 +140,8 @@ module wv_md_node
     candidate = PARTITION_NONE;
     for (int index = 0; index < 4; index++) begin
       candidate = wv_partition_e'(index);
-      units_first[index] = shape_units(option_shape(level_i, node_r_i, node_c_i, candidate, 1'b0),
-                                       luma_w_i, luma_h_i);
-      units_second[index] = shape_units(option_shape(level_i, node_r_i, node_c_i, candidate, 1'b1),
-                                        luma_w_i, luma_h_i);
+      units_first[index] = block_units(option_shape(level_i, node_r_i, node_c_i, candidate, 1'b0));
+      units_second[index] = block_units(option_shape(level_i, node_r_i, node_c_i, candidate, 1'b1));
       units_option[index] = '0;
       if (option_leaf(level_i, candidate)) begin
         units_option[index] = UNITS_W'(units_first[index]);
@@ -152,6 +157,6 @@ module wv_md_node
   assign first_units_o = units_option[first];
   assign option_units_o = units_option;
   assign shape_o = option_shape(level_i, node_r_i, node_c_i, run_option_i, block_index_i);
-  assign shape_units_o = shape_units(shape_o, luma_w_i, luma_h_i);
+  assign shape_units_o = block_units(shape_o);
 
 endmodule : wv_md_node

@@ -243,7 +243,7 @@ package wv_md_pkg;
   // ===========================================================================
   /* verilator lint_off UNUSEDSIGNAL */  // helpers read only some fields of a shape
   localparam int unsigned UNITS_W = 20;  // guard units, allowances and counts
-  localparam int unsigned BLK_UNITS_W = 12;
+  localparam int unsigned BLK_UNITS_W = 13;  // with the inter units of a block
   localparam int unsigned COST_PART = 20192;  // + ctx * 4 + partition
   localparam int unsigned COST_PART_EDGE = 20288;  // + ctx * 4 + 0 to 3
   localparam int unsigned COST_SKIP = 20256;  // + skip_ctx * 2 + skip

@@ -49,6 +49,7 @@ module wv_md_seq
     output logic          [              2:0]      fixed_level_o,
     output logic                                   search_o,
     output logic                                   prune_en_o,
+    output logic           [                  1:0] inter_refs_o,
     output logic                                   inter_frame_o,
     output logic                                   guard_en_o,
     output logic          [             15:0]      guard_limit_o,
@@ -94,6 +95,7 @@ module wv_md_seq
   logic             [              2:0]             fixed_level_q;
   logic                                             search_q;
   logic                                             prune_en_q;
+  logic             [                  1:0]         inter_refs_q;
   logic                                             inter_frame_q;
   logic                                             guard_en_q;
   logic             [             15:0]             guard_limit_q;
@@ -113,6 +115,8 @@ module wv_md_seq
       search_q      <= (cfg_i.fixed_part == FIXED_PART_OFF);
       prune_en_q    <= cfg_i.search_ctrl.prune_en;
       inter_frame_q <= (cfg_i.frame_type == FRAME_INTER);
+      inter_refs_q  <= (cfg_i.frame_type == FRAME_INTER)
+                       ? 2'(cfg_i.ref_enable[0]) + 2'(cfg_i.ref_enable[1]) + 2'(cfg_i.ref_enable[2]) : 2'd0;
       guard_en_q    <= cfg_i.search_ctrl.guard_en;
       guard_limit_q <= cfg_i.search_ctrl.guard_limit;
       unique case (cfg_i.fixed_part)
@@ -133,6 +137,7 @@ module wv_md_seq
   assign fixed_level_o = fixed_level_q;
   assign search_o      = search_q;
   assign prune_en_o    = prune_en_q;
+  assign inter_refs_o  = inter_refs_q;
   assign inter_frame_o = inter_frame_q;
   assign guard_en_o    = guard_en_q;
   assign guard_limit_o = guard_limit_q;

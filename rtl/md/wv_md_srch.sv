@@ -26,6 +26,7 @@ module wv_md_srch
     input  logic                                         have_left_sb_i,
     input  logic                                         prune_en_i,
     input  logic                                         guard_en_i,
+    input  logic           [                        1:0] inter_refs_i,
     input  logic                                         inter_frame_i,
     input  logic           [                       15:0] guard_limit_i,
     // segments of the node and the block
@@ -317,6 +318,7 @@ module wv_md_srch
       .has_cols_i    (has_cols),
       .luma_w_i      (luma_w_i),
       .luma_h_i      (luma_h_i),
+      .refs_i        (inter_refs_i),
       .none_ok_i     (none_ok_i),
       .horz_ok_i     (horz_ok_i),
       .vert_ok_i     (vert_ok_i),
