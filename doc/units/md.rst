@@ -582,6 +582,10 @@ The units U of an option with no node below it (NONE, HORZ and VERT above
 the node's position. U of a SPLIT above 8x8 is not defined, and U of the
 SPLIT of a node without rows and columns is taken as 0.
 
+On an inter frame a block of 8x8 or larger also charges the inter units
+of section 20.10, so U still depends only on the node's position and the
+frame's enabled references.
+
 9.2 Allowance
 -------------
 
@@ -876,7 +880,9 @@ and VERT are evaluated by the time SPLIT ends. When both are, VERT runs in
 lane 3 beside HORZ in lane 0, each of its two blocks after the other on
 the lane's own copy, whose square covers up to half the SB for this
 reason. VERT is compared last, as the order gives, and its copy is loaded
-when it wins. The node must lie in one segment, because the lanes take
+when it wins. On inter frames VERT stays in lane 0, because the blocks of
+a 16x16 or 32x32 node may be inter and take their MV lists from the one
+mode-info store of the working state. The sub-8x8 lanes are intra only. The node must lie in one segment, because the lanes take
 the qindex and lambdas of the walker's current block.
 
 The lanes share the candidate bank and the cost table, which have no way
@@ -889,8 +895,10 @@ order. The guard's choice among the options of an 8x8 node follows from
 the node's position, so a lane that the guard leaves out never starts.
 Pruning is known only from the results. A lane therefore starts before
 NONE or SPLIT has decided whether it is evaluated, and a lane that pruning
-drops is cleared at once. Its commands in flight still return, and the
-node ends only when they have, so that no result reaches the next node.
+drops is cleared at once. Its commands in flight still pass through the
+transform unit, but the engine clears their edge update and the walker
+marks their results dropped, so the node ends without waiting for them
+and no result reaches the next node.
 
 A node is then bound by the ranking of its lanes one after the other
 (a step of the first tier takes its candidates plus about five cycles, so
@@ -930,14 +938,18 @@ cycles per SB with no SB above 12,000.
 ==========================  ===================  =========  =========  =============
 Test (make target)          Clip                 Walk mean  Walk max   Frame per SB
 ==========================  ===================  =========  =========  =============
-top_search_cycles_642_q100  testsrc2, 642x358    10,143     24,199     11,521
+top_search_cycles_642_q100  testsrc2, 642x358    9,999      22,350     11,333
 (make test)
 top_search_642_q100         mandelbrot, 642x358  15,446     25,554     17,392
 (make test-search-long)
 ==========================  ===================  =========  =========  =============
 
-Both miss the bound of 12,000 cycles, and the mean misses the budget,
-because the engine evaluates one option at a time (section 18.1).
+The figures of top_search_642_q100 were measured before the option lanes
+and were not measured again. Both tests miss the bound of 12,000 cycles,
+and the means miss the budget, because only the 8x8 nodes and VERT of the
+16x16 and 32x32 nodes run in parallel (section 18.1). On the 642x358
+testsrc2 frame most 8x8 nodes code NONE with skip, where the lanes gain
+little, so the walk mean fell by about 1.4% and the largest SB by about 8%.
 
 The cycles that the stage spends on each SB in the fixed-partition mode
 (from taking its banks to releasing them, with the output banks always
