@@ -21,13 +21,14 @@ The following table lists the failing tests and the targets that the block misse
    * - Item
      - Reason
    * - Stage M throughput in search mode (``top_search_642_q100``, ``top_search_cycles_642_q100``)
-     - The streams and recons equal the model's, but the search evaluates the options of a node one
-       after the other, so an SB costs about its guard units (Partition and Mode Decision Unit document,
-       section 18). At the production SEARCH_CTRL on 642x358 frames the walks of stage M take a mean of
-       10,143 cycles per SB and at most 24,199 on testsrc2, and 15,446 and 25,554 on mandelbrot, against
-       the stage's mean of 8,000 and bound of 12,000. The two tests fail the testbench's throughput check
-       (9,000 cycles per SB over the frame, 12,000 between SB fetches) for this reason. This is the first
-       attempt at the search engine's throughput.
+     - The streams and recons equal the model's, but only the options of the 8x8 nodes and VERT beside
+       HORZ at 16x16 and 32x32 nodes run in parallel block engines, and the other options of a node run
+       one after the other (Partition and Mode Decision Unit document, section 18). At the production
+       SEARCH_CTRL on 642x358 frames the walks of stage M take a mean of 9,999 cycles per SB and at most
+       22,350 on testsrc2, and 15,446 and 25,554 on mandelbrot (measured before the option lanes),
+       against the stage's mean of 8,000 and bound of 12,000. The two tests fail the testbench's
+       throughput check (9,000 cycles per SB over the frame, 12,000 between SB fetches) for this reason.
+       This is the second attempt at the search engine's throughput.
    * - Inter blocks at the top level (``top_inter_*``, ``top_seq_inter_search_64``, ``top_roi_seq_64``,
        ``top_seq_roi_random_inter_12``)
      - The model codes inter blocks on searched inter frames (Partition and Mode Decision Unit document,
