@@ -21,13 +21,23 @@ The following table lists the failing tests and the targets that the block misse
    * - Item
      - Reason
    * - Stage M throughput in search mode (``top_search_642_q100``, ``top_search_cycles_642_q100``)
-     - The streams and recons equal the model's, but the search evaluates the options of a node one
-       after the other, so an SB costs about its guard units (Partition and Mode Decision Unit document,
-       section 18). At the production SEARCH_CTRL on 642x358 frames the walks of stage M take a mean of
-       10,143 cycles per SB and at most 24,199 on testsrc2, and 15,446 and 25,554 on mandelbrot, against
-       the stage's mean of 8,000 and bound of 12,000. The two tests fail the testbench's throughput check
-       (9,000 cycles per SB over the frame, 12,000 between SB fetches) for this reason. This is the first
-       attempt at the search engine's throughput.
+     - The streams and recons equal the model's, but only the options of the 8x8 nodes and VERT beside
+       HORZ at 16x16 and 32x32 nodes run in parallel block engines, and the other options of a node run
+       one after the other (Partition and Mode Decision Unit document, section 18). At the production
+       SEARCH_CTRL on 642x358 frames the walks of stage M take a mean of 9,999 cycles per SB and at most
+       22,350 on testsrc2, and 15,446 and 25,554 on mandelbrot (measured before the option lanes),
+       against the stage's mean of 8,000 and bound of 12,000. The two tests fail the testbench's
+       throughput check (9,000 cycles per SB over the frame, 12,000 between SB fetches) for this reason.
+       This is the second attempt at the search engine's throughput.
+   * - Inter blocks at the top level (``top_inter_*``, ``top_seq_inter_search_64``, ``top_roi_seq_64``,
+       ``top_seq_roi_random_inter_12``)
+     - The model codes inter blocks on searched inter frames (Partition and Mode Decision Unit document,
+       section 20), and the RTL's mode decision does not yet, so the RTL's stream of every searched inter
+       frame differs from the model's. The three older tests have searched inter frames, whose expected
+       streams changed with the model. Their model streams decode with ffmpeg and libvpx to the model's
+       recon (``model_inter_*``, ``model_seq_inter_search``, ``model_roi_seq``), and the inputs contain
+       the cases the tests are named for (``model_case_*``). The tests leave this list as the inter
+       blocks land in the RTL.
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
        next, so the transform unit's short path sets the pace, and each sub-block adds its rate and
@@ -113,17 +123,17 @@ The following features of the requirements are not built yet.
        the transform unit and the sub-8x8 lanes (Partition and Mode Decision Unit document, section 18.1)
        are not built, so the design review rows R3-1 and R3-2, which rely on them for the stage's
        budget, are not met.
-   * - Inter blocks
-     - An inter frame codes intra blocks only (Tokenizer and counts, section 2.3), with its
-       uncompressed header, intra_inter and the frame context's mode and partition probabilities.
-       Motion-compensated prediction, the reference MV list, inter candidates in mode decision, the
-       syntax of inter blocks and the loop filter's inter rules are not built. Every frame writes its
-       MV field, whose entries are all intra while no block is inter.
-   * - Mode decision's use of motion estimation
-     - wv_me runs in the top on every inter frame, but mode decision has no ports to its candidate
-       table, MV field store and span reads yet. A temporary tie in the top releases each SB's
-       candidate bank and windows once mode decision has released the SB's source bank and wv_me has
-       handed the bank over, so the search results are discarded.
+   * - Inter blocks in mode decision
+     - Mode decision builds inter candidates, their first tier, both luma passes, the motion-compensated
+       prediction through the span port and the inter fields of items and mode information (Partition
+       and Mode Decision Unit document, section 20), connected to motion estimation in the top. The
+       search walk does not charge the guard units of inter work (section 20.10) yet, so guarded inter
+       searches differ from the model. The engine of the 8x8 node lanes that the search rework adds must
+       write the mode-information store for the option that wins, which is not built.
+   * - Throughput of inter mode decision
+     - The prediction engine reads one row of a block in every four cycles through the span port, so the
+       first tier of an exhaustive inter SB takes about 170,000 cycles (section 20.12), far beyond the
+       stage's 8,000. Inter searches rely on the guard until a local reference store is built.
    * - References of the layer pattern
      - The references and refresh flags that a PATTERN word gives reach the inter-frame header at the
        top level (``top_seq_inter_layers_72x40``, whose streams without the upper layers decode too),

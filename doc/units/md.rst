@@ -53,6 +53,12 @@ wv_md_edge_write  one recon beat written into a plane's edges
 wv_md_edge_lane   an option lane's copy of an 8x8 node's edges
 wv_md_edge_copy   start and best edges of one node level
 wv_md_obank       output banks, their ring and the recon writer
+wv_md_ipath       inter path: port sharing, inter transform blocks, prediction mux
+wv_md_inter       inter candidates of a block and their first tier
+wv_md_mc          motion-compensated prediction through the span port
+wv_md_mc_filt     sixteen lanes of the 8-tap filter
+wv_md_mi          mode-information store of the reference MV list
+wv_md_mvref       reference MV list and inter contexts
 ================  ==============================================================
 
 The transform block engine takes commands into an in-order queue of eight.
@@ -576,6 +582,10 @@ The units U of an option with no node below it (NONE, HORZ and VERT above
 the node's position. U of a SPLIT above 8x8 is not defined, and U of the
 SPLIT of a node without rows and columns is taken as 0.
 
+On an inter frame a block of 8x8 or larger also charges the inter units
+of section 20.10, so U still depends only on the node's position and the
+frame's enabled references.
+
 9.2 Allowance
 -------------
 
@@ -870,7 +880,9 @@ and VERT are evaluated by the time SPLIT ends. When both are, VERT runs in
 lane 3 beside HORZ in lane 0, each of its two blocks after the other on
 the lane's own copy, whose square covers up to half the SB for this
 reason. VERT is compared last, as the order gives, and its copy is loaded
-when it wins. The node must lie in one segment, because the lanes take
+when it wins. On inter frames VERT stays in lane 0, because the blocks of
+a 16x16 or 32x32 node may be inter and take their MV lists from the one
+mode-info store of the working state. The sub-8x8 lanes are intra only. The node must lie in one segment, because the lanes take
 the qindex and lambdas of the walker's current block.
 
 The lanes share the candidate bank and the cost table, which have no way
@@ -883,8 +895,10 @@ order. The guard's choice among the options of an 8x8 node follows from
 the node's position, so a lane that the guard leaves out never starts.
 Pruning is known only from the results. A lane therefore starts before
 NONE or SPLIT has decided whether it is evaluated, and a lane that pruning
-drops is cleared at once. Its commands in flight still return, and the
-node ends only when they have, so that no result reaches the next node.
+drops is cleared at once. Its commands in flight still pass through the
+transform unit, but the engine clears their edge update and the walker
+marks their results dropped, so the node ends without waiting for them
+and no result reaches the next node.
 
 A node is then bound by the ranking of its lanes one after the other
 (a step of the first tier takes its candidates plus about five cycles, so
@@ -924,14 +938,18 @@ cycles per SB with no SB above 12,000.
 ==========================  ===================  =========  =========  =============
 Test (make target)          Clip                 Walk mean  Walk max   Frame per SB
 ==========================  ===================  =========  =========  =============
-top_search_cycles_642_q100  testsrc2, 642x358    10,143     24,199     11,521
+top_search_cycles_642_q100  testsrc2, 642x358    9,999      22,350     11,333
 (make test)
 top_search_642_q100         mandelbrot, 642x358  15,446     25,554     17,392
 (make test-search-long)
 ==========================  ===================  =========  =========  =============
 
-Both miss the bound of 12,000 cycles, and the mean misses the budget,
-because the engine evaluates one option at a time (section 18.1).
+The figures of top_search_642_q100 were measured before the option lanes
+and were not measured again. Both tests miss the bound of 12,000 cycles,
+and the means miss the budget, because only the 8x8 nodes and VERT of the
+16x16 and 32x32 nodes run in parallel (section 18.1). On the 642x358
+testsrc2 frame most 8x8 nodes code NONE with skip, where the lanes gain
+little, so the walk mean fell by about 1.4% and the largest SB by about 8%.
 
 The cycles that the stage spends on each SB in the fixed-partition mode
 (from taking its banks to releasing them, with the output banks always
@@ -978,6 +996,18 @@ partition mode is modelled by it, segments included.
 ============================  =========================================================
 Test                          Checks
 ============================  =========================================================
+md_mc, md_mc_far,             the motion compensation engine against the testbench's
+md_mc_gaps, md_mc_stalls      own decoder filter (copy, one-pass and two-pass cases),
+                              every block shape, both planes and single components,
+                              far vectors clamped at the frame edges, idle gaps and
+                              held span requests, and back-to-back span reads
+md_inter, md_inter_edge,      the inter first tier of random blocks against the
+md_inter_ties                 testbench's own reading of section 20: merging, window
+                              (every span read must lie in the SB's window), rates
+                              with MV classes, prediction SAD and ties in list order
+md_inter_static_<size>        a searched inter frame whose LAST is the source picture,
+                              through the whole unit: every unit of an inter block
+                              reconstructs the source, and most units are inter
 md_p<size>_64x64              one SB, every fixed size
 md_p<size>_128x128            2x2 SBs, corner modes forced at every SB's first block
 md_p<size>_72x40              two partial SBs, forced splits at both frame edges
@@ -1013,8 +1043,16 @@ every transform request carries the qindex of the segment of its own
 8x8 unit, and that every block item carries its segment and covers no
 second segment inside the frame.
 
+wv_md_mc_chk, wv_md_inter_chk and wv_md_ipath_chk cover the span request
+handshake and its four-cycle spacing, the prediction jobs, the shared cost
+and source ports (never two reads in one cycle), that motion estimation is
+read on inter frames only, that inter commands come only from a block with
+an inter candidate, and the FIFOs of the inter transform path.
+
 The search mode is checked at the top level only, because the unit
-reference does not model it. The top_search tests of the top-level test
+reference does not model it. The inter tests above check properties and
+the first tier, but not the second tier's choice against the model, which
+the top-level inter tests do once motion estimation is in the top. The top_search tests of the top-level test
 list compare the stream and the recon of every frame with the encoder
 model's, byte for byte, over exhaustive, pruned and guarded settings,
 partial SBs at both frame edges, odd mi counts, two tile columns and two
@@ -1038,9 +1076,11 @@ applies the decoder's 8-tap filters. Keyframes and intra-only frames are
 coded as before, and nothing in this section applies to them.
 
 A reference R (1 LAST, 2 GOLDEN, 3 ALTREF) is enabled when the frame is an
-inter frame and bit R - 1 of cfg.ref_enable is set. Its entries of the
-motion estimation candidate table are then valid. On an inter frame with no
-enabled reference every block is intra.
+inter frame, bit R - 1 of cfg.ref_enable is set and the valid bit of the
+block's entry of R in the motion estimation candidate table is set. The
+motion estimation unit sets the valid bit exactly for the references that
+ref_enable names, so the last condition only matters when that unit is
+absent. On an inter frame with no enabled reference every block is intra.
 
 20.2 Candidates
 ---------------
@@ -1166,9 +1206,9 @@ are read from the cost port, in 1/256 bit, and are 0 on intra frames. B is
 ==========================  ====================================
 Term                        Entry
 ==========================  ====================================
-intra_inter v at ctx        20320 + ctx * 2 + v
-single_ref node 0 bit b     20328 + ref_p1_ctx * 2 + b
-single_ref node 1 bit b     20338 + ref_p2_ctx * 2 + b
+intra_inter v at ctx        20544 + ctx * 2 + v
+single_ref node 0 bit b     20552 + ref_p1_ctx * 2 + b
+single_ref node 1 bit b     20562 + ref_p2_ctx * 2 + b
 inter mode m                20352 + mode_ctx * 4 + m
 MV joint j                  20384 + j
 sign s                      B + s
@@ -1191,7 +1231,8 @@ MODE(m) the inter mode term at mode_ctx[R], and REF(R) the node 0 bit
 MVR(d) is the joint term of ``j = 2 * (d.row != 0) + (d.col != 0)`` plus,
 for each nonzero component c of d with value x, in the order row then
 column, the terms below. With ``z = |x| - 1``, the class k is 0 for z below
-16, and otherwise the bit length of ``z >> 3`` (k up to 10). The offset is
+16, and otherwise one less than the bit length of ``z >> 3`` (k from 1 for z
+of 16 to 31, up to 9 for the vectors that occur). The offset is
 ``o = z`` for class 0 and ``o = z - (16 << (k - 1))`` otherwise.
 
 * sign s = 1 when x is negative,
@@ -1409,16 +1450,44 @@ The span port takes one request in four cycles, so the engine's rate is one
 row of the read region every four cycles: a w x h block costs
 ``4 * (h + 7)`` cycles in luma and ``4 * (h / 2 + 7)`` (twice that for a
 width of 64) in chroma, which is w / 4 predicted luma pixels a cycle, 16 at
-best. A 64x64 candidate takes 284 cycles in luma. The pipeline adds a
-latency of about 14 cycles from the first request, which the next block's
-requests overlap. The first tier of an exhaustive SB with four candidates
-on each of three references would take about 170,000 cycles at this rate,
-far beyond the stage's budget of 8,000, so the search of inter frames
-relies on the guard (section 20.10). The rate is raised by giving mode
-decision more cycles of the window port schedule, by reading two rows a
-request, or by copying the part of the windows that an SB can reach into a
-local store of mode decision that feeds 128 samples a cycle, as the plan of
-the stage assumes.
+best. A 64x64 candidate takes 284 cycles in luma. The first predicted row
+leaves about 40 cycles after the first request, because it needs eight
+filtered rows, and the requests of the next block follow those of the one
+before without a gap. The unit test md_mc (``make build/test/md_mc.result``)
+measures 4.001 cycles a span read over 408 blocks issued back to back.
+
+The first tier predicts whole blocks. The transform passes of the second
+tier predict each inter transform block on its own, as a block of the
+transform's size in its plane (one component for U and V), when the
+transform block engine takes its command. The 16-pixel beats are packed
+into the 32-sample beats of the transform unit in a FIFO of eight beats,
+and the engine holds back new span requests while that FIFO holds two or
+more, so it never overflows. A per-command FIFO selects, in command order,
+whether the transform block engine takes its prediction beats from the
+intra predictor or from this FIFO.
+
+The block engine runs the luma passes of a block with an inter candidate
+in the order inter, intra, and inter again when inter wins. The first inter
+pass feeds neither the working edges nor the output bank, so the intra pass
+predicts from the block's start state, and the last pass leaves the
+winner's reconstruction, levels and items behind. The coding walk rewinds
+the item pointer to the block's first transform block item before the
+second inter pass. Every pass writes the nonzero flags over the block's own
+columns and rows, so a later pass would find the flags of the pass before
+where its context needs the neighbours'. The first pass therefore records
+the context sum and the flag of each of its (at most four) luma transform
+blocks, and the later passes form their contexts from those sums, less the
+first pass's own flags, and their own flags. The intra pass holds its chroma
+until the choice is made.
+
+The first tier of an exhaustive SB with four candidates on each of three
+references would take about 170,000 cycles at this rate, far beyond the
+stage's budget of 8,000, so the search of inter frames relies on the guard
+(section 20.10). The rate is raised by giving mode decision more cycles of
+the window port schedule, by reading two rows a request, or by copying the
+part of the windows that an SB can reach into a local store of mode
+decision that feeds 128 samples a cycle, as the plan of the stage
+assumes.
 
 21. Mode information and MV reference list
 ==========================================
@@ -1485,6 +1554,12 @@ reason the coding walk needs no load at the SB start. The unit testbench
 restores its own reference state at the start of every option, so a read
 that broke this rule would show as a mismatch.
 
+An 8x8 node whose sub-8x8 options run in lanes of their own (option lanes
+of the search walk) evaluates only NONE on the working state. Only that
+block writes the store, and when a sub-8x8 option wins, intra_load_i sets
+the node's unit (copy.row, copy.col) to the intra entry. A NONE winner
+needs no action.
+
 The ports are listed in the following table.
 
 ==================  ===  ======================  ================================================
@@ -1492,6 +1567,7 @@ Port                Dir  Type                    Meaning
 ==================  ===  ======================  ================================================
 clk_i               in   logic                   clock
 rst_ni              in   logic                   asynchronous reset, active low
+stop_i              in   logic                   fctl_md_stop_i: ends a transfer and drops a held start
 sb_start_i          in   logic                   SB start, pulse
 sb_col_i            in   [SB_COL_W-1:0]          SB column of that start
 have_top_i          in   logic                   an SB row above in the frame
@@ -1499,6 +1575,7 @@ have_left_i         in   logic                   an SB to the left in the tile
 sb_end_i            in   logic                   SB end, pulse, after the last write of the coding walk
 ready_o             out  logic                   no line buffer transfer pending or running
 copy_i              in   wv_md_copy_t            best copies of the search walk
+intra_load_i        in   logic                   the 8x8 node at copy_i.row, copy_i.col ends intra
 write_i             in   logic                   block write
 write_shape_i       in   wv_md_shape_t           the block
 write_entry_i       in   wv_md_mi_entry_t        its entry
@@ -1608,6 +1685,7 @@ Port                Dir  Type                    Meaning
 ==================  ===  ======================  ================================================
 clk_i               in   logic                   clock
 rst_ni              in   logic                   asynchronous reset, active low
+stop_i              in   logic                   fctl_md_stop_i: drops every list in flight
 mi_rows_i           in   [MI_ROW_W-1:0]          frame height in mi units
 mi_cols_i           in   [MI_COL_W-1:0]          frame width in mi units
 use_prev_mvs_i      in   logic                   the previous frame's field is used
@@ -1625,9 +1703,9 @@ res_o               out  wv_md_mvref_res_t       lists and contexts, with the re
 Read positions 0 to 7 are the candidate positions of the table above,
 8 is the above unit and 9 the left unit. The request carries mi_row and
 mi_col of the block in the frame, bsize, tile_col_start in mi units, the
-candidate bank of the SB and a 4-bit tag. The result holds nearest, near
-and best for LAST, GOLDEN and ALTREF (index 0 to 2), mode_ctx, ref_p1_ctx,
-ref_p2_ctx, above_inter and left_inter.
+candidate bank of the SB and a 4-bit tag. The result holds nearest_mv,
+near_mv and best_mv for LAST, GOLDEN and ALTREF (index 0 to 2), mode_ctx,
+ref_p1_ctx, ref_p2_ctx, above_inter, left_inter and the tag.
 
 The list is a pipeline of five stages and takes a request in every cycle.
 A request in cycle t reads the store and sends the previous-frame read in
@@ -1643,10 +1721,12 @@ The unit testbench (tb_mvref) drives the store and the list together. For
 each SB it emulates both walks: the search walk tries a random subset of
 the legal options of every node in random order with random costs and
 random mode information, pulses the copies as section 1.1 gives them, and
-the coding walk then codes the winners again. Every block of 8x8 or larger
-asks for its list before its write, at times in the same cycle as the
-previous block's write and at times repeated back to back, so that up to
-five lists are in flight. The previous frame's field is served from a
+the coding walk then codes the winners again. Half of the 8x8 nodes are
+evaluated as option lanes, with NONE alone writing and intra_load_i
+pulsed for a sub-8x8 winner. Every block of 8x8 or larger asks for its
+list before its write, at times in the same cycle as the previous block's
+write and at times repeated back to back, so that up to five lists are in
+flight. The previous frame's field is served from a
 two-bank store one cycle after the enable, and the port carries garbage
 when it is not enabled.
 
@@ -1664,8 +1744,12 @@ Test              Stimulus
 mvref_rand        six random frames up to 512x256, raster and tile order
 mvref_small       thirty frames up to 200x200 (partial SBs, one SB row or column)
 mvref_tiles       frames 512 to 1032 wide with the most tile columns allowed
+mvref_sparse      half the units intra, three vectors in all and large blocks
+                  always tried, so that the later positions decide the lists
 mvref_noprev      use_prev_mvs 0
 mvref_wide        a 4096-wide frame, SB columns up to 63 and up to eight tiles
+mvref_stop        a stop with two lists in flight, the end writes running and a
+                  start held, then the next frame
 mvref_review      the 32x32 block at mi (8,16) whose NEARESTMV on LAST comes
                   from mi row 5, checked to be set up as such on the model
 ================  ==============================================================

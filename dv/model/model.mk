@@ -186,8 +186,8 @@ model_search_ctrl_CMD := $(MODEL_TEST) model_search_ctrl smptebars 136x80 frames
 # Search rates against the cost of the symbols the tokenizer emits
 TESTS_SCRIPT += model_rate_check
 model_rate_check_CMD := mkdir -p $(BUILD)/model/rate_clips \
-  && for c in mandelbrot:130x70 smptebars:136x80 testsrc2:72x40; do \
-       dv/tests/cases/gen_clip.sh $${c%:*} $${c\#*:} 1 $(BUILD)/model/rate_clips/$${c%:*}_$${c\#*:}.nv12 \
+  && for c in mandelbrot:130x70 smptebars:136x80 testsrc2:72x40 pan_mid:136x80 pan_back:72x40; do \
+       dv/tests/cases/gen_clip.sh $${c%:*} $${c\#*:} 2 $(BUILD)/model/rate_clips/$${c%:*}_$${c\#*:}.nv12 \
        || exit 1; done \
   && g++ -O2 -std=c++17 -Idv/model dv/model/wv_rate_check.cc $(MODEL_DPI_SRCS) \
        -o $(BUILD)/model/wv_rate_check \
@@ -247,6 +247,64 @@ model_seq_inter_tiles_CMD := $(MODEL_TEST) model_seq_inter_tiles mandelbrot 512x
 TESTS_SCRIPT += model_seq_inter_search
 model_seq_inter_search_CMD := $(MODEL_TEST) model_seq_inter_search mandelbrot 64x64 frames=3 \
   libvpx=1 descriptors=dv/tests/top/cfg/seq_inter_search_64.cfg expect=DONE,DONE,DONE
+
+# ============================================================================
+# Inter blocks: the inputs of the top-level tests top_inter_*, and a larger
+# pan over three references
+# ============================================================================
+TESTS_SCRIPT += model_inter_pan_slow
+model_inter_pan_slow_CMD := $(MODEL_TEST) model_inter_pan_slow pan_slow 64x64 frames=4 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_pan_slow_64x64.cfg expect=DONE,DONE,DONE,DONE
+
+TESTS_SCRIPT += model_inter_pan_mid_3ref
+model_inter_pan_mid_3ref_CMD := $(MODEL_TEST) model_inter_pan_mid_3ref pan_mid 192x128 frames=6 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_pan_mid_3ref_192x128.cfg \
+  expect=DONE,DONE,DONE,DONE,DONE,DONE
+
+TESTS_SCRIPT += model_inter_pan_edge
+model_inter_pan_edge_CMD := $(MODEL_TEST) model_inter_pan_edge pan_edge 192x64 frames=3 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_pan_edge_192x64.cfg expect=DONE,DONE,DONE
+
+TESTS_SCRIPT += model_inter_pan_fast
+model_inter_pan_fast_CMD := $(MODEL_TEST) model_inter_pan_fast pan_fast 192x64 frames=3 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_pan_edge_192x64.cfg expect=DONE,DONE,DONE
+
+TESTS_SCRIPT += model_inter_border
+model_inter_border_CMD := $(MODEL_TEST) model_inter_border pan_back 72x40 frames=4 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_border_72x40.cfg expect=DONE,DONE,DONE,DONE
+
+TESTS_SCRIPT += model_inter_occlusion
+model_inter_occlusion_CMD := $(MODEL_TEST) model_inter_occlusion occlusion 64x64 frames=6 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_occlusion_64x64.cfg \
+  expect=DONE,DONE,DONE,DONE,DONE,DONE
+
+TESTS_SCRIPT += model_inter_static
+model_inter_static_CMD := $(MODEL_TEST) model_inter_static smptebars 128x64 frames=4 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_static_128x64.cfg expect=DONE,DONE,DONE,DONE
+
+TESTS_SCRIPT += model_inter_prev_mvs
+model_inter_prev_mvs_CMD := $(MODEL_TEST) model_inter_prev_mvs pan_mandel 64x64 frames=6 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_prev_mvs_64x64.cfg \
+  expect=DONE,DONE,DONE,DONE,DONE,DONE
+
+TESTS_SCRIPT += model_inter_tiles
+model_inter_tiles_CMD := $(MODEL_TEST) model_inter_tiles pan_mid 512x32 frames=3 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_tiles_512x32.cfg expect=DONE,DONE,DONE
+
+TESTS_SCRIPT += model_inter_drop_abort
+model_inter_drop_abort_CMD := $(MODEL_TEST) model_inter_drop_abort pan_slow 64x64 frames=6 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_drop_abort_64x64.cfg \
+  expect=DONE,DONE,DROPPED,DONE,ABORTED,DONE
+
+TESTS_SCRIPT += model_inter_mvref3
+model_inter_mvref3_CMD := $(MODEL_TEST) model_inter_mvref3 mvref3 192x128 frames=2 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_mvref3_192x128.cfg expect=DONE,DONE
+
+# The inputs of the top-level tests contain the cases they are named for
+TESTS_SCRIPT += model_case_mvref3 model_case_static model_case_occlusion
+model_case_mvref3_CMD    := dv/tests/model_case.sh mvref3
+model_case_static_CMD    := dv/tests/model_case.sh static
+model_case_occlusion_CMD := dv/tests/model_case.sh occlusion
 
 # ============================================================================
 # ROI segmentation

@@ -49,6 +49,8 @@ module wv_md_seq
     output logic          [              2:0]      fixed_level_o,
     output logic                                   search_o,
     output logic                                   prune_en_o,
+    output logic           [                  1:0] inter_refs_o,
+    output logic                                   inter_frame_o,
     output logic                                   guard_en_o,
     output logic          [             15:0]      guard_limit_o,
     output logic          [   LF_LEVEL_W-1:0]      lf_level_o,
@@ -93,6 +95,8 @@ module wv_md_seq
   logic             [              2:0]             fixed_level_q;
   logic                                             search_q;
   logic                                             prune_en_q;
+  logic             [                  1:0]         inter_refs_q;
+  logic                                             inter_frame_q;
   logic                                             guard_en_q;
   logic             [             15:0]             guard_limit_q;
   logic             [   LF_LEVEL_W-1:0]             lf_level_q;
@@ -110,6 +114,9 @@ module wv_md_seq
       lf_level_q    <= cfg_i.lf_level;
       search_q      <= (cfg_i.fixed_part == FIXED_PART_OFF);
       prune_en_q    <= cfg_i.search_ctrl.prune_en;
+      inter_frame_q <= (cfg_i.frame_type == FRAME_INTER);
+      inter_refs_q  <= (cfg_i.frame_type == FRAME_INTER)
+                       ? 2'(cfg_i.ref_enable[0]) + 2'(cfg_i.ref_enable[1]) + 2'(cfg_i.ref_enable[2]) : 2'd0;
       guard_en_q    <= cfg_i.search_ctrl.guard_en;
       guard_limit_q <= cfg_i.search_ctrl.guard_limit;
       unique case (cfg_i.fixed_part)
@@ -130,6 +137,8 @@ module wv_md_seq
   assign fixed_level_o = fixed_level_q;
   assign search_o      = search_q;
   assign prune_en_o    = prune_en_q;
+  assign inter_refs_o  = inter_refs_q;
+  assign inter_frame_o = inter_frame_q;
   assign guard_en_o    = guard_en_q;
   assign guard_limit_o = guard_limit_q;
   assign lf_level_o    = lf_level_q;

@@ -6,6 +6,7 @@ module wv_md_srch
   import wv_pkg::*;
   import wv_quant_pkg::*;
   import wv_md_pkg::*;
+  import wv_md_inter_pkg::*;
 (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
@@ -25,6 +26,8 @@ module wv_md_srch
     input  logic                                         have_left_sb_i,
     input  logic                                         prune_en_i,
     input  logic                                         guard_en_i,
+    input  logic           [                        1:0] inter_refs_i,
+    input  logic                                         inter_frame_i,
     input  logic           [                       15:0] guard_limit_i,
     // segments of the node and the block
     output logic           [                        2:0] node_level_o,
@@ -71,7 +74,10 @@ module wv_md_srch
     // cost table
     output logic                                         cost_en_o,
     output logic           [            COST_ADDR_W-1:0] cost_addr_o,
-    input  logic           [                 COST_W-1:0] cost_i
+    input  logic           [                 COST_W-1:0] cost_i,
+    // inter first tier of the block engine
+    input  wv_md_inter_rsp_t                             md_blk_inter_i,
+    output wv_md_inter_req_t                             blk_md_inter_o
 );
 
   // ===========================================================================
@@ -142,7 +148,6 @@ module wv_md_srch
   logic          [    LANES-1:0]               lane_started_q;
   logic          [    LANES-1:0]               lane_finished_q;
   logic          [    LANES-1:0]               lane_killed_q;
-  logic          [    LANES-1:0][         4:0] lane_flight_q;  // commands without result
   logic          [    LANES-1:0][COST_J_W-1:0] lane_part_q;  // Jp of the lane's option
   logic          [    LANES-1:0][COST_J_W-1:0] lane_cost_q;
   logic                                        lane_none_skip_q;
@@ -313,6 +318,7 @@ module wv_md_srch
       .has_cols_i    (has_cols),
       .luma_w_i      (luma_w_i),
       .luma_h_i      (luma_h_i),
+      .refs_i        (inter_refs_i),
       .none_ok_i     (none_ok_i),
       .horz_ok_i     (horz_ok_i),
       .vert_ok_i     (vert_ok_i),
@@ -430,7 +436,9 @@ module wv_md_srch
   logic [ UNITS_W-1:0]   decide_units;
   logic                  decide_better;
 
-  assign lane_node   = (level == 2'd3) && !code_q && !closed_q[level] && full && none_ok_i && horz_ok_i
+  // Inter frames run every option in lane 0, because the block engine's
+  // inter passes and the mode-info store follow one option at a time.
+  assign lane_node   = (level == 2'd3) && !code_q && !inter_frame_i && !closed_q[level] && full && none_ok_i && horz_ok_i
                        && vert_ok_i;
   assign lane_allow  = (UNITS_W + 1)'(allow_q[level]);
   assign units_none  = (UNITS_W + 1)'(option_units_q[PARTITION_NONE]);
@@ -451,7 +459,7 @@ module wv_md_srch
   // Launch of the next lane
   assign launch_lane    = LANE_W'(launch_q);
   assign launch_pending = (state_q == ST_LANE_RUN) && (launch_q != (LANE_W + 1)'(LANES));
-  assign port_busy      = port_busy_q && !lane_rank_done[port_lane_q] && !lane_killed_q[port_lane_q];
+  assign port_busy      = !inter_frame_i && port_busy_q && !lane_rank_done[port_lane_q] && !lane_killed_q[port_lane_q];
   assign launch_skip    = launch_pending
                           && (!lane_eligible_q[launch_lane]
                               || (launch_lane == 2'd1 && pruned_all)
@@ -476,31 +484,27 @@ module wv_md_srch
     lane_start[3] = launch_start[3] || vert_start;
   end
 
-  assign vert_launch = (level == 2'd1 || level == 2'd2) && !code_q && run_option && (option == PARTITION_HORZ)
+  assign vert_launch = (level == 2'd1 || level == 2'd2) && !code_q && !inter_frame_i
+                       && run_option && (option == PARTITION_HORZ)
                        && (step_q[level] == 2'd2) && has_rows && vert_ok_i && none_ok_i
                        && !(guard_open && (allow_q[level] < spent_q[level] + option_units_q[PARTITION_HORZ]
                                                             + option_units_q[PARTITION_VERT]));
 
   // A running lane that pruning drops is cleared, except in the cycle its
   // command is offered to the engine, because the engine may have sent that
-  // command's predictor request. Its commands in flight still return, and
-  // the node waits for them so that no result reaches the next node.
+  // command's predictor request. Its commands in flight still complete, but
+  // their results and recon are dropped, so the node need not wait for them.
   logic [LANES-1:0] lane_drop;
-  logic             lanes_quiet;
 
   always_comb begin
     lane_drop    = '0;
     lane_drop[1] = pruned_all;
     lane_drop[2] = pruned_rect;
     lane_drop[3] = pruned_rect;
-    lanes_quiet  = 1'b1;
     for (int lane = 0; lane < LANES; lane++) begin
       lane_kill[lane] = (state_q == ST_LANE_RUN) && lane_drop[lane] && lane_started_q[lane]
                         && !lane_finished_q[lane] && !lane_killed_q[lane]
                         && !(txb_valid_o && grant == LANE_W'(lane));
-      if (lane_killed_q[lane] && lane_flight_q[lane] != '0) begin
-        lanes_quiet = 1'b0;
-      end
     end
   end
 
@@ -673,7 +677,9 @@ module wv_md_srch
       .lfi_col_o       (lfi_col_o),
       .lfi_span_w_o    (lfi_span_w_o),
       .lfi_span_h_o    (lfi_span_h_o),
-      .lfi_data_o      (lfi_data_o)
+      .lfi_data_o      (lfi_data_o),
+      .inter_i         (md_blk_inter_i),
+      .inter_o         (blk_md_inter_o)
   );
 
   // Sub-8x8 lanes: BLOCK_4X4, BLOCK_8X4 and BLOCK_4X8 of the node. They
@@ -689,6 +695,7 @@ module wv_md_srch
     logic [            3:0] lfi_span_w;
     logic [            3:0] lfi_span_h;
     wv_lf_mi_t              lfi_data;
+    wv_md_inter_req_t       inter_req;
     /* verilator lint_on UNUSEDSIGNAL */
 
     if (lane == LANES - 1) begin : g_vert
@@ -698,7 +705,9 @@ module wv_md_srch
       assign lane_shape[lane] = lane_sub_shape(node_r, node_c, LANE_W'(lane));
     end
 
-    wv_md_blk u_blk (
+    wv_md_blk #(
+        .INTER_OWNER(1'b0)
+    ) u_blk (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .clear_i         (stop_i || lane_kill[lane]),
@@ -764,7 +773,9 @@ module wv_md_srch
         .lfi_col_o       (lfi_col),
         .lfi_span_w_o    (lfi_span_w),
         .lfi_span_h_o    (lfi_span_h),
-        .lfi_data_o      (lfi_data)
+        .lfi_data_o      (lfi_data),
+        .inter_i         (md_blk_inter_i),
+        .inter_o         (inter_req)
     );
   end
 
@@ -841,6 +852,7 @@ module wv_md_srch
   localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH);
 
   logic [ORDER_DEPTH-1:0][LANE_W-1:0] order_q;
+  logic [ORDER_DEPTH-1:0]             order_drop_q;
   logic [    ORDER_W-1:0]             order_head_q;
   logic [    ORDER_W-1:0]             order_tail_q;
   logic [      ORDER_W:0]             order_count_q;
@@ -850,14 +862,16 @@ module wv_md_srch
   assign order_pop = res_valid_i && (order_count_q != '0);
   assign res_lane  = order_q[order_head_q];
 
+  // Results of a dropped lane's commands go nowhere
   always_comb begin
     lane_res_valid = '0;
-    lane_res_valid[res_lane] = order_pop;
+    lane_res_valid[res_lane] = order_pop && !order_drop_q[order_head_q];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       order_q       <= '0;
+      order_drop_q  <= '0;
       order_head_q  <= '0;
       order_tail_q  <= '0;
       order_count_q <= '0;
@@ -866,7 +880,13 @@ module wv_md_srch
       order_tail_q  <= '0;
       order_count_q <= '0;
     end else begin
+      for (int entry = 0; entry < ORDER_DEPTH; entry++) begin
+        if (lane_kill[order_q[entry]]) begin
+          order_drop_q[entry] <= 1'b1;
+        end
+      end
       if (txb_take) begin
+        order_drop_q[order_tail_q] <= 1'b0;
         order_q[order_tail_q] <= grant;
         order_tail_q          <= order_tail_q + 1'b1;
       end
@@ -936,6 +956,7 @@ module wv_md_srch
     copy_o.lane_save  = ((state_q == ST_LANE_PART) && (lane_step_q == '0)) || ((state_q == ST_BLOCK) && vert_pending_q);
     copy_o.lane_load  = ((state_q == ST_LANE_LOAD) && (best_lane_q != '0)) || ((state_q == ST_NODE_END) && vert_best_q);
     copy_o.lane       = (state_q == ST_NODE_END) ? LANE_W'(LANES - 1) : best_lane_q;
+    copy_o.lane_drop  = lane_kill;
     if (state_q == ST_CODE_START) begin
       copy_o.level = 2'd0;
     end
@@ -1008,7 +1029,6 @@ module wv_md_srch
       lane_started_q   <= '0;
       lane_finished_q  <= '0;
       lane_killed_q    <= '0;
-      lane_flight_q    <= '0;
       lane_part_q      <= '0;
       lane_cost_q      <= '0;
       lane_none_skip_q <= 1'b0;
@@ -1027,7 +1047,6 @@ module wv_md_srch
       vert_cost_q      <= '0;
     end else if (stop_i) begin
       state_q        <= ST_IDLE;
-      lane_flight_q  <= '0;
       port_busy_q    <= 1'b0;
       vert_pending_q <= 1'b0;
       vert_lane_q    <= 1'b0;
@@ -1221,8 +1240,7 @@ module wv_md_srch
         end
 
         ST_LANE_RUN: begin
-          if (launch_q == (LANE_W + 1)'(LANES) && (lane_started_q & ~lane_finished_q & ~lane_killed_q) == '0
-              && lanes_quiet) begin
+          if (launch_q == (LANE_W + 1)'(LANES) && (lane_started_q & ~lane_finished_q & ~lane_killed_q) == '0) begin
             lane_step_q <= '0;
             state_q     <= ST_LANE_DECIDE;
           end
@@ -1286,10 +1304,6 @@ module wv_md_srch
         lane_finished_q <= '0;
       end
       lane_killed_q <= (state_q == ST_LANE_PART) ? '0 : lane_killed_q | lane_kill;
-      for (int lane = 0; lane < LANES; lane++) begin
-        lane_flight_q[lane] <= lane_flight_q[lane] + 5'(txb_take && grant == LANE_W'(lane))
-                               - 5'(lane_res_valid[lane]);
-      end
       if (launch_skip || launch_go) begin
         launch_q <= launch_q + 1'b1;
       end

@@ -22,9 +22,14 @@ $(eval $(call mvref_case,rand,+case=rand +frames=6,1))
 $(eval $(call mvref_case,small,+case=rand +frames=30 +max_width=200 +max_height=200,2))
 # Two to four tile columns at 512 to 1032 wide, left edges inside the frame
 $(eval $(call mvref_case,tiles,+case=rand +frames=3 +most_tiles +max_width=1032 +max_height=136,6))
+# Large blocks among neighbours with three vectors only, so that the later
+# positions decide the lists
+$(eval $(call mvref_case,sparse,+case=rand +frames=8 +intra=50 +few_mvs +big_blocks +max_width=320 +max_height=256,8))
 # No previous-frame field, with garbage on its port
 $(eval $(call mvref_case,noprev,+case=noprev +frames=3,3))
 # 4096 wide: the last SB columns of the line buffer and the widest borders
 $(eval $(call mvref_case,wide,+case=wide +frames=1 +max_height=64,4))
+# Stops with lists in flight, the end writes running and a start held
+$(eval $(call mvref_case,stop,+case=rand +frames=6 +stop +max_width=200 +max_height=200,7))
 # The 32x32 block at mi (8,16) whose NEARESTMV lies three mi rows up
 $(eval $(call mvref_case,review,+case=review,5))

@@ -7,17 +7,18 @@ module wv_md_mi_chk
   import wv_md_pkg::*;
   import wv_md_mi_pkg::*;
 (
-    input logic         clk_i,
-    input logic         rst_ni,
-    input logic         sb_start_i,
-    input logic         sb_end_i,
-    input logic         ready_o,
-    input wv_md_copy_t  copy_i,
-    input logic         write_i,
-    input wv_md_shape_t write_shape_i,
-    input logic         start_pend_q,
-    input logic [3:0]   span_cols,
-    input logic [3:0]   span_rows
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               sb_start_i,
+    input logic               sb_end_i,
+    input logic               ready_o,
+    input wv_md_copy_t        copy_i,
+    input logic               intra_load_i,
+    input logic               write_i,
+    input wv_md_shape_t       write_shape_i,
+    input logic               start_pend_q,
+    input logic         [3:0] span_cols,
+    input logic         [3:0] span_rows
 );
 
   default clocking cb @(posedge clk_i);
@@ -34,6 +35,7 @@ module wv_md_mi_chk
 
   // A load and a write never meet, and a save sees the write of the cycle before
   assert property (copy_i.best_load |-> !write_i);
+  assert property (intra_load_i |-> ready_o && !write_i && !copy_i.best_load);
   assert property (!(copy_i.best_save && copy_i.best_load));
 
   // A block lies inside the SB
