@@ -788,8 +788,9 @@ per SB column, the above partition, skip, mode and nonzero contexts
 (wv_md_ctx_row_t, 136 bits, 64 entries). The left contexts, the SB's left
 pixel column and the above-left corner are kept in flops.
 
-The mode information rows that inter prediction needs (mi rows 8r-3 to 8r-1
-with references, MVs, transform sizes and segments) are not built yet.
+The mode information rows that the reference MV list reads (mi rows 8r-3
+to 8r-1 with references, modes and vectors) are held by the mode-information
+store of section 21.1 in a line buffer of its own.
 
 16. SEARCH_CTRL
 ===============

@@ -151,6 +151,7 @@ module wv_md_ipath
   wv_md_mi u_mi (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .stop_i       (stop_i),
       .sb_start_i   (sb_start_i),
       .sb_col_i     (sb_col_i),
       .have_top_i   (have_top_sb_i),
@@ -158,6 +159,7 @@ module wv_md_ipath
       .sb_end_i     (sb_end_i),
       .ready_o      (mi_ready),
       .copy_i       (search_i ? copy_i : '0),
+      .intra_load_i (1'b0),  // option lanes of 8x8 nodes, none in this walk
       .write_i      (search_i && blk_req_i.block_end),
       .write_shape_i(blk_req_i.shape),
       .write_entry_i(mi_write_entry),
@@ -168,6 +170,7 @@ module wv_md_ipath
   wv_md_mvref u_mvref (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .stop_i          (stop_i),
       .mi_rows_i       (mi_rows_i),
       .mi_cols_i       (mi_cols_i),
       .use_prev_mvs_i  (use_prev_mvs_q),
