@@ -122,13 +122,12 @@ The following features of the requirements are not built yet.
    * - Inter blocks in mode decision
      - Mode decision builds inter candidates, their first tier, both luma passes, the motion-compensated
        prediction through the span port and the inter fields of items and mode information (Partition
-       and Mode Decision Unit document, section 20). Until motion estimation is in the top, the top ties
-       its ports so that no reference is searched, and every block of an inter frame stays intra there.
-       The inter path is tested at unit level only (md_mc, md_inter and md_inter_static tests), and the
-       second tier's choice has not been compared with the model. The search walk does not charge the
-       guard units of inter work (section 20.10) yet, so guarded inter searches will differ from the
-       model. The engine of the 8x8 node lanes that the search rework adds must write the mode-information
-       store for the option that wins, which is not built.
+       and Mode Decision Unit document, section 20), connected to motion estimation in the top. The
+       search walk does not charge the guard units of inter work (section 20.10) yet, so every guarded
+       inter search can differ from the model, and the guarded top_inter tests stay in the failing list.
+       The same tests with the guard off (local copies of their descriptors, not in the test list) and
+       ``top_inter_border_72x40`` equal the model. The engines of the 8x8 node lanes that the search rework
+       adds must leave the mode-information store with the winning option, which is not connected here.
    * - Throughput of inter mode decision
      - The prediction engine reads one row of a block in every four cycles through the span port, so the
        first tier of an exhaustive inter SB takes about 170,000 cycles (section 20.12), far beyond the
