@@ -7,10 +7,12 @@ Partition and mode decision (wv_md)
 
 Mode decision is stage M of the superblock pipeline. For every SB in raster
 order it takes a source bank and a candidate bank, waits for a free output
-bank, chooses the partition tree and the intra modes of every block, runs
-the chosen blocks through the predictor (wv_intra_pred) and the transform
-unit (wv_tq), and fills the output bank with items, quantized levels, loop
-filter information and the unfiltered reconstruction. It owns the line
+bank, chooses the partition tree and the mode of every block (an intra
+mode, or on inter frames also a reference and a vector, section 20), runs
+the chosen blocks through the predictor (wv_intra_pred) or the motion
+compensation engine and the transform unit (wv_tq), and fills the output
+bank with items, quantized levels, loop filter information and the
+unfiltered reconstruction. It owns the line
 buffers that carry reconstructed pixels and contexts from one SB row to the
 next, so the P stage reads no line buffer.
 
