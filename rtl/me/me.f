@@ -1,4 +1,5 @@
 rtl/me/wv_me_pkg.sv
+rtl/me/wv_me_subpel_pkg.sv
 rtl/me/wv_me_fill.sv
 rtl/me/wv_me_win.sv
 rtl/me/wv_me_ref.sv
@@ -8,6 +9,8 @@ rtl/me/wv_me_sad.sv
 rtl/me/wv_me_csel.sv
 rtl/me/wv_me_fsel.sv
 rtl/me/wv_me_srch.sv
+rtl/me/wv_me_subpel_filter.sv
+rtl/me/wv_me_subpel_cost.sv
 rtl/me/wv_me_subpel.sv
 rtl/me/wv_me_cand.sv
 rtl/me/wv_me_mdrd.sv
