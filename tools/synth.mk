@@ -13,6 +13,8 @@ SYNTH_JOBS     ?= 2
 SYNTH_TIMEOUT  ?= 3600
 SYNTH_UNITS    ?= wv_ctrl wv_rc wv_mem wv_ie wv_md wv_lf wv_tok wv_prob wv_bsw
 SYNTH_TOPS     ?= $(SYNTH_UNITS)
+SYNTH_BLACKBOX ?=
+SYNTH_PARAMS   ?=
 
 # Slow corner, RVT cells, macros last because the first library sets the units
 ASAP7_NLDM     ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -40,7 +42,8 @@ $(SYNTH_DIR)/%/run.json: FORCE
 	@rm -rf $(SYNTH_DIR)/$*
 	@mkdir -p $(SYNTH_DIR)/$*
 	@echo "synth $*"
-	@timeout $(SYNTH_TIMEOUT) $(SYNTH_TOOL) --run-record $@ tools/synth/synth.tcl \
+	@SYNTH_BLACKBOX="$(SYNTH_BLACKBOX)" SYNTH_PARAMS="$(SYNTH_PARAMS)" \
+	  timeout $(SYNTH_TIMEOUT) $(SYNTH_TOOL) --run-record $@ tools/synth/synth.tcl \
 	  $* $(SYNTH_DIR)/$* $(SYNTH_FILES) $(SYNTH_SDC) $(SYNTH_THREADS) \
 	  $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) > $(SYNTH_DIR)/$*/synth.log 2>&1; \
 	  echo $$? > $(SYNTH_DIR)/$*/exit_code

@@ -44,8 +44,21 @@ set_design_rules -same_polarity -no_loops
 # up to about 200 ps slower than the estimate that the build stops at.
 set_layout_estimate -figures {hand_over 0 pin_trees 4 aim 0.85}
 
+# Optional black boxes and top parameters, as words of the environment
+set options {}
+if {[info exists ::env(SYNTH_BLACKBOX)]} {
+  foreach module $::env(SYNTH_BLACKBOX) {
+    lappend options -blackbox $module
+  }
+}
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  foreach setting $::env(SYNTH_PARAMS) {
+    lappend options -parameter $setting
+  }
+}
+
 set_reset_inputs rst_ni
-read_rtl -top $top -ignore_assertions {*}[read_file_list $file_list]
+read_rtl -top $top -ignore_assertions {*}$options {*}[read_file_list $file_list]
 read_sdc $sdc
 
 # -----------------------------------------------------------------------------
