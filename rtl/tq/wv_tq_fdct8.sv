@@ -15,13 +15,33 @@ module wv_tq_fdct8
 
   localparam int unsigned PROD_W = VALUE_W + 15;
   localparam int unsigned SUM_W = PROD_W + 1;
+  localparam int unsigned SPLIT = 7;
+  localparam int unsigned PART_W = VALUE_W + SPLIT + 1;
 
   typedef logic signed [VALUE_W-1:0] value_t;
   typedef logic signed [PROD_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [PART_W-1:0] part_t;
+
+  // A product split at bit SPLIT of its constant, summed one stage later
+  typedef struct packed {
+    part_t high;
+    part_t low;
+  } split_t;
 
   function automatic product_t mul(value_t value, int factor);
     return product_t'(value) * product_t'(factor);
+  endfunction
+
+  function automatic split_t mul_split(value_t value, int factor);
+    split_t result;
+    result.high = part_t'(value) * part_t'(factor >> SPLIT);
+    result.low  = part_t'(value) * part_t'(factor & ((1 << SPLIT) - 1));
+    return result;
+  endfunction
+
+  function automatic sum_t joined(split_t product);
+    return (sum_t'(product.high) <<< SPLIT) + sum_t'(product.low);
   endfunction
 
   function automatic value_t scale(sum_t sum);
@@ -85,7 +105,7 @@ module wv_tq_fdct8
   value_t                      b0_3_q;
   value_t                      b3_3_q;
   value_t   [3:0]              u4_q;
-  product_t [7:0]              prod5_q;
+  split_t   [7:0]              prod5_q;
   value_t   [3:0]              odd6_q;
   logic     [3:0][VALUE_W-1:0] even5_q;
   logic     [3:0][VALUE_W-1:0] even6_q;
@@ -110,22 +130,22 @@ module wv_tq_fdct8
       u4_q[2]    <= b0_3_q - q3_q;
       u4_q[3]    <= b0_3_q + q3_q;
 
-      // Stage 5
-      prod5_q[0] <= mul(u4_q[0], COS_28);
-      prod5_q[1] <= mul(u4_q[3], COS_4);
-      prod5_q[2] <= mul(u4_q[2], COS_12);
-      prod5_q[3] <= mul(u4_q[1], COS_20);
-      prod5_q[4] <= mul(u4_q[1], COS_12);
-      prod5_q[5] <= mul(u4_q[2], COS_20);
-      prod5_q[6] <= mul(u4_q[3], COS_28);
-      prod5_q[7] <= mul(u4_q[0], COS_4);
+      // Stage 5, each product in two parts to keep one constant multiply short
+      prod5_q[0] <= mul_split(u4_q[0], COS_28);
+      prod5_q[1] <= mul_split(u4_q[3], COS_4);
+      prod5_q[2] <= mul_split(u4_q[2], COS_12);
+      prod5_q[3] <= mul_split(u4_q[1], COS_20);
+      prod5_q[4] <= mul_split(u4_q[1], COS_12);
+      prod5_q[5] <= mul_split(u4_q[2], COS_20);
+      prod5_q[6] <= mul_split(u4_q[3], COS_28);
+      prod5_q[7] <= mul_split(u4_q[0], COS_4);
       even5_q    <= even4_q;
 
       // Stage 6
-      odd6_q[0]  <= scale(sum_t'(prod5_q[0]) + sum_t'(prod5_q[1]));
-      odd6_q[1]  <= scale(sum_t'(prod5_q[2]) - sum_t'(prod5_q[3]));
-      odd6_q[2]  <= scale(sum_t'(prod5_q[4]) + sum_t'(prod5_q[5]));
-      odd6_q[3]  <= scale(sum_t'(prod5_q[6]) - sum_t'(prod5_q[7]));
+      odd6_q[0]  <= scale(joined(prod5_q[0]) + joined(prod5_q[1]));
+      odd6_q[1]  <= scale(joined(prod5_q[2]) - joined(prod5_q[3]));
+      odd6_q[2]  <= scale(joined(prod5_q[4]) + joined(prod5_q[5]));
+      odd6_q[3]  <= scale(joined(prod5_q[6]) - joined(prod5_q[7]));
       even6_q    <= even5_q;
     end
   end

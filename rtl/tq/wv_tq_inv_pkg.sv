@@ -15,10 +15,6 @@ package wv_tq_inv_pkg;
   // the next shorter length run on the same stages.
   localparam int unsigned INV_STAGES = 8;
 
-  function automatic word_t rs(word_t value);
-    return (value + 32'sd8192) >>> 14;
-  endfunction
-
   // The ADST adds its rounding constant to one operand in the multiply stage
   // before, so that the add stages hold a two-operand sum and a shift. The
   // result is the same in 32-bit arithmetic.
@@ -1133,18 +1129,16 @@ package wv_tq_inv_pkg;
     return out;
   endfunction
 
+  // The carry (bits 1 and 0) and the rounding constant (bit 13) share one
+  // third operand, so the sum and its rounding take a single carry chain.
   function automatic vec_t inv_stage_sum(inv_part_t terms);
     vec_t out;
     for (int k = 0; k < 32; k++) begin
+      word_t extra;
       word_t sum;
-      sum = $signed(terms.x[k]) + $signed(terms.y[k]) + word_t'(terms.carry[k]);
-      if (terms.round[k]) begin
-        out[k] = rs(sum);
-      end else if (terms.shift[k]) begin
-        out[k] = sum >>> 14;
-      end else begin
-        out[k] = sum;
-      end
+      extra = {18'd0, terms.round[k], 11'd0, terms.carry[k]};
+      sum = $signed(terms.x[k]) + $signed(terms.y[k]) + extra;
+      out[k] = (terms.round[k] || terms.shift[k]) ? (sum >>> 14) : sum;
     end
     return out;
   endfunction
