@@ -52,6 +52,19 @@ module wv_me_subpel
   } state_e;
 
   // ===========================================================================
+  // Selects by reference index
+  // ===========================================================================
+  // Index 3 selects nothing. Every select reads a copy padded to four
+  // entries, or to 128 for the square results, so that none leaves its array.
+  logic [3:0][DIM_W-1:0]               width_by_ref;
+  logic [3:0][DIM_W-1:0]               height_by_ref;
+  logic [3:0][      2:0][ROW_BITS-1:0] luma_by_ref;
+
+  assign width_by_ref  = {width_i[ME_REFS-1], width_i};
+  assign height_by_ref = {height_i[ME_REFS-1], height_i};
+  assign luma_by_ref   = {win_sp_luma_data_i[ME_REFS-1], win_sp_luma_data_i};
+
+  // ===========================================================================
   // Block sequence
   // ===========================================================================
   // Every block takes its half-pel step first, then on LAST every block its
@@ -61,8 +74,12 @@ module wv_me_subpel
   logic             [    ME_REFS-1:0]             refined_q;
   logic             [    ME_REFS-1:0][SLOT_W-1:0] snap_slot_q;
   wv_me_vec_t       [    ME_REFS-1:0]             snap_p0_q;
-  wv_me_vec_t                                     snap_vec_q      [SP_SQUARES];
-  logic             [  ME_COST_W-1:0]             snap_cost_q     [SP_SQUARES];
+  wv_me_vec_t                                     snap_vec_q       [SP_SQUARES];
+  logic             [  ME_COST_W-1:0]             snap_cost_q      [SP_SQUARES];
+  logic             [            3:0][SLOT_W-1:0] snap_slot_by_ref;
+  wv_me_vec_t       [            3:0]             snap_p0_by_ref;
+  wv_me_vec_t                                     snap_vec_padded  [       128];
+  logic             [  ME_COST_W-1:0]             snap_cost_padded [       128];
   logic                                           job_start;
   logic             [            1:0]             job_ref;
   state_e                                         state_q;
@@ -237,11 +254,21 @@ module wv_me_subpel
     if (job_start) begin
       k_q      <= sb_col_i;
       r_q      <= sb_row_i;
-      slot_k_q <= snap_slot_q[job_ref];
-      p0_q     <= snap_p0_q[job_ref];
+      slot_k_q <= snap_slot_by_ref[job_ref];
+      p0_q     <= snap_p0_by_ref[job_ref];
     end
   end
 
+
+  assign snap_slot_by_ref = {snap_slot_q[ME_REFS-1], snap_slot_q};
+  assign snap_p0_by_ref   = {snap_p0_q[ME_REFS-1], snap_p0_q};
+
+  always_comb begin
+    for (int square = 0; square < 128; square++) begin
+      snap_vec_padded[square]  = (square < SP_SQUARES) ? snap_vec_q[square] : '0;
+      snap_cost_padded[square] = (square < SP_SQUARES) ? snap_cost_q[square] : '0;
+    end
+  end
 
   // ===========================================================================
   // Block origin and the clamp of its rows
@@ -256,7 +283,7 @@ module wv_me_subpel
   always_ff @(posedge clk_i) begin
     if (state_q == ST_FETCH) begin
       wv_me_vec_t integer_vec;
-      integer_vec = snap_vec_q[job_square];
+      integer_vec = snap_vec_padded[job_square];
       vec_q <= integer_vec;
       if (quarter_q) begin
         start_best_q <= start_vec;
@@ -264,7 +291,7 @@ module wv_me_subpel
       end else begin
         start_best_q.row <= $signed(QMV_W'(integer_vec.row)) * 4;
         start_best_q.col <= $signed(QMV_W'(integer_vec.col)) * 4;
-        start_cost_q     <= snap_cost_q[job_square];
+        start_cost_q     <= snap_cost_padded[job_square];
       end
     end
     if (state_q == ST_SETUP) begin
@@ -301,7 +328,7 @@ module wv_me_subpel
         if (slot >= slots) slot = slot - slots;
         luma_slot_q[pos] <= SLOT_W'(slot);
       end
-      edge_col  = $signed(COORD_W'(width_i[job_ref_q])) - 1;
+      edge_col  = $signed(COORD_W'(width_by_ref[job_ref_q])) - 1;
       right     = edge_col - x_origin_q;
       right_pos = $signed(COORD_W'(strips_i)) - 1 - first_strip;
       if (right_pos < 0) right_pos = 0;
@@ -385,8 +412,8 @@ module wv_me_subpel
       logic signed [COORD_W-1:0] y;
       logic signed [COORD_W-1:0] top;
       y = y_origin_q + $signed(COORD_W'(t_q));
-      if (y > $signed(COORD_W'(height_i[job_ref_q])) - 1)
-        y = $signed(COORD_W'(height_i[job_ref_q])) - 1;
+      if (y > $signed(COORD_W'(height_by_ref[job_ref_q])) - 1)
+        y = $signed(COORD_W'(height_by_ref[job_ref_q])) - 1;
       if (y < 0) y = 0;
       top = $signed(COORD_W'({r_q, 6'b0})) -
           (last_q ? COORD_W'(LAST_MARGIN) : COORD_W'(ALT_MARGIN));
@@ -446,7 +473,7 @@ module wv_me_subpel
       d_parity_q <= c_parity_q;
       d_t_q      <= c_t_q;
       d_span_q   <= c_span_q;
-      c_luma_q   <= win_sp_luma_data_i[c_ref_q];
+      c_luma_q   <= luma_by_ref[c_ref_q];
     end
     if (d_valid_q) begin
       e_parity_q <= d_parity_q;

@@ -210,9 +210,20 @@ module wv_me_subpel_cost
     end
   end
 
-  assign start_vec_o  = result_vec_q[start_square_i];
-  assign start_cost_o = result_cost_q[start_square_i];
-  assign rd_vec_o     = result_vec_q[rd_square_i];
-  assign rd_cost_o    = result_cost_q[rd_square_i];
+  // Reads take a copy padded to the index range, so that none leaves the array
+  wv_me_qvec_t                 result_vec_padded [128];
+  logic        [ME_COST_W-1:0] result_cost_padded[128];
+
+  always_comb begin
+    for (int square = 0; square < 128; square++) begin
+      result_vec_padded[square]  = (square < SP_SQUARES) ? result_vec_q[square] : '0;
+      result_cost_padded[square] = (square < SP_SQUARES) ? result_cost_q[square] : '0;
+    end
+  end
+
+  assign start_vec_o  = result_vec_padded[start_square_i];
+  assign start_cost_o = result_cost_padded[start_square_i];
+  assign rd_vec_o     = result_vec_padded[rd_square_i];
+  assign rd_cost_o    = result_cost_padded[rd_square_i];
 
 endmodule : wv_me_subpel_cost
