@@ -34,30 +34,27 @@ The following table lists the failing tests and the targets that the block misse
        distortion choice (five cycles): a mean of 12,197 cycles per SB and at most 12,201 in
        ``md_tq_p4_128x128`` against the stage's 8,000 mean and 12,000 bound. Larger fixed sizes are within
        budget.
-   * - Clock of 600 MHz (1,667 ps) in the transform unit
-     - ``make build/syn/wv_tq/run.json`` misses the period register to register by 49 ps, in four groups of
-       paths (synthesis document, section 3.3): the 4-point ADST terms of the short inverse (-49 ps), the
-       products of the 4-point DCT inside the long column pass (-41 ps), the terms of the long inverse's
-       last multiply step (-34 ps) and the dequantized limit and sign of the short path (-33 ps). The
-       earlier figure was -532 ps. The first, second and fourth groups were reworked afterwards (4x4
-       inverse networks, one more fold of the 8-point DCT, one adder per dequantized result) and have not
-       been synthesized again. Inside the register-only run of wv_md the transform unit's paths missed by
-       up to 224 ps.
+   * - Synthesis of the whole transform unit
+     - The run of wv_tq alone (``make build/syn_registers/wv_tq/run.json SYNTH_SDC=syn/registers.sdc
+       SYNTH_DIR=build/syn_registers``) was stopped by the build machine after 21 minutes, when it ran out
+       of memory at 12.6 GB. The unit was synthesized in parts instead, and every part meets 1,667 ps
+       between registers (synthesis document, section 3.2). Paths between the parts end at black boxes
+       and are not timed by these runs.
    * - Clock of 600 MHz in wv_md
-     - ``make build/syn/wv_md/run.json`` on the RTL with the partition search misses by 1,500 ps by the
-       estimate, led by the port path from the search walk's node position (``u_srch.z_q``) to
-       ``md_prob_cost_en_o`` under the port budget of the top, and synthesis then gave up the clock for
-       the whole unit. With the port budgets taken out (``syn/registers.sdc``) wv_md missed by 241 ps
-       between registers, in the search walk's unit and cost sums and its item writes, and by 224 ps in
-       the transform unit. The guard units and the block units of the walk were then taken from
-       registers, and wv_md has not been synthesized since, so neither these register paths nor the port
-       path have been timed again. The ROI segment logic was added to wv_md after these runs and was
-       synthesized alone only (wv_md_seg meets by 243 ps).
-   * - Clock of 600 MHz in the sub-pel engine of motion estimation
-     - The motion estimation unit met 1,667 ps by 207 ps without its sub-pel engine
-       (``make build/syn/wv_me/run.json SYNTH_FILES=rtl/me/me_unit.f``). The engine (wv_me_subpel) has not
-       been synthesized. Its filter stages form a 9-bit by 9-bit product and add four of them in one
-       cycle, which is the likeliest path to miss.
+     - With the transform unit as a black box and the port budgets of the top, wv_md misses by 216 ps
+       between registers (``make build/syn_md_port/wv_md/run.json SYNTH_DIR=build/syn_md_port
+       SYNTH_BLACKBOX=wv_tq``, synthesis document, sections 3.4 and 3.5), in 236 endpoints: the rate
+       products of the fixed partition mode (-216 ps) and of the block engine (-79 ps), the guard test and
+       guard units of the search walk (-203 ps and -149 ps), the partition cost (-78 ps), the segment
+       counts and the transform command (-46 ps) and the best entry of the first tier (-29 ps). The port
+       path from the walk's node level to ``md_prob_cost_en_o`` misses its output budget by about 112 ps
+       by the estimate. This is the second attempt at these paths, and these are the best figures. The
+       whole of wv_md with the transform unit has not been run on this RTL.
+   * - Clock of 600 MHz in the motion estimation unit
+     - ``make build/syn/wv_me/run.json SYNTH_FILES=rtl/me/me_unit.f`` with the sub-pel engine misses by
+       9 ps in three endpoints of the span reader for mode decision (``u_mdrd.a_req_q`` to
+       ``u_mdrd.s_strip_q``). The sub-pel engine meets the clock. The run was made before the engine was
+       split into three modules and its selects were padded, and has not been repeated.
    * - Stage E cycles with sub-pel refinement
      - The motion estimation unit takes a mean of 7,973 busy cycles per SB in ``me_model_smooth``
        (largest 8,024), within the stage's 8,000 by only 27 cycles (Motion Estimation Unit document,
@@ -249,9 +246,6 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - ``md_stop_search`` stops a frame in the middle of a search walk and checks the fixed-partition
        frame after it against the unit reference. No test checks a search frame after a stop, because
        the unit reference does not model the search and the top-level abort tests use fixed partitions.
-   * - Motion estimation file length
-     - ``rtl/me/wv_me_subpel.sv`` holds 855 lines, above the house limit of about 600, and is not split
-       yet.
    * - Motion estimation selection logic held twice
      - The candidate selection (wv_me_csel) and the fill selection (wv_me_fsel) share about 24 lines of
        the same shape, and the integer search and the sub-pel engine about 27. They have not been
