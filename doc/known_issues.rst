@@ -51,8 +51,8 @@ The following table lists the failing tests and the targets that the block misse
        by the estimate. This is the second attempt at these paths, and these are the best figures. The
        whole of wv_md with the transform unit has not been run on this RTL.
    * - Clock of 600 MHz in the motion estimation unit
-     - ``make build/syn/wv_me/run.json SYNTH_FILES=rtl/me/me_unit.f`` with the sub-pel engine misses by
-       9 ps in three endpoints of the span reader for mode decision (``u_mdrd.a_req_q`` to
+     - ``make build/syn/wv_me/run.json`` with the sub-pel engine, run on commit a244952 with the unit's own
+       file list of that commit, misses by 9 ps in three endpoints of the span reader for mode decision (``u_mdrd.a_req_q`` to
        ``u_mdrd.s_strip_q``). The sub-pel engine meets the clock. The run was made before the engine was
        split into three modules and its selects were padded, and has not been repeated.
    * - Stage E cycles with sub-pel refinement
@@ -64,9 +64,10 @@ The following table lists the failing tests and the targets that the block misse
        an earlier run, and was not run on this RTL, because wv_md alone takes about 25 minutes and 14 GB
        of the 23 GB build machine (synthesis document, section 3.4).
    * - Coefficient rate timing
-     - Trial synthesis of wv_tq_rate alone (make target ``build/syn/wv_tq_rate/run.json``, which
-       ``make synth`` does not run) missed 1,667 ps by 3 ps on the end of block of a beat into the ready
-       queue. Registering it a cycle earlier would close it at one cycle of 4x4 latency.
+     - Trial synthesis of wv_tq_rate alone with the port budgets of the top (``make
+       build/syn/wv_tq_rate/run.json``) missed 1,667 ps by 3 ps on the end of block of a beat into the
+       ready queue. With ``registers.sdc`` the same RTL meets by 165 ps between registers (synthesis
+       document, section 3.2). The run with the port budgets was not repeated.
    * - Layout of a unit with macros
      - The layout trial of wv_prob left 3,220 router violations against the macro power pins. Only the
        constant-QP wv_rc has been routed clean, and the bucket rate control has not been laid out.
@@ -102,17 +103,17 @@ The following features of the requirements are not built yet.
        the transform unit and the sub-8x8 lanes (Partition and Mode Decision Unit document, section 18.1)
        are not built, so the design review rows R3-1 and R3-2, which rely on them for the stage's
        budget, are not met.
-   * - Inter blocks and the MV field
+   * - Inter blocks
      - An inter frame codes intra blocks only (Tokenizer and counts, section 2.3), with its
        uncompressed header, intra_inter and the frame context's mode and partition probabilities.
        Motion-compensated prediction, the reference MV list, inter candidates in mode decision, the
-       syntax of inter blocks, the loop filter's inter rules and the MV field of a frame are not built.
-   * - Motion estimation at the top level
-     - The motion estimation unit (wv_me) holds the windows with their fills and span reads, the
-       integer search, the sub-pel refinement and the candidate table, and is tested as a unit
-       (dv/units/me). It is not instantiated in the top, so the memory engine's window and MV field
-       clients stay tied off there. The unit takes the source bank as a further stage E consumer, which
-       the memory engine's bank controller does not offer yet.
+       syntax of inter blocks and the loop filter's inter rules are not built. Every frame writes its
+       MV field, whose entries are all intra while no block is inter.
+   * - Mode decision's use of motion estimation
+     - wv_me runs in the top on every inter frame, but mode decision has no ports to its candidate
+       table, MV field store and span reads yet. A temporary tie in the top releases each SB's
+       candidate bank and windows once mode decision has released the SB's source bank and wv_me has
+       handed the bank over, so the search results are discarded.
    * - References of the layer pattern
      - The references and refresh flags that a PATTERN word gives reach the inter-frame header at the
        top level (``top_seq_inter_layers_72x40``, whose streams without the upper layers decode too),
@@ -246,14 +247,18 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - ``md_stop_search`` stops a frame in the middle of a search walk and checks the fixed-partition
        frame after it against the unit reference. No test checks a search frame after a stop, because
        the unit reference does not model the search and the top-level abort tests use fixed partitions.
-   * - Motion estimation selection logic held twice
-     - The candidate selection (wv_me_csel) and the fill selection (wv_me_fsel) share about 24 lines of
-       the same shape, and the integer search and the sub-pel engine about 27. They have not been
-       folded into shared modules.
-   * - Motion estimation index ranges
-     - Elaboration of the motion estimation unit reports 21 array reads whose index could pass the end
-       of a three- or five-entry array. The sequencing never drives them out of range, and mode
-       decision's reference index 3 is refused by an assertion, but the logic does not guard them.
+   * - Source bank order on inter frames
+     - Each source bank goes to intra estimation, then to motion estimation, then to mode decision, so
+       on inter frames mode decision takes an SB only after wv_me has copied it, and wv_me's pace
+       (up to 8,024 busy cycles per SB in its unit tests) joins stage E's. In ``top_seq_inter_io_128``
+       (128x128, four SBs, 20 % stalls) the encode phase of the two inter frames took 40,665 and 43,431
+       cycles, against 34,893 for the keyframe and 34,945 for the intra-only frame. The SB pace of
+       larger inter frames with wv_me running has not been measured.
+   * - MV field checks at the top level
+     - The top-level testbench checks, from the bus alone, that each frame writes every entry of its
+       SBs exactly once into one buffer of the pool that it does not read, and that entries outside
+       the frame and every entry of keyframes and intra-only frames are zero. The vectors of inter
+       blocks are not compared with the model on this branch.
    * - Netlist from power-up
      - The first synthesis run of wv_md warned that, started from unknown values, the netlist can give
        an unknown ``md_prob_cost_en_o``, from registers without reset in the intra predictor

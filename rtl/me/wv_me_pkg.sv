@@ -101,6 +101,15 @@ package wv_me_pkg;
     wv_mv_t               mv;
   } wv_me_cand_t;
 
+  // Previous-frame MV field of an SB, beside each candidate bank: eight mi
+  // rows of four beats, two 8-byte entries a beat
+  localparam int unsigned PMV_ROWS = 8;
+  localparam int unsigned PMV_ROW_BEATS = 4;
+  localparam int unsigned PMV_BEATS = PMV_ROWS * PMV_ROW_BEATS;
+  localparam int unsigned PMV_BEAT_W = $clog2(PMV_BEATS);
+  localparam int unsigned PMV_ADDR_W = 7;
+  localparam int unsigned PMV_ENTRY_W = 64;
+
   // Sub-pel vector in quarter pels
   localparam int unsigned QMV_W = 12;
   localparam int unsigned ME_SQUARES = 85;
@@ -117,6 +126,18 @@ package wv_me_pkg;
     logic signed [QMV_W-1:0] row;
     logic signed [QMV_W-1:0] col;
   } wv_me_qvec_t;
+
+  // Slot row of reference row y after the clamp to rows 0 to rows - 1, for a
+  // slot whose first row is top
+  function automatic logic [SLOT_ROW_W-1:0] slot_row(input logic signed [COORD_W-1:0] y,
+                                                     input logic [DIM_W-1:0] rows,
+                                                     input logic signed [COORD_W-1:0] top);
+    logic signed [COORD_W-1:0] clamped;
+    clamped = y;
+    if (clamped > $signed(COORD_W'(rows)) - 1) clamped = $signed(COORD_W'(rows)) - 1;
+    if (clamped < 0) clamped = 0;
+    return SLOT_ROW_W'(clamped - top);
+  endfunction
 
   // Span read of mode decision: 72 bytes of one row from x, plane 0 luma
   // and 1 chroma, whose x is an even byte

@@ -409,18 +409,13 @@ module wv_me_subpel
 
   always_ff @(posedge clk_i) begin
     if (row_issue) begin
-      logic signed [COORD_W-1:0] y;
       logic signed [COORD_W-1:0] top;
-      y = y_origin_q + $signed(COORD_W'(t_q));
-      if (y > $signed(COORD_W'(height_by_ref[job_ref_q])) - 1)
-        y = $signed(COORD_W'(height_by_ref[job_ref_q])) - 1;
-      if (y < 0) y = 0;
       top = $signed(COORD_W'({r_q, 6'b0})) -
           (last_q ? COORD_W'(LAST_MARGIN) : COORD_W'(ALT_MARGIN));
       req_parity_q <= parity_q;
       req_ref_q    <= job_ref_q;
       req_t_q      <= t_q;
-      req_row_q    <= SLOT_ROW_W'(y - top);
+      req_row_q    <= slot_row(y_origin_q + $signed(COORD_W'(t_q)), height_by_ref[job_ref_q], top);
       req_span_q   <= span_ctl_q;
     end
   end
