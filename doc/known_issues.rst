@@ -60,9 +60,9 @@ The following table lists the failing tests and the targets that the block misse
        (largest 8,024), within the stage's 8,000 by only 27 cycles (Motion Estimation Unit document,
        section 10). Intra estimation runs beside it.
    * - Synthesis of the whole top
-     - The run of ``wv_venc_top`` has given no result. It was stopped after 18 minutes at about 13 GB in
-       an earlier run, and was not run on this RTL, because wv_md alone takes about 25 minutes and 14 GB
-       of the 23 GB build machine (synthesis document, section 3.4).
+     - The run of ``wv_venc_top`` has given no result. The last run was stopped after 36 minutes at
+       11.3 GB, still in its main build step, when less than 3 GB of the 23 GB build machine were left
+       (synthesis document, section 3.6). It did not hold the motion estimation unit.
    * - Coefficient rate timing
      - Trial synthesis of wv_tq_rate alone with the port budgets of the top (``make
        build/syn/wv_tq_rate/run.json``) missed 1,667 ps by 3 ps on the end of block of a beat into the
