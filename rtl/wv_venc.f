@@ -6,6 +6,7 @@ rtl/mem/wv_mem_pkg.sv
 rtl/ie/wv_intra_pred_pkg.sv
 rtl/ie/wv_ie_pkg.sv
 rtl/me/wv_me_pkg.sv
+rtl/me/wv_me_subpel_pkg.sv
 rtl/md/wv_md_pkg.sv
 rtl/md/wv_md_mi_pkg.sv
 rtl/md/wv_md_mc_pkg.sv
@@ -65,6 +66,8 @@ rtl/me/wv_me_sel_step.sv
 rtl/me/wv_me_csel.sv
 rtl/me/wv_me_fsel.sv
 rtl/me/wv_me_srch.sv
+rtl/me/wv_me_subpel_filter.sv
+rtl/me/wv_me_subpel_cost.sv
 rtl/me/wv_me_subpel.sv
 rtl/me/wv_me_cand.sv
 rtl/me/wv_me_mdrd.sv

@@ -539,6 +539,13 @@ of the 95 square blocks of an SB (85 on LAST, five each on GOLDEN and
 ALTREF) are held in registers, and the table writes of section 8 write
 them over the integer result of each square block.
 
+The engine is built as four files. wv_me_subpel holds the block sequence,
+the jobs, the region set-up and the row requests with their span.
+wv_me_subpel_filter holds the horizontal and vertical filters and the
+source row read (stages 5 to 8), wv_me_subpel_cost the SADs, the MV costs,
+the decision and the refined results, and wv_me_subpel_pkg the filter
+taps and the stream record.
+
 The cycles of the engine's jobs in an SB are given in the following
 table.
 
@@ -705,8 +712,9 @@ me_pan                                         192x128     7,821      7,872
 Synthesis of wv_me on its own, before the sub-pel engine was added, with
 the command ``make build/syn/wv_me/run.json`` and the unit's former file
 list (the unit is not in the list of ``make synth``), gave the figures below at
-the slow corner. The unit with the engine has not been synthesized. The timing is the synthesis tool's estimate of the layout, and no
-layout has been made.
+the slow corner. The timing is the synthesis tool's estimate of the layout, and no
+layout has been made. The figures of the unit with the engine are given in
+the synthesis document (section 3.1).
 
 =============================  =================================================
 Figure                         Value
@@ -844,8 +852,9 @@ store, the predictors, the coarse and refined integer search with its
 array of 1,024 absolute differences, the shape sums and best-vector
 selection, the sub-pel engine and the candidate table. The unit takes a
 mean of up to 7,973 busy cycles per SB in its tests, within the stage's
-8,000 by 27 cycles (section 10), and the sub-pel engine has not been
-synthesized.
+8,000 by 27 cycles (section 10). With the sub-pel engine the unit misses
+the clock by 9 ps in its span reader for mode decision, and the engine
+meets it (synthesis document, section 3.1).
 
 wv_me is instantiated in the top level on the memory engine's window
 clients 1 to 3 and MV field read client 4, as the second consumer of the
@@ -858,8 +867,5 @@ over, so that the unit never stalls. The inter frames of the top-level
 tests therefore search every reference but code the same streams as
 before.
 
-Synthesis elaboration of the top reports 9 array reads in the sub-pel
-engine whose index could pass the end of a three- or 95-entry array
-(reference index, and the results and copies of integer results), which
-the sequencing never drives out of range but which are not guarded in the
-logic. The other parts pad every such select to a power of two.
+Every select by reference index, slot, center, MV class or square block
+reads a copy padded to a power of two, so that no read leaves its array.
