@@ -832,7 +832,13 @@ inter modes are 0 NEARESTMV, 1 NEARMV, 2 ZEROMV and 3 NEWMV.
        p2_ctx)``
      - single_ref contexts of nodes 0 and 1
 
-The unit tests of the reference MV list in dv/units/md call them.
+The unit tests of the reference MV list in dv/units/md call them, and
+model_dpi (tb_model_dpi) checks six lists and one pair of single_ref
+contexts worked out by hand from the decoder's rules: an above neighbour,
+the clamp and the lowering of odd components, a previous-frame vector ahead
+of another reference's, a unit beyond the tile's left edge, and the clamped
+zero fill of a 64x64 block across the right and bottom edges, which is
+(-128, -128) on a frame of 4x4 units.
 
 7.3 Tests
 ---------

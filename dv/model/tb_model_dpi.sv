@@ -42,6 +42,32 @@ module tb_model_dpi;
   import "DPI-C" function int wv_model_rc_log(input longint x);
   import "DPI-C" function longint wv_model_rc_exp(input int l);
 
+  import "DPI-C" function void wv_model_mvref_frame(input int mi_rows, input int mi_cols,
+                                                     input int use_prev_mvs);
+  import "DPI-C" function int wv_model_mvref_set_mi(input int mi_row, input int mi_col,
+                                                     input int ref_frame, input int inter_mode,
+                                                     input int mv_row, input int mv_col);
+  import "DPI-C" function int wv_model_mvref_set_prev(input int mi_row, input int mi_col,
+                                                       input int ref_frame, input int mv_row,
+                                                       input int mv_col);
+  import "DPI-C" function int wv_model_mvref_list(
+    input int tile_start,
+    input int tile_end,
+    input int mi_row,
+    input int mi_col,
+    input int width,
+    input int height,
+    input int ref_frame,
+    output int nearest_row,
+    output int nearest_col,
+    output int near_row,
+    output int near_col,
+    output int mode_ctx
+  );
+  import "DPI-C" function int wv_model_mvref_ref_ctx(input int tile_start, input int mi_row,
+                                                      input int mi_col, output int p1_ctx,
+                                                      output int p2_ctx);
+
   localparam int CtxBytes = 2039;
   localparam int CoefFirst = 12;
   localparam int SkipFirst = 1740;
@@ -176,6 +202,83 @@ module tb_model_dpi;
   endtask
 
   // Watchdog
+  // ===========================================================================
+  // Reference MV list on a 32x32 frame (4x4 units), values worked out by
+  // hand from the decoder's rules
+  // ===========================================================================
+  task automatic expect_list(string what, int found, int nearest_row, int nearest_col, int near_row,
+                             int near_col, int mode_ctx, int want[6]);
+    if (found != want[0] || nearest_row != want[1] || nearest_col != want[2] ||
+        near_row != want[3] || near_col != want[4] || mode_ctx != want[5]) begin
+      $display("TEST FAILED: %s: found %0d nearest (%0d, %0d) near (%0d, %0d) ctx %0d", what, found,
+               nearest_row, nearest_col, near_row, near_col, mode_ctx);
+      $finish;
+    end
+  endtask
+
+  task automatic check_mvref();
+    int found, nearest_row, nearest_col, near_row, near_col, mode_ctx, p1, p2;
+    int want[6];
+
+    // Above neighbour of an 8x8 block at mi (1, 1) on LAST with NEWMV; the
+    // left one is intra, so the context counter is 1 + 9 and the context 5,
+    // and NEARMV is the zero fill
+    wv_model_mvref_frame(4, 4, 0);
+    void'(wv_model_mvref_set_mi(0, 1, 1, 3, 10, -6));
+    found = wv_model_mvref_list(0, 4, 1, 1, 8, 8, 1, nearest_row, nearest_col, near_row, near_col,
+                                mode_ctx);
+    want = '{1, 10, -6, 0, 0, 5};
+    expect_list("above neighbour", found, nearest_row, nearest_col, near_row, near_col, mode_ctx, want);
+
+    // An odd row is lowered toward zero, and a column past the right edge is
+    // clamped to 16 pels beyond it: 128 + (4 - 1 - 1) * 64 = 256
+    void'(wv_model_mvref_set_mi(0, 1, 1, 3, 3, 1001));
+    found = wv_model_mvref_list(0, 4, 1, 1, 8, 8, 1, nearest_row, nearest_col, near_row, near_col,
+                                mode_ctx);
+    want = '{1, 2, 256, 0, 0, 5};
+    expect_list("clamp and lowering", found, nearest_row, nearest_col, near_row, near_col, mode_ctx,
+                want);
+
+    // GOLDEN asks the same block: a previous-frame GOLDEN vector comes
+    // first, then the LAST vector of the pass over other references. The
+    // above neighbour is NEARESTMV and the left intra, so the context is 5.
+    wv_model_mvref_frame(4, 4, 1);
+    void'(wv_model_mvref_set_mi(0, 1, 1, 0, 40, 24));
+    void'(wv_model_mvref_set_prev(1, 1, 2, -8, 16));
+    found = wv_model_mvref_list(0, 4, 1, 1, 8, 8, 2, nearest_row, nearest_col, near_row, near_col,
+                                mode_ctx);
+    want = '{2, -8, 16, 40, 24, 5};
+    expect_list("previous frame and other reference", found, nearest_row, nearest_col, near_row,
+                near_col, mode_ctx, want);
+
+    // A left unit in another tile is not seen, and the unit above is intra
+    wv_model_mvref_frame(4, 4, 0);
+    void'(wv_model_mvref_set_mi(2, 1, 1, 2, 8, 8));
+    found = wv_model_mvref_list(2, 4, 2, 2, 16, 16, 1, nearest_row, nearest_col, near_row, near_col,
+                                mode_ctx);
+    want = '{0, 0, 0, 0, 0, 5};
+    expect_list("tile edge", found, nearest_row, nearest_col, near_row, near_col, mode_ctx, want);
+
+    // A 64x64 block that crosses the right and bottom edges: the zero fill
+    // is clamped to 128 + (4 - 0 - 8) * 64 = -128 in both components, and
+    // no neighbour counts toward the context
+    found = wv_model_mvref_list(0, 4, 0, 0, 64, 64, 1, nearest_row, nearest_col, near_row, near_col,
+                                mode_ctx);
+    want = '{0, -128, -128, -128, -128, 2};
+    expect_list("zero fill clamp", found, nearest_row, nearest_col, near_row, near_col, mode_ctx, want);
+
+    // single_ref contexts: above LAST and left GOLDEN give node 0 context
+    // 2 * 1 + 2 * 0 = 2 and node 1 context 4 * (GOLDEN) = 4
+    void'(wv_model_mvref_set_mi(1, 2, 1, 0, 0, 0));
+    void'(wv_model_mvref_set_mi(2, 1, 2, 0, 0, 0));
+    void'(wv_model_mvref_ref_ctx(0, 2, 2, p1, p2));
+    if (p1 != 2 || p2 != 4) begin
+      $display("TEST FAILED: single_ref contexts %0d and %0d, expected 2 and 4", p1, p2);
+      $finish;
+    end
+    $display("reference MV list through DPI: six cases as worked out");
+  endtask
+
   initial begin
     #1ms;
     $display("TEST FAILED: watchdog");
@@ -230,6 +333,7 @@ module tb_model_dpi;
     $display("frame end through DPI: %0d updates, %0d adapted bytes", updated, adapted);
 
     check_rate_control();
+    check_mvref();
 
     rc = wv_model_encode(config_path, input_path, prefix);
     if (rc != 0) begin
