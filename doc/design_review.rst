@@ -31,7 +31,8 @@ is built.
        vector for a 32x32 block at mi (8,16).
      - high
      - The mode-info line buffer keeps mi rows 8r-3 to 8r-1, and M keeps three mi columns of the left SB.
-     - not yet covered (inter prediction not built)
+     - ``mvref_review`` (unit), ``model_case_mvref3`` and ``top_inter_mvref3_192x128``, which fails until
+       mode decision codes inter blocks
    * - R1-3
      - Thirteen candidates per shape through the transform unit cannot fit the M budget.
      - medium
