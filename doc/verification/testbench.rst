@@ -405,8 +405,9 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
        content returns and ALTREF blocks are coded (``model_case_occlusion``
        checks the input). Writes are applied at B, 50 to 300 cycles late.
    * - top_inter_static_128x64
-     - smptebars, which does not move. On the third frame SB (0, 0) is one
-       skipped 64x64 block of vector zero (``model_case_static``).
+     - The directed case of an all-skip, zero-motion SB: smptebars, which
+       does not move, and on the third frame SB (0, 0) is one skipped
+       64x64 block of vector zero (``model_case_static``).
    * - top_inter_prev_mvs_64x64
      - The previous frame's MV field after an inter frame, in an
        error-resilient frame, after it, and after a hidden intra-only frame
