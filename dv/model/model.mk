@@ -159,7 +159,7 @@ model_seq_tiles_CMD := $(MODEL_TEST) model_seq_tiles mandelbrot 642x358 frames=3
 .PHONY: search-quality
 search-quality: $(MODEL_BIN)
 	dv/tests/search_quality.sh $(MODEL_BIN) $(BUILD)/search_quality $(or $(JOBS),2) \
-	  $(or $(SEARCH_CTRL),0x4E200003)
+	  $(or $(SEARCH_CTRL),0x4E200003) "$(or $(SEARCH_KINDS),key inter)"
 
 # Partition search, exhaustive and under SEARCH_CTRL
 TESTS_SCRIPT += model_search_mandelbrot
