@@ -37,6 +37,13 @@ The following table lists the failing tests and the targets that the block misse
        recon (``model_inter_*``, ``model_seq_inter_search``, ``model_roi_seq``), and the inputs contain
        the cases the tests are named for (``model_case_*``). The tests leave this list as the inter
        blocks land in the RTL.
+   * - Search quality of inter frames (``make search-quality``)
+     - At the production SEARCH_CTRL (0x4E200003) the first searched inter frame of the pans pan_slow,
+       pan_mid and pan_mandel costs 1.75% to 25.16% more than the exhaustive search, and 17 of 18
+       runs at 640x360 and 1280x720 miss the specification's 3% (Encoder Transaction-Level Model,
+       section 6.4). Pruning alone stays within 2.2% at 640x360. The budget guard closes the nodes,
+       because every block of an inter frame charges the inter units Ui of the Partition and Mode
+       Decision Unit document, section 20.10, against the same allowance of 20,000 units.
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
        next, so the transform unit's short path sets the pace, and each sub-block adds its rate and

@@ -750,7 +750,58 @@ default the production setting 0x4E200003, which is pruning with a guard
 limit of 20,000 units) and once exhaustively, and fails when a
 frame's total cost is more than 3% above the exhaustive one or when any
 run cannot complete. It writes its table to
-build/search_quality/summary.txt.
+build/search_quality/summary.txt. It also codes, for pan_slow, pan_mid and
+pan_mandel at both sizes and the three qindexes, a keyframe of fixed 16x16
+blocks and a searched inter frame on LAST, and compares the inter frame's
+cost (``SEARCH_KINDS=key`` or ``inter`` on the make line runs one kind).
+
+The inter runs were made with ``make search-quality SEARCH_KINDS=inter``
+on the model with the inter blocks of section 7. Their results, against
+the specification's limit of 3%, are given in the following table, as the
+excess of the production SEARCH_CTRL's cost over the exhaustive search's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Clip
+     - Size
+     - qindex 40, 100, 180
+     - Within 3%
+   * - pan_slow
+     - 640x360
+     - 24.95%, 20.04%, 6.42%
+     - no
+   * - pan_mid
+     - 640x360
+     - 25.16%, 19.03%, 10.13%
+     - no
+   * - pan_mandel
+     - 640x360
+     - 12.92%, 12.81%, 6.93%
+     - no
+   * - pan_slow
+     - 1280x720
+     - 18.57%, 19.75%, 1.75%
+     - only at 180
+   * - pan_mid
+     - 1280x720
+     - 15.29%, 16.04%, 9.28%
+     - no
+   * - pan_mandel
+     - 1280x720
+     - 12.25%, 10.85%, 5.57%
+     - no
+
+Seventeen of the eighteen inter runs miss the target. With pruning alone
+(SEARCH_CTRL 0x00000001) the first inter frame of the three pans at
+640x360 stayed within 2.2% of the exhaustive search in a separate run of
+the model, so the miss comes from the budget guard. On an inter frame
+every block charges the inter units Ui of the Partition and Mode Decision
+Unit document, section 20.10, about 2,300 for a 64x64 block on one
+reference, and the allowance of 20,000 units closes most nodes before
+their smaller options are tried. The keyframe runs were not repeated with
+the inter runs.
 
 The top-level search tests ``top_search_*`` of dv/tb/top.mk run in make
 test, and ``make test-search-long`` (not in CI) runs 640x360 and 1280x720
