@@ -28,15 +28,17 @@ The following table lists the failing tests and the targets that the block misse
        the stage's mean of 8,000 and bound of 12,000. The two tests fail the testbench's throughput check
        (9,000 cycles per SB over the frame, 12,000 between SB fetches) for this reason. This is the first
        attempt at the search engine's throughput.
-   * - Inter blocks at the top level (``top_inter_*``, ``top_seq_inter_search_64``, ``top_roi_seq_64``,
-       ``top_seq_roi_random_inter_12``)
-     - The model codes inter blocks on searched inter frames (Partition and Mode Decision Unit document,
-       section 20), and the RTL's mode decision does not yet, so the RTL's stream of every searched inter
-       frame differs from the model's. The three older tests have searched inter frames, whose expected
-       streams changed with the model. Their model streams decode with ffmpeg and libvpx to the model's
-       recon (``model_inter_*``, ``model_seq_inter_search``, ``model_roi_seq``), and the inputs contain
-       the cases the tests are named for (``model_case_*``). The tests leave this list as the inter
-       blocks land in the RTL.
+   * - Inter blocks at the top level under the guard (``top_inter_*`` but ``top_inter_border_72x40``,
+       ``top_roi_seq_64``, ``top_seq_roi_random_inter_12``)
+     - These tests search inter frames with the guard on (guard_en 1), and the search walk does not
+       charge the inter guard units Ui of the Partition and Mode Decision Unit document, section 20.10,
+       yet, so its partitions and streams differ from the model's. With guard_en 0 in local copies of
+       their descriptor lists, the pans, three references, the occlusion, the still content and the
+       previous-frame rules ran through the RTL with stream, recon, decoder and MV fields equal to the
+       model's, and ``top_inter_border_72x40``, ``top_seq_inter_search_64`` and
+       ``top_inter_mvref3_prune_192x128``, which run without the guard, pass. The copy of
+       ``top_inter_drop_abort_64x64`` also failed the assertion of ``wv_bsw_chdr_chk`` (line 56) when
+       its inter frame was aborted in the write phase during the compressed header.
    * - Search quality of inter frames (``make search-quality``)
      - At the production SEARCH_CTRL (0x4E200003) the first searched inter frame of the pans pan_slow,
        pan_mid and pan_mandel costs 1.75% to 25.16% more than the exhaustive search, and 17 of 18

@@ -908,12 +908,13 @@ against two decoders.
    * - model_inter_pan_slow, model_inter_pan_edge, model_inter_pan_fast,
        model_inter_border, model_inter_occlusion, model_inter_static,
        model_inter_prev_mvs, model_inter_tiles, model_inter_mvref3,
-       model_inter_drop_abort
+       model_inter_mvref3_prune, model_inter_drop_abort
      - The inputs of the top-level tests top_inter_* (Top-Level Testbench,
        section 3)
    * - model_inter_pan_mid_3ref
      - Six frames of 192x128 over three references refreshed in turn
-   * - model_case_mvref3, model_case_static, model_case_occlusion
+   * - model_case_mvref3, model_case_mvref3_prune, model_case_static,
+       model_case_occlusion
      - The input of a top-level test contains its case: the 32x32 block
        at mi (8, 16) whose NEARESTMV comes from three mi rows up, an SB
        coded as one skipped 64x64 block of vector zero, and ALTREF blocks

@@ -571,6 +571,10 @@ a searched keyframe and nine inter frames on LAST and GOLDEN.
      - 640x360, pan_mid and pan_mandel (inter_long_640x360.cfg)
    * - top_inter_long_1280x720_pan_slow, top_inter_long_1280x720_pan_edge
      - 1280x720, pan_slow and pan_edge (inter_long_1280x720.cfg)
+   * - top_inter_mvref3_prune_192x128
+     - The design review's case on a second inter frame, searched with
+       pruning and no guard, so that it does not depend on the guard's
+       units (``model_case_mvref3_prune``). It took 465 s in the simulator.
    * - top_inter_tiles_512x32
      - Two tile columns, a keyframe of 16x16 blocks and two searched inter
        frames on LAST and GOLDEN over pan_mid

@@ -299,9 +299,14 @@ TESTS_SCRIPT += model_inter_mvref3
 model_inter_mvref3_CMD := $(MODEL_TEST) model_inter_mvref3 mvref3 192x128 frames=2 \
   libvpx=1 descriptors=dv/tests/top/cfg/inter_mvref3_192x128.cfg expect=DONE,DONE
 
+TESTS_SCRIPT += model_inter_mvref3_prune
+model_inter_mvref3_prune_CMD := $(MODEL_TEST) model_inter_mvref3_prune mvref3 192x128 frames=3 \
+  libvpx=1 descriptors=dv/tests/top/cfg/inter_mvref3_prune_192x128.cfg expect=DONE,DONE,DONE
+
 # The inputs of the top-level tests contain the cases they are named for
-TESTS_SCRIPT += model_case_mvref3 model_case_static model_case_occlusion
+TESTS_SCRIPT += model_case_mvref3 model_case_mvref3_prune model_case_static model_case_occlusion
 model_case_mvref3_CMD    := dv/tests/model_case.sh mvref3
+model_case_mvref3_prune_CMD := dv/tests/model_case.sh mvref3_prune
 model_case_static_CMD    := dv/tests/model_case.sh static
 model_case_occlusion_CMD := dv/tests/model_case.sh occlusion
 

@@ -152,6 +152,7 @@ $(eval $(call top_test,inter_drop_abort_64x64,+test=frames +cfg=$(TOP_CFG)/inter
 $(eval $(call top_test,inter_mvref3_192x128,+test=frames +cfg=$(TOP_CFG)/inter_mvref3_192x128.cfg +clip=mvref3 +watchdog=10000000))
 
 # Longer inter runs with cycles per SB, outside CI (make test-search-long)
+$(eval $(call top_long_test,inter_mvref3_prune_192x128,+test=frames +cfg=$(TOP_CFG)/inter_mvref3_prune_192x128.cfg +clip=mvref3 +watchdog=20000000))
 $(eval $(call top_long_test,inter_tiles_512x32,+test=frames +cfg=$(TOP_CFG)/inter_tiles_512x32.cfg +clip=pan_mid +watchdog=20000000))
 $(eval $(call top_long_test,inter_long_640x360_pan_mid,+test=frames +cfg=$(TOP_CFG)/inter_long_640x360.cfg +clip=pan_mid +throughput +watchdog=400000000))
 $(eval $(call top_long_test,inter_long_640x360_pan_mandel,+test=frames +cfg=$(TOP_CFG)/inter_long_640x360.cfg +clip=pan_mandel +throughput +watchdog=400000000))

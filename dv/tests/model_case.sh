@@ -17,6 +17,12 @@ case $1 in
         config=dv/tests/top/cfg/inter_mvref3_192x128.cfg
         pattern='BLOCK mi=8,16 .*shape=32x32 .*INTER ref=[123] mode=[03] .*nearest_from=-3,0$'
         ;;
+    mvref3_prune)
+        # The same on the third frame, searched without the guard
+        clip=mvref3 size=192x128 frames=3 frame=3
+        config=dv/tests/top/cfg/inter_mvref3_prune_192x128.cfg
+        pattern='BLOCK mi=8,16 .*shape=32x32 .*INTER ref=[123] mode=[03] .*nearest_from=-3,0$'
+        ;;
     static)
         # A whole SB coded as one skipped 64x64 block of vector zero on LAST,
         # on the third frame
