@@ -788,8 +788,9 @@ per SB column, the above partition, skip, mode and nonzero contexts
 (wv_md_ctx_row_t, 136 bits, 64 entries). The left contexts, the SB's left
 pixel column and the above-left corner are kept in flops.
 
-The mode information rows that inter prediction needs (mi rows 8r-3 to 8r-1
-with references, MVs, transform sizes and segments) are not built yet.
+The mode information rows that the reference MV list reads (mi rows 8r-3
+to 8r-1 with references, modes and vectors) are held by the mode-information
+store of section 21.1 in a line buffer of its own.
 
 16. SEARCH_CTRL
 ===============
@@ -1397,6 +1398,20 @@ more, so it never overflows. A per-command FIFO selects, in command order,
 whether the transform block engine takes its prediction beats from the
 intra predictor or from this FIFO.
 
+The block engine runs the luma passes of a block with an inter candidate
+in the order inter, intra, and inter again when inter wins. The first inter
+pass feeds neither the working edges nor the output bank, so the intra pass
+predicts from the block's start state, and the last pass leaves the
+winner's reconstruction, levels and items behind. The coding walk rewinds
+the item pointer to the block's first transform block item before the
+second inter pass. Every pass writes the nonzero flags over the block's own
+columns and rows, so a later pass would find the flags of the pass before
+where its context needs the neighbours'. The first pass therefore records
+the context sum and the flag of each of its (at most four) luma transform
+blocks, and the later passes form their contexts from those sums, less the
+first pass's own flags, and their own flags. The intra pass holds its chroma
+until the choice is made.
+
 The first tier of an exhaustive SB with four candidates on each of three
 references would take about 170,000 cycles at this rate, far beyond the
 stage's budget of 8,000, so the search of inter frames relies on the guard
@@ -1471,6 +1486,12 @@ reason the coding walk needs no load at the SB start. The unit testbench
 restores its own reference state at the start of every option, so a read
 that broke this rule would show as a mismatch.
 
+An 8x8 node whose sub-8x8 options run in lanes of their own (option lanes
+of the search walk) evaluates only NONE on the working state. Only that
+block writes the store, and when a sub-8x8 option wins, intra_load_i sets
+the node's unit (copy.row, copy.col) to the intra entry. A NONE winner
+needs no action.
+
 The ports are listed in the following table.
 
 ==================  ===  ======================  ================================================
@@ -1478,6 +1499,7 @@ Port                Dir  Type                    Meaning
 ==================  ===  ======================  ================================================
 clk_i               in   logic                   clock
 rst_ni              in   logic                   asynchronous reset, active low
+stop_i              in   logic                   fctl_md_stop_i: ends a transfer and drops a held start
 sb_start_i          in   logic                   SB start, pulse
 sb_col_i            in   [SB_COL_W-1:0]          SB column of that start
 have_top_i          in   logic                   an SB row above in the frame
@@ -1485,6 +1507,7 @@ have_left_i         in   logic                   an SB to the left in the tile
 sb_end_i            in   logic                   SB end, pulse, after the last write of the coding walk
 ready_o             out  logic                   no line buffer transfer pending or running
 copy_i              in   wv_md_copy_t            best copies of the search walk
+intra_load_i        in   logic                   the 8x8 node at copy_i.row, copy_i.col ends intra
 write_i             in   logic                   block write
 write_shape_i       in   wv_md_shape_t           the block
 write_entry_i       in   wv_md_mi_entry_t        its entry
@@ -1594,6 +1617,7 @@ Port                Dir  Type                    Meaning
 ==================  ===  ======================  ================================================
 clk_i               in   logic                   clock
 rst_ni              in   logic                   asynchronous reset, active low
+stop_i              in   logic                   fctl_md_stop_i: drops every list in flight
 mi_rows_i           in   [MI_ROW_W-1:0]          frame height in mi units
 mi_cols_i           in   [MI_COL_W-1:0]          frame width in mi units
 use_prev_mvs_i      in   logic                   the previous frame's field is used
@@ -1611,9 +1635,9 @@ res_o               out  wv_md_mvref_res_t       lists and contexts, with the re
 Read positions 0 to 7 are the candidate positions of the table above,
 8 is the above unit and 9 the left unit. The request carries mi_row and
 mi_col of the block in the frame, bsize, tile_col_start in mi units, the
-candidate bank of the SB and a 4-bit tag. The result holds nearest, near
-and best for LAST, GOLDEN and ALTREF (index 0 to 2), mode_ctx, ref_p1_ctx,
-ref_p2_ctx, above_inter and left_inter.
+candidate bank of the SB and a 4-bit tag. The result holds nearest_mv,
+near_mv and best_mv for LAST, GOLDEN and ALTREF (index 0 to 2), mode_ctx,
+ref_p1_ctx, ref_p2_ctx, above_inter, left_inter and the tag.
 
 The list is a pipeline of five stages and takes a request in every cycle.
 A request in cycle t reads the store and sends the previous-frame read in
@@ -1629,10 +1653,12 @@ The unit testbench (tb_mvref) drives the store and the list together. For
 each SB it emulates both walks: the search walk tries a random subset of
 the legal options of every node in random order with random costs and
 random mode information, pulses the copies as section 1.1 gives them, and
-the coding walk then codes the winners again. Every block of 8x8 or larger
-asks for its list before its write, at times in the same cycle as the
-previous block's write and at times repeated back to back, so that up to
-five lists are in flight. The previous frame's field is served from a
+the coding walk then codes the winners again. Half of the 8x8 nodes are
+evaluated as option lanes, with NONE alone writing and intra_load_i
+pulsed for a sub-8x8 winner. Every block of 8x8 or larger asks for its
+list before its write, at times in the same cycle as the previous block's
+write and at times repeated back to back, so that up to five lists are in
+flight. The previous frame's field is served from a
 two-bank store one cycle after the enable, and the port carries garbage
 when it is not enabled.
 
@@ -1650,8 +1676,12 @@ Test              Stimulus
 mvref_rand        six random frames up to 512x256, raster and tile order
 mvref_small       thirty frames up to 200x200 (partial SBs, one SB row or column)
 mvref_tiles       frames 512 to 1032 wide with the most tile columns allowed
+mvref_sparse      half the units intra, three vectors in all and large blocks
+                  always tried, so that the later positions decide the lists
 mvref_noprev      use_prev_mvs 0
 mvref_wide        a 4096-wide frame, SB columns up to 63 and up to eight tiles
+mvref_stop        a stop with two lists in flight, the end writes running and a
+                  start held, then the next frame
 mvref_review      the 32x32 block at mi (8,16) whose NEARESTMV on LAST comes
                   from mi row 5, checked to be set up as such on the model
 ================  ==============================================================
