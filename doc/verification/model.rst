@@ -817,7 +817,7 @@ time-out per test in seconds (7,200 by default).
 ----------
 
 The inter blocks follow the Partition and Mode Decision Unit document,
-section 20, and the decoder, which ffmpeg's libavcodec settles. The
+section 20, and the decoder as ffmpeg's VP9 decoder implements it. The
 committed state keeps the reconstruction of each reference slot and the MV
 field of the last committed frame. A searched inter frame runs the motion
 search of section 8 one SB ahead of mode decision, with its enabled
