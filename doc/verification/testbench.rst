@@ -239,7 +239,8 @@ keeps its last pass. The model writes the field of every DONE frame
 (``mv_field``, Encoder Transaction-Level Model, section 2.2), and the
 field that each DONE inter frame wrote must equal the model's entry for
 entry. The buffer checks already require all-zero fields of the other
-frames.
+frames. With one bit of the model's field flipped in a local copy of
+dv/tests/top/top_model.sh, top_inter_border_72x40 failed at that entry.
 
 2.5 Throughput
 --------------
