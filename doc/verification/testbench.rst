@@ -589,7 +589,11 @@ The following are not covered by the top-level tests yet.
 
 ``make test-search-long`` (outside CI) also runs the inter sequences below
 with ``+throughput``. Each is ten frames with the production SEARCH_CTRL,
-a searched keyframe and nine inter frames on LAST and GOLDEN.
+a searched keyframe and nine inter frames on LAST and GOLDEN. The runs at
+640x360 and 1280x720 have not been made, so the cycles per SB of inter
+frames are not measured. Of the other two only
+top_inter_mvref3_prune_192x128 was run, under the descriptor list it now
+has, and passed.
 
 .. list-table::
    :header-rows: 1
