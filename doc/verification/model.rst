@@ -675,7 +675,58 @@ default the production setting 0x4E200003, which is pruning with a guard
 limit of 20,000 units) and once exhaustively, and fails when a
 frame's total cost is more than 3% above the exhaustive one or when any
 run cannot complete. It writes its table to
-build/search_quality/summary.txt.
+build/search_quality/summary.txt. It also codes, for pan_slow, pan_mid and
+pan_mandel at both sizes and the three qindexes, a keyframe of fixed 16x16
+blocks and a searched inter frame on LAST, and compares the inter frame's
+cost (``SEARCH_KINDS=key`` or ``inter`` on the make line runs one kind).
+
+The inter runs were made with ``make search-quality SEARCH_KINDS=inter``
+on the model with the inter blocks of section 7. Their results, against
+the specification's limit of 3%, are given in the following table, as the
+excess of the production SEARCH_CTRL's cost over the exhaustive search's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Clip
+     - Size
+     - qindex 40, 100, 180
+     - Within 3%
+   * - pan_slow
+     - 640x360
+     - 24.95%, 20.04%, 6.42%
+     - no
+   * - pan_mid
+     - 640x360
+     - 25.16%, 19.03%, 10.13%
+     - no
+   * - pan_mandel
+     - 640x360
+     - 12.92%, 12.81%, 6.93%
+     - no
+   * - pan_slow
+     - 1280x720
+     - 18.57%, 19.75%, 1.75%
+     - only at 180
+   * - pan_mid
+     - 1280x720
+     - 15.29%, 16.04%, 9.28%
+     - no
+   * - pan_mandel
+     - 1280x720
+     - 12.25%, 10.85%, 5.57%
+     - no
+
+Seventeen of the eighteen inter runs miss the target. With pruning alone
+(SEARCH_CTRL 0x00000001) the first inter frame of the three pans at
+640x360 stayed within 2.2% of the exhaustive search in a separate run of
+the model, so the miss comes from the budget guard. On an inter frame
+every block charges the inter units Ui of the Partition and Mode Decision
+Unit document, section 20.10, about 2,300 for a 64x64 block on one
+reference, and the allowance of 20,000 units closes most nodes before
+their smaller options are tried. The keyframe runs were not repeated with
+the inter runs.
 
 The top-level search tests ``top_search_*`` of dv/tb/top.mk run in make
 test, and ``make test-search-long`` (not in CI) runs 640x360 and 1280x720
@@ -691,7 +742,7 @@ time-out per test in seconds (7,200 by default).
 ----------
 
 The inter blocks follow the Partition and Mode Decision Unit document,
-section 20, and the decoder, which ffmpeg's libavcodec settles. The
+section 20, and the decoder as ffmpeg's VP9 decoder implements it. The
 committed state keeps the reconstruction of each reference slot and the MV
 field of the last committed frame. A searched inter frame runs the motion
 search of section 8 one SB ahead of mode decision, with its enabled
@@ -757,7 +808,13 @@ inter modes are 0 NEARESTMV, 1 NEARMV, 2 ZEROMV and 3 NEWMV.
        p2_ctx)``
      - single_ref contexts of nodes 0 and 1
 
-The unit tests of the reference MV list in dv/units/md call them.
+The unit tests of the reference MV list in dv/units/md call them, and
+model_dpi (tb_model_dpi) checks six lists and one pair of single_ref
+contexts worked out by hand from the decoder's rules: an above neighbour,
+the clamp and the lowering of odd components, a previous-frame vector ahead
+of another reference's, a unit beyond the tile's left edge, and the clamped
+zero fill of a 64x64 block across the right and bottom edges, which is
+(-128, -128) on a frame of 4x4 units.
 
 7.3 Tests
 ---------
@@ -776,12 +833,13 @@ against two decoders.
    * - model_inter_pan_slow, model_inter_pan_edge, model_inter_pan_fast,
        model_inter_border, model_inter_occlusion, model_inter_static,
        model_inter_prev_mvs, model_inter_tiles, model_inter_mvref3,
-       model_inter_drop_abort
+       model_inter_mvref3_prune, model_inter_drop_abort
      - The inputs of the top-level tests top_inter_* (Top-Level Testbench,
        section 3)
    * - model_inter_pan_mid_3ref
      - Six frames of 192x128 over three references refreshed in turn
-   * - model_case_mvref3, model_case_static, model_case_occlusion
+   * - model_case_mvref3, model_case_mvref3_prune, model_case_static,
+       model_case_occlusion
      - The input of a top-level test contains its case: the 32x32 block
        at mi (8, 16) whose NEARESTMV comes from three mi rows up, an SB
        coded as one skipped 64x64 block of vector zero, and ALTREF blocks

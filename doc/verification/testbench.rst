@@ -239,7 +239,8 @@ keeps its last pass. The model writes the field of every DONE frame
 (``mv_field``, Encoder Transaction-Level Model, section 2.2), and the
 field that each DONE inter frame wrote must equal the model's entry for
 entry. The buffer checks already require all-zero fields of the other
-frames.
+frames. With one bit of the model's field flipped in a local copy of
+dv/tests/top/top_model.sh, top_inter_border_72x40 failed at that entry.
 
 2.5 Throughput
 --------------
@@ -434,8 +435,9 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
        content returns and ALTREF blocks are coded (``model_case_occlusion``
        checks the input). Writes are applied at B, 50 to 300 cycles late.
    * - top_inter_static_128x64
-     - smptebars, which does not move. On the third frame SB (0, 0) is one
-       skipped 64x64 block of vector zero (``model_case_static``).
+     - The directed case of an all-skip, zero-motion SB: smptebars, which
+       does not move, and on the third frame SB (0, 0) is one skipped
+       64x64 block of vector zero (``model_case_static``).
    * - top_inter_prev_mvs_64x64
      - The previous frame's MV field after an inter frame, in an
        error-resilient frame, after it, and after a hidden intra-only frame
@@ -587,7 +589,11 @@ The following are not covered by the top-level tests yet.
 
 ``make test-search-long`` (outside CI) also runs the inter sequences below
 with ``+throughput``. Each is ten frames with the production SEARCH_CTRL,
-a searched keyframe and nine inter frames on LAST and GOLDEN.
+a searched keyframe and nine inter frames on LAST and GOLDEN. The runs at
+640x360 and 1280x720 have not been made, so the cycles per SB of inter
+frames are not measured. Of the other two only
+top_inter_mvref3_prune_192x128 was run, under the descriptor list it now
+has, and passed.
 
 .. list-table::
    :header-rows: 1
@@ -599,6 +605,10 @@ a searched keyframe and nine inter frames on LAST and GOLDEN.
      - 640x360, pan_mid and pan_mandel (inter_long_640x360.cfg)
    * - top_inter_long_1280x720_pan_slow, top_inter_long_1280x720_pan_edge
      - 1280x720, pan_slow and pan_edge (inter_long_1280x720.cfg)
+   * - top_inter_mvref3_prune_192x128
+     - The design review's case on a second inter frame, searched with
+       pruning and no guard, so that it does not depend on the guard's
+       units (``model_case_mvref3_prune``). It took 465 s in the simulator.
    * - top_inter_tiles_512x32
      - Two tile columns, a keyframe of 16x16 blocks and two searched inter
        frames on LAST and GOLDEN over pan_mid
