@@ -956,9 +956,72 @@ every transform request carries the qindex of the segment of its own
 8x8 unit, and that every block item carries its segment and covers no
 second segment inside the frame.
 
-The search mode is checked at the top level only, because the unit
-reference does not model it. The top_search tests of the top-level test
-list compare the stream and the recon of every frame with the encoder
+The search mode has a testbench of its own, tb_md_search, which runs wv_md
+with the transform unit itself and compares every output bank with the
+encoder model's search. Its reference (md_search_ref.cc) places a keyframe
+in a FrameState of the model and codes it with the model's md_encode_frame
+at fixed_part 0 under the test's SEARCH_CTRL. The testbench then gives the
+unit exactly the inputs the model used, which are listed below.
+
+* The source banks hold the model's source, padded by replication.
+* The candidate banks hold the model's intra estimation entries, computed
+  for every address read, including those the table leaves unwritten.
+* The cost port returns the mode, partition and skip entries of the model's
+  cost tables, and the transform unit's cost port the coefficient
+  components of the same probabilities, each two cycles after the read.
+* SEARCH_CTRL and the qindex are the model's configuration.
+
+Items, levels, filter information and recon are checked as in tb_md, with
+the expected item and mode-information words packed by the testbench into
+the package's types from the model's fields. With probs set, the frame's
+coefficient and skip probabilities are drawn at random, so the rates differ
+from those of the default tables.
+
+The source is drawn from the seed. Each SB is painted with a random
+partition tree, and each leaf is flat, graded, striped or noisy (texture
+sets the noise amplitude), so the best shape differs from block to block
+and from level to level. Every test prints, from the reference, the number
+of nodes of each level that chose each partition, and the closed nodes of
+the guard, read from the model's search trace and counted where the last mi
+row or column cuts the node. require_parts fails a test when some level has
+not chosen some partition type, and require_closed_row and
+require_closed_col fail it when no closed node is cut by that frame edge.
+With check_sbs the frame is stopped after that many SBs have been checked.
+The tests of md_search.mk are listed in the following table. Every test
+passed in the simulator, with the time of its run (compilation included)
+on a shared machine.
+
+=========================  ===============================================  ======  ======
+Test                       Frame and SEARCH_CTRL                            Time    Result
+=========================  ===============================================  ======  ======
+md_search_72x40            72x40, qindex 100, production setting            109 s   pass
+md_search_72x40_exh        72x40, qindex 40, random probabilities,          299 s   pass
+                           exhaustive
+md_search_72x40_prune      72x40, qindex 180, pruning without the guard     131 s   pass
+md_search_72x40_guard      72x40, qindex 100, random probabilities, guard   107 s   pass
+                           at 20,000 without pruning
+md_search_72x40_fallback   72x40, guard_limit 1,600, closed nodes cut by     59 s   pass
+                           both frame edges required
+md_search_parts_256x192    256x192, qindex 140, pruning, every partition    155 s   pass
+                           type at every level required
+md_search_642x358          642x358, qindex 140, production setting          @642    @642r
+md_search_642x358_fallback 642x358, guard_limit 2,000, closed nodes cut by  142 s   pass
+                           both frame edges required
+md_search_640x360          640x360, qindex 180, random probabilities,       @640    @640r
+                           production setting
+md_search_640x360_fallback 640x360, guard_limit 4,000, closed nodes cut by  162 s   pass
+                           mi row 44 required
+md_search_1280x720         1280x720, qindex 100, random probabilities,      @1280   @1280r
+                           production setting, the first 40 SBs
+md_search_1280x720_exh     1280x720, qindex 100, exhaustive, the first 6    179 s   pass
+                           SBs
+=========================  ===============================================  ======  ======
+
+The production setting is prune_en 1, guard_en 1 and a guard_limit of
+20,000. The reference leaves out the tile columns, the ROI segments and the
+stop in the middle of a search walk, which the top-level tests and md_stop
+cover, and it codes keyframes only. The top_search tests of the top-level
+test list compare the stream and the recon of every frame with the encoder
 model's, byte for byte, over exhaustive, pruned and guarded settings,
 partial SBs at both frame edges, odd mi counts, two tile columns and two
 memory timings.

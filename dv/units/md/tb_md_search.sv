@@ -552,7 +552,6 @@ module tb_md_search;
           fail("tokenizer and filter see different banks");
         end
         check_bank(sb, tok_bank);
-        checked_sbs++;
         sb++;
         repeat (stall ? $urandom_range(0, 40) : 0) @(negedge clk);
         tok_done = 1'b1;
@@ -562,6 +561,9 @@ module tb_md_search;
         lf_done = 1'b1;
         @(negedge clk);
         lf_done = 1'b0;
+
+        // Counted once released, so that a stop never meets a release
+        checked_sbs++;
       end
     end
   end
