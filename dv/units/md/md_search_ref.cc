@@ -556,6 +556,20 @@ int md_search_ref_parts(int level, int partition, int sb_limit) {
     return count;
 }
 
+// Chosen partitions of the nodes of one level with one partition code
+int md_search_ref_edge(int level, int code, int partition, int sb_limit) {
+    int count = 0;
+    for (int sb = 0; sb < sb_limit && sb < static_cast<int>(g_ref.sbs.size()); sb++) {
+        for (const ItemWord &word : g_ref.sbs[static_cast<size_t>(sb)].items) {
+            if (word.field[kFieldKind] == kKindPartition && word.field[kFieldBsl] == level &&
+                word.field[kFieldCode] == code && word.field[kFieldPartition] == partition) {
+                count++;
+            }
+        }
+    }
+    return count;
+}
+
 // Closed nodes: 0 all, 1 cut by the last mi row, 2 cut by the last mi column
 int md_search_ref_closed(int kind) {
     return kind == 0 ? g_ref.closed_nodes

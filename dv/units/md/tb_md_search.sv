@@ -68,6 +68,12 @@ module tb_md_search;
     input int partition,
     input int sb_limit
   );
+  import "DPI-C" function int md_search_ref_edge(
+    input int level,
+    input int code,
+    input int partition,
+    input int sb_limit
+  );
   import "DPI-C" function int md_search_ref_closed(input int kind);
 
   // Field numbers of md_search_ref.cc
@@ -706,6 +712,14 @@ module tb_md_search;
         end
       end
       $display("md_search: NONE HORZ VERT SPLIT at %s", line);
+    end
+    for (int level = 0; level < 3; level++) begin
+      $display("md_search: edge nodes at level %0d: no rows HORZ %0d SPLIT %0d, no columns VERT %0d SPLIT %0d, neither %0d",
+               level, md_search_ref_edge(level, PART_CODE_HORZ, PARTITION_HORZ, sb_limit),
+               md_search_ref_edge(level, PART_CODE_HORZ, PARTITION_SPLIT, sb_limit),
+               md_search_ref_edge(level, PART_CODE_VERT, PARTITION_VERT, sb_limit),
+               md_search_ref_edge(level, PART_CODE_VERT, PARTITION_SPLIT, sb_limit),
+               md_search_ref_edge(level, PART_CODE_NONE, PARTITION_SPLIT, sb_limit));
     end
     $display("md_search: %0d closed nodes, %0d cut by the last mi row, %0d by the last mi column",
              md_search_ref_closed(0), md_search_ref_closed(1), md_search_ref_closed(2));
