@@ -131,7 +131,8 @@ RC_FIGURE_JOBS  ?= 2
 
 .PHONY: rc-figures
 rc-figures: $(MODEL_BIN)
-	@JOBS=$(RC_FIGURE_JOBS) dv/tests/rc_figures.sh $(MODEL_BIN) $(RC_FIGURE_SIZES)
+	@JOBS=$(RC_FIGURE_JOBS) CLIPS="$(RC_FIGURE_CLIPS)" RUNS="$(RC_FIGURE_RUNS)" \
+	  dv/tests/rc_figures.sh $(MODEL_BIN) $(RC_FIGURE_SIZES)
 
 # ============================================================================
 # Directed sequences of the top-level tests

@@ -3,13 +3,16 @@
 # rc_figures.sh : bitrate and bucket figures of the model's rate control
 # ============================================================================
 # usage: rc_figures.sh MODEL [SIZE ...]
-# JOBS sets the number of model runs in parallel (2 by default).
+# JOBS sets the number of model runs in parallel (2 by default), and CLIPS
+# and RUNS can name a subset of the clips and runs.
 set -uo pipefail
 
 model=$1
 shift
 sizes=${*:-640x360 1280x720}
 jobs=${JOBS:-2}
+clips=${CLIPS:-testsrc2 pan}
+run_names=${RUNS:-cbr_low cbr_mid cbr_high vbr layers}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out="$root/build/rc_figures"
 frames=90
@@ -159,25 +162,34 @@ for size in $sizes; do
     width=${size%x*}
     height=${size#*x}
     pixels=$((width * height))
-    for clip in testsrc2 pan; do
+    for clip in $clips; do
         source="$out/${clip}_${size}_${frames}.nv12"
         [ -s "$source" ] || "$root/dv/tests/cases/gen_clip.sh" "$clip" "$size" "$frames" "$source" \
             || fail "clip $clip $size"
         for run in "${runs[@]}"; do
             read -r name mode target peak layers <<< "$run"
+            [[ " $run_names " == *" $name "* ]] || continue
             scaled=""
             for rate in ${target//,/ }; do
                 scaled+="${scaled:+,}$(((rate * pixels + 115200) / 230400))"
             done
             tag="${size}_${clip}_${name}"
             peak=$(((peak * pixels + 115200) / 230400))
-            write_config "$out/$tag.cfg" "$width" "$height" "$mode" "$scaled" "$peak" "$layers"
+            write_config "$out/$tag.new.cfg" "$width" "$height" "$mode" "$scaled" "$peak" "$layers"
+            tags+=("$tag|$size|$clip|$name|$mode|$scaled|$peak")
+
+            # A finished run of the same configuration, model and clip is kept
+            if cmp -s "$out/$tag.new.cfg" "$out/$tag.cfg" && [ "$(cat "$out/$tag.rc" 2>/dev/null)" = 0 ] \
+                && [ "$out/$tag.status.txt" -nt "$model" ] && [ "$out/$tag.status.txt" -nt "$source" ]; then
+                rm -f "$out/$tag.new.cfg"
+                continue
+            fi
+            mv "$out/$tag.new.cfg" "$out/$tag.cfg"
             rm -f "$out/$tag.rc" "$out/$tag.status.txt"
             while (($(jobs -rp | wc -l) >= jobs)); do
                 wait -n
             done
             run_model "$tag" "$source" &
-            tags+=("$tag|$size|$clip|$name|$mode|$scaled|$peak")
         done
     done
 done
