@@ -960,19 +960,19 @@ The search mode has a testbench of its own, tb_md_search, which runs wv_md
 with the transform unit itself and compares every output bank with the
 encoder model's search. Its reference (md_search_ref.cc) places a keyframe
 in a FrameState of the model and codes it with the model's md_encode_frame
-at fixed_part 0 under the test's SEARCH_CTRL. The testbench then gives the
-unit exactly the inputs the model used, which are listed below.
+at fixed_part 0 under the test's SEARCH_CTRL. The testbench gives the unit
+exactly the inputs that the model used, as listed below.
 
 * The source banks hold the model's source, padded by replication.
 * The candidate banks hold the model's intra estimation entries, computed
-  for every address read, including those the table leaves unwritten.
+  for every address read, including those that the table leaves unwritten.
 * The cost port returns the mode, partition and skip entries of the model's
   cost tables, and the transform unit's cost port the coefficient
   components of the same probabilities, each two cycles after the read.
-* SEARCH_CTRL and the qindex are the model's configuration.
+* SEARCH_CTRL and the qindex are those of the model's frame.
 
-Items, levels, filter information and recon are checked as in tb_md, with
-the expected item and mode-information words packed by the testbench into
+Items, levels, filter information and recon are checked as in tb_md. The
+expected item and mode information words are packed by the testbench into
 the package's types from the model's fields. With probs set, the frame's
 coefficient and skip probabilities are drawn at random, so the rates differ
 from those of the default tables.
@@ -980,51 +980,54 @@ from those of the default tables.
 The source is drawn from the seed. Each SB is painted with a random
 partition tree, and each leaf is flat, graded, striped or noisy (texture
 sets the noise amplitude), so the best shape differs from block to block
-and from level to level. Every test prints, from the reference, the number
-of nodes of each level that chose each partition, and the closed nodes of
-the guard, read from the model's search trace and counted where the last mi
-row or column cuts the node. require_parts fails a test when some level has
-not chosen some partition type, and require_closed_row and
-require_closed_col fail it when no closed node is cut by that frame edge.
-With check_sbs the frame is stopped after that many SBs have been checked.
-The tests of md_search.mk are listed in the following table. Every test
-passed in the simulator, with the time of its run (compilation included)
-on a shared machine.
+and from level to level. With edges set only the SBs of the last SB row and
+column are painted, and the others stay flat grey, which prunes at once and
+keeps a whole frame short. Every test prints from the reference the number
+of nodes of each level that chose each partition, the choices of the nodes
+cut by a frame edge, and the closed nodes of the guard, read from the
+model's search trace and counted where the last mi row or column cuts the
+node. require_parts fails a test when some level has not chosen some
+partition type, and require_closed_row and require_closed_col fail it when
+no closed node is cut by that frame edge. With check_sbs the frame is
+stopped after that many SBs have been checked and released.
 
-=========================  ===============================================  ======  ======
-Test                       Frame and SEARCH_CTRL                            Time    Result
-=========================  ===============================================  ======  ======
-md_search_72x40            72x40, qindex 100, production setting            109 s   pass
-md_search_72x40_exh        72x40, qindex 40, random probabilities,          299 s   pass
-                           exhaustive
-md_search_72x40_prune      72x40, qindex 180, pruning without the guard     131 s   pass
-md_search_72x40_guard      72x40, qindex 100, random probabilities, guard   107 s   pass
-                           at 20,000 without pruning
-md_search_72x40_fallback   72x40, guard_limit 1,600, closed nodes cut by     59 s   pass
-                           both frame edges required
-md_search_parts_256x192    256x192, qindex 140, pruning, every partition    155 s   pass
-                           type at every level required
-md_search_642x358          642x358, qindex 140, production setting          @642    @642r
-md_search_642x358_fallback 642x358, guard_limit 2,000, closed nodes cut by  142 s   pass
-                           both frame edges required
-md_search_640x360          640x360, qindex 180, random probabilities,       @640    @640r
-                           production setting
-md_search_640x360_fallback 640x360, guard_limit 4,000, closed nodes cut by  162 s   pass
-                           mi row 44 required
-md_search_1280x720         1280x720, qindex 100, random probabilities,      @1280   @1280r
-                           production setting, the first 40 SBs
-md_search_1280x720_exh     1280x720, qindex 100, exhaustive, the first 6    179 s   pass
-                           SBs
-=========================  ===============================================  ======  ======
-
+The tests of md_search.mk are listed in the following table, with the time
+of each run in the simulator, compilation included, on a shared machine.
 The production setting is prune_en 1, guard_en 1 and a guard_limit of
-20,000. The reference leaves out the tile columns, the ROI segments and the
-stop in the middle of a search walk, which the top-level tests and md_stop
-cover, and it codes keyframes only. The top_search tests of the top-level
-test list compare the stream and the recon of every frame with the encoder
-model's, byte for byte, over exhaustive, pruned and guarded settings,
-partial SBs at both frame edges, odd mi counts, two tile columns and two
-memory timings.
+20,000.
+
+==========================  ====================================================  ======  ======
+Test                        Frame and SEARCH_CTRL                                 Time    Result
+==========================  ====================================================  ======  ======
+md_search_72x40             72x40, qindex 100, production setting                  165 s  pass
+md_search_72x40_exh         72x40, qindex 40, random probabilities, exhaustive     187 s  pass
+md_search_72x40_prune       72x40, qindex 180, pruning without the guard           226 s  pass
+md_search_72x40_guard       72x40, qindex 100, random probabilities, guard at      211 s  pass
+                            20,000 without pruning
+md_search_72x40_fallback    72x40, guard_limit 1,600, closed nodes at both frame   137 s  pass
+                            edges required
+md_search_parts_256x192     256x192, qindex 140, pruning without the guard,        110 s  pass
+                            every partition type at every level required
+md_search_642x358           642x358, qindex 140, production setting, edge SBs      155 s  pass
+                            painted
+md_search_642x358_fallback  642x358, guard_limit 2,000, closed nodes at both       140 s  pass
+                            frame edges required
+md_search_640x360           640x360, qindex 180, random probabilities,             162 s  pass
+                            production setting, edge SBs painted
+md_search_640x360_fallback  640x360, guard_limit 4,000, closed nodes at mi row     170 s  pass
+                            44 required
+md_search_1280x720          1280x720, qindex 100, random probabilities,            246 s  pass
+                            production setting, first 28 SBs
+md_search_1280x720_exh      1280x720, qindex 100, exhaustive, first 6 SBs          211 s  pass
+==========================  ====================================================  ======  ======
+
+The reference codes keyframes only, with one tile column and no ROI
+segments. A stop in the middle of a search walk is exercised by
+md_stop_search and md_roi_stop_search. The top_search tests of the
+top-level test list compare the stream and the recon of every frame with
+the encoder model's, byte for byte, over exhaustive, pruned and guarded
+settings, partial SBs at both frame edges, odd mi counts, two tile columns
+and two memory timings.
 
 20. Inter blocks
 ================
