@@ -97,13 +97,15 @@ The following table lists the failing tests and the targets that the block misse
        do not reach a carry through a run of 0xFF bytes, so its cover fails. The carry itself is proved
        by a separate proof at depth 11 from freely chosen bytes and carries.
    * - Rate-control figures at 1280x720 (``make rc-figures``)
-     - Five of 28 figures of the model's rate control over 90 frames miss the 5% target (Encoder
-       Transaction-Level Model, section 5). testsrc2 in CBR at 16,000 kbit/s (-23.56%) and layers 0
-       (-11.39%) and 0 to 1 (-5.42%) of its layer run stay below, with their frames at min_qindex 8.
-       The noisy pan in CBR at 4,000 kbit/s (+9.50%, 12 drops) and the total of its layer run
-       (+14.25%, one drop) end above, because near the qindex that quantizes the clip's noise away a
-       frame's size changes far faster than the rate model's one doubling per 16 qindex steps, and the
-       qindex cycles. No run overflows a bucket. The inter frames of these runs code intra blocks only.
+     - Measured before the model coded inter blocks, five of 28 figures of the model's rate control over
+       90 frames missed the 5% target, all at 1280x720 (Encoder Transaction-Level Model, section 5.2).
+       testsrc2 in CBR at 16,000 kbit/s (-23.56%) and layers 0 (-11.39%) and 0 to 1 (-5.42%) of its
+       layer run stayed below, with their frames at min_qindex 8. The noisy pan in CBR at 4,000 kbit/s
+       (+9.50%, 12 drops) and the total of its layer run (+14.25%, one drop) ended above, because near
+       the qindex that quantizes the clip's noise away a frame's size changed far faster than the rate
+       model's one doubling per 16 qindex steps, and the qindex cycled. With inter blocks only six
+       figures at 640x360 have been measured (section 5.1), all met, and 1280x720 has not been measured,
+       because a 90-frame run takes about 35 minutes of processor time there.
 
 1.2 Features not built
 ----------------------

@@ -536,8 +536,10 @@ rc.mk, and rc_random, rc_drops, rc_reconfig and rc_floor also in Verilator.
 model's rate control, which matches this unit in the top-level sequences,
 over 90 frames of two clips at 640x360 and 1280x720 in CBR, capped VBR and
 a three-layer pattern. Its runs and figures are given once, in the Encoder
-Transaction-Level Model document, section 5. Five of its 28 figures miss
-the target of 5 percent, all at 1280x720. Three stay below the target
-because testsrc2 cannot spend it at min_qindex, and two end above it on a
-noisy pan whose frame size changes far faster with qindex than the rate
-model of section 3.2 assumes, so the qindex cycles.
+Transaction-Level Model document, section 5. With inter blocks only part of
+the runs at 640x360 have been measured, and all of them meet the target of
+5 percent. Before inter blocks, when inter frames coded intra blocks, five
+of 28 figures missed it, all at 1280x720. Three stayed below the target
+because testsrc2 cannot spend it at min_qindex, and two ended above it on
+a noisy pan whose frame size changed far faster with qindex than the rate
+model of section 3.2 assumes, so the qindex cycled.

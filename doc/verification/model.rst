@@ -450,8 +450,10 @@ testsrc2 (dv/tests/cases/clips.txt) at 640x360 and 1280x720. Frame 0 is a
 keyframe, and frames 1 to 89 are inter frames that take LAST from slot 0
 and refresh it, or in the layer run take their references and refreshes
 from the pattern. Every frame is searched under the production SEARCH_CTRL
-(0x4E200003). The model's inter frames code intra blocks only, so the
-figures must be taken again once the model codes inter blocks.
+(0x4E200003). RC_FIGURE_CLIPS and RC_FIGURE_RUNS on the make line select
+clips and runs by name (testsrc2, pan, and cbr_low, cbr_mid, cbr_high, vbr,
+layers), and a finished run whose configuration, model and clip have not
+changed since is kept instead of being coded again.
 
 Each clip runs in CBR at three bitrates, in capped VBR with a peak of 1.5
 times its target, and in CBR over the three-layer pattern 0, 2, 1, 2, in
@@ -478,8 +480,43 @@ the coded sizes, independently of the model's own state, and a kept frame
 that takes a level past its bucket size counts as an overflow. A figure
 meets the specification's target when its bitrate is within 5% of the
 target and no frame overflows, and the make target fails when any figure
-misses. The results of the run are given in the following table, with
-rates in kbit/s.
+misses. 
+5.1 Inter blocks
+----------------
+
+With inter blocks a 90-frame run of the model takes about 10 minutes of
+processor time at 640x360 and about 35 at 1280x720, so only the runs in
+the following table have been coded, all at 640x360 with
+``make rc-figures RC_FIGURE_SIZES=640x360`` and the clips and runs named.
+The other runs at 640x360 and every run at 1280x720 have not been measured
+with inter blocks. Rates are in kbit/s.
+
+=======  ========  ======  ======  ======  ========  =======  =====  =========  ==========  ======
+Size     Clip      Mode    Layers  Target  Measured  Error    Drops  Overflows  Qindex      Result
+=======  ========  ======  ======  ======  ========  =======  =====  =========  ==========  ======
+640x360  testsrc2  CBR     0       1,000   1,005     +0.47 %  0      0          97 to 126   met
+640x360  testsrc2  CBR     0       2,000   2,007     +0.33 %  0      0          32 to 120   met
+640x360  pan       CBR     0       1,000   1,034     +3.41 %  0      0          110 to 164  met
+640x360  pan       Layers  0       1,000   1,035     +3.46 %  0      0          90 to 120   met
+640x360  pan       Layers  0 to 1  1,500   1,527     +1.79 %  0      0          90 to 140   met
+640x360  pan       Layers  0 to 2  2,000   2,028     +1.38 %  0      0          90 to 163   met
+=======  ========  ======  ======  ======  ========  =======  =====  =========  ==========  ======
+
+Every figure measured with inter blocks meets the specification's target,
+with no drop and no overflow. The qindex of the pan in CBR at 1,000 kbit/s
+still swings between about 110 and 144 up to frame 40 (frames of 819 to
+12,371 bytes) before it settles, so the cycle of section 5.2 has not been
+shown to be gone, and the runs at 1280x720 where it missed have not been
+measured with inter blocks.
+
+5.2 Inter frames of intra blocks
+--------------------------------
+
+The following table was measured by ``make rc-figures`` before the model
+coded inter blocks, when every block of an inter frame was an intra block.
+The model no longer codes such frames, so these figures cannot be
+reproduced. They are kept because they are the only measurement at
+1280x720 and because they show the two failure modes below.
 
 ========  ========  ==========  ======  ======  ========  ========  =====  =========  ==========  ======
 Size      Clip      Mode        Layers  Target  Measured  Error     Drops  Overflows  Qindex      Result
