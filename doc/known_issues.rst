@@ -25,7 +25,7 @@ The following table lists the failing tests and the targets that the block misse
        HORZ at 16x16 and 32x32 nodes run in parallel block engines, and the other options of a node run
        one after the other (Partition and Mode Decision Unit document, section 18). At the production
        SEARCH_CTRL on 642x358 frames the walks of stage M take a mean of 9,999 cycles per SB and at most
-       22,350 on testsrc2, and 15,446 and 25,554 on mandelbrot (measured before the option lanes),
+       22,350 on testsrc2, and 15,453 and 23,722 on mandelbrot,
        against the stage's mean of 8,000 and bound of 12,000. The two tests fail the testbench's
        throughput check (9,000 cycles per SB over the frame, 12,000 between SB fetches) for this reason.
        This is the second attempt at the search engine's throughput.

@@ -943,16 +943,18 @@ Test (make target)          Clip                 Walk mean  Walk max   Frame per
 ==========================  ===================  =========  =========  =============
 top_search_cycles_642_q100  testsrc2, 642x358    9,999      22,350     11,333
 (make test)
-top_search_642_q100         mandelbrot, 642x358  15,446     25,554     17,392
+top_search_642_q100         mandelbrot, 642x358  15,453     23,722     17,404
 (make test-search-long)
 ==========================  ===================  =========  =========  =============
 
-The figures of top_search_642_q100 were measured before the option lanes
-and were not measured again. Both tests miss the bound of 12,000 cycles,
-and the means miss the budget, because only the 8x8 nodes and VERT of the
-16x16 and 32x32 nodes run in parallel (section 18.1). On the 642x358
-testsrc2 frame most 8x8 nodes code NONE with skip, where the lanes gain
-little, so the walk mean fell by about 1.4% and the largest SB by about 8%.
+Both tests miss the bound of 12,000 cycles, and the means miss the
+budget, because only the 8x8 nodes and VERT of the 16x16 and 32x32 nodes
+run in parallel (section 18.1). Against the engine that evaluated one
+option at a time (10,143 and 24,199 on testsrc2, 15,446 and 25,554 on
+mandelbrot) the largest SB fell by 8% and 7% and the means hardly moved.
+On testsrc2 most 8x8 nodes code NONE with skip, where the lanes gain
+little, and on mandelbrot the guard closes the nodes of the heavy SBs,
+which then run their first option alone.
 
 The cycles that the stage spends on each SB in the fixed-partition mode
 (from taking its banks to releasing them, with the output banks always

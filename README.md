@@ -114,9 +114,9 @@ by these fixed-partition runs, whose longest interval between source fetches of 
 cycles. Mode decision alone measures 12,197 cycles per SB with fixed 4x4 blocks (`md_tq_p4_128x128`), above
 the stage's 8,000 mean and its 12,000 bound. With the partition search at the production SEARCH_CTRL,
 mode decision takes a mean of 9,999 cycles per SB on testsrc2 at 642x358 with SBs up to 22,350
-(`top_search_cycles_642_q100` in `make test`), and 15,446 with SBs up to 25,554 on mandelbrot
-(`top_search_642_q100` in `make test-search-long`, measured before the option lanes of the 8x8 nodes), so
-these frames miss the throughput target (11,333 and 17,392 cycles per SB over the frame). The search's streams and recons equal the model's in every `top_search_*` test.
+(`top_search_cycles_642_q100` in `make test`), and 15,453 with SBs up to 23,722 on mandelbrot
+(`top_search_642_q100` in `make test-search-long`), so these frames miss the throughput target (11,333 and
+17,404 cycles per SB over the frame). The search's streams and recons equal the model's in every `top_search_*` test.
 
 Frame sequences with compressed-header updates, adaptation, inter frames over the four contexts,
 intra-only frames, drops, aborts in each phase, layer patterns (also decoded with the upper layers
