@@ -1,5 +1,5 @@
 # =============================================================================
-# md_mc.mk : motion compensation engine tests
+# md_mc.mk : motion compensation and inter decision tests
 # =============================================================================
 
 TESTS += md_mc md_mc_far md_mc_gaps md_mc_stalls
