@@ -50,11 +50,6 @@ The following table lists the failing tests and the targets that the block misse
        path from the walk's node level to ``md_prob_cost_en_o`` misses its output budget by about 112 ps
        by the estimate. This is the second attempt at these paths, and these are the best figures. The
        whole of wv_md with the transform unit has not been run on this RTL.
-   * - Clock of 600 MHz in the motion estimation unit
-     - ``make build/syn/wv_me/run.json`` with the sub-pel engine, run on commit a244952 with the unit's own
-       file list of that commit, misses by 9 ps in three endpoints of the span reader for mode decision (``u_mdrd.a_req_q`` to
-       ``u_mdrd.s_strip_q``). The sub-pel engine meets the clock. The run was made before the engine was
-       split into three modules and its selects were padded, and has not been repeated.
    * - Stage E cycles with sub-pel refinement
      - The motion estimation unit takes a mean of 7,973 busy cycles per SB in ``me_model_smooth``
        (largest 8,024), within the stage's 8,000 by only 27 cycles (Motion Estimation Unit document,

@@ -852,9 +852,9 @@ store, the predictors, the coarse and refined integer search with its
 array of 1,024 absolute differences, the shape sums and best-vector
 selection, the sub-pel engine and the candidate table. The unit takes a
 mean of up to 7,973 busy cycles per SB in its tests, within the stage's
-8,000 by 27 cycles (section 10). With the sub-pel engine the unit misses
-the clock by 9 ps in its span reader for mode decision, and the engine
-meets it (synthesis document, section 3.1).
+8,000 by 27 cycles (section 10). With the sub-pel engine the unit meets
+the clock of 1,667 ps at the slow corner (synthesis document, section
+3.1).
 
 wv_me is instantiated in the top level on the memory engine's window
 clients 1 to 3 and MV field read client 4, as the second consumer of the

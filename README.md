@@ -146,8 +146,8 @@ Synthesis at the slow corner (figures and make targets in `syn/README.rst`) meet
 register in wv_prob, wv_bsw, wv_tok and wv_ctrl as run on this RTL, and in the units of earlier runs. The
 transform unit meets it in every part that was synthesized, but has not been synthesized whole. wv_md,
 with the transform unit as a black box, misses by 216 ps between registers and its cost request port by
-about 112 ps. The motion estimation unit with its sub-pel engine misses by 9 ps. Timing is not closed, and
-the whole top has not been synthesized. The known issues document lists each miss.
+about 112 ps. The motion estimation unit with its sub-pel engine meets it. Timing is not closed, and the
+whole top has not been synthesized. The known issues document lists each miss.
 
 The SymbiYosys proofs (`make formal`, not in CI) and their depths are in `doc/verification/formal.rst`.
 `make mutants` runs the 52 rows of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies). In the
