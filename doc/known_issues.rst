@@ -242,6 +242,11 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - ``md_stop_search`` stops a frame in the middle of a search walk and checks the fixed-partition
        frame after it against the unit reference. No test checks a search frame after a stop, because
        the unit reference does not model the search and the top-level abort tests use fixed partitions.
+   * - Motion estimation logic held twice
+     - The coarse and refined selections share one capture and step module (wv_me_sel_step), and the
+       integer search and the sub-pel engine take their clamped slot row from wv_me_pkg::slot_row. The
+       strip reach clamp and the slot wrap of a row are still formed in separate copies in the sub-pel
+       engine and the span reader for mode decision.
    * - Source bank order on inter frames
      - Each source bank goes to intra estimation, then to motion estimation, then to mode decision, so
        on inter frames mode decision takes an SB only after wv_me has copied it, and wv_me's pace
