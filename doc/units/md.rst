@@ -1021,6 +1021,12 @@ md_search_1280x720          1280x720, qindex 100, random probabilities,         
 md_search_1280x720_exh      1280x720, qindex 100, exhaustive, first 6 SBs          211 s  pass
 ==========================  ====================================================  ======  ======
 
+A copy of the testbench whose cost port added 3,000 to every DC_PRED y
+mode entry, which the reference does not see, failed the run of
+md_search_72x40 on three items of SB 1. A copy that added 2,000 to every
+full-tree partition entry passed it, because no decision of that frame
+changed.
+
 The reference codes keyframes only, with one tile column and no ROI
 segments. A stop in the middle of a search walk is exercised by
 md_stop_search and md_roi_stop_search. The top_search tests of the
