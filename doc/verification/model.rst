@@ -480,7 +480,8 @@ the coded sizes, independently of the model's own state, and a kept frame
 that takes a level past its bucket size counts as an overflow. A figure
 meets the specification's target when its bitrate is within 5% of the
 target and no frame overflows, and the make target fails when any figure
-misses. 
+misses.
+
 5.1 Inter blocks
 ----------------
 
