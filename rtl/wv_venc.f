@@ -69,6 +69,8 @@ rtl/me/wv_me_subpel.sv
 rtl/me/wv_me_cand.sv
 rtl/me/wv_me_mdrd.sv
 rtl/me/wv_me.sv
+rtl/md/wv_md_edge_write.sv
+rtl/md/wv_md_edge_lane.sv
 rtl/md/wv_md_edge_copy.sv
 rtl/md/wv_md_edge.sv
 rtl/md/wv_md_kept.sv

@@ -5,6 +5,7 @@ dv/sva/wv_md_txb_chk.sv
 dv/sva/wv_md_obank_chk.sv
 dv/sva/wv_md_srch_chk.sv
 dv/sva/wv_md_chain_chk.sv
+dv/sva/wv_md_lane_chk.sv
 dv/sva/wv_md_seg_chk.sv
 dv/sva/wv_md_mc_chk.sv
 dv/sva/wv_md_inter_chk.sv
