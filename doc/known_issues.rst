@@ -28,17 +28,11 @@ The following table lists the failing tests and the targets that the block misse
        the stage's mean of 8,000 and bound of 12,000. The two tests fail the testbench's throughput check
        (9,000 cycles per SB over the frame, 12,000 between SB fetches) for this reason. This is the first
        attempt at the search engine's throughput.
-   * - Inter blocks at the top level under the guard (``top_inter_*`` but ``top_inter_border_72x40``,
-       ``top_roi_seq_64``, ``top_seq_roi_random_inter_12``)
-     - These tests search inter frames with the guard on (guard_en 1), and the search walk does not
-       charge the inter guard units Ui of the Partition and Mode Decision Unit document, section 20.10,
-       yet, so its partitions and streams differ from the model's. With guard_en 0 in local copies of
-       their descriptor lists, the pans, three references, the occlusion, the still content and the
-       previous-frame rules ran through the RTL with stream, recon, decoder and MV fields equal to the
-       model's, and ``top_inter_border_72x40``, ``top_seq_inter_search_64`` and
-       ``top_inter_mvref3_prune_192x128``, which run without the guard, pass. The copy of
-       ``top_inter_drop_abort_64x64`` also failed the assertion of ``wv_bsw_chdr_chk`` (line 56) when
-       its inter frame was aborted in the write phase during the compressed header.
+   * - Abort of an inter frame during its compressed header (``top_inter_drop_abort_64x64``)
+     - The frame aborted in its write phase ends the compressed header's fetch of the inter entries
+       early, and the assertion of ``wv_bsw_chdr_chk`` (line 56), which expects all 184 reads, fails.
+       The stream, recon, decoder check and MV fields of the run equal the model's. Whether the checker
+       or the stop path is to change has not been decided.
    * - Search quality of inter frames (``make search-quality``)
      - At the production SEARCH_CTRL (0x4E200003) the first searched inter frame of the pans pan_slow,
        pan_mid and pan_mandel costs 1.75% to 25.16% more than the exhaustive search, and 17 of 18
@@ -123,13 +117,6 @@ The following features of the requirements are not built yet.
        the transform unit and the sub-8x8 lanes (Partition and Mode Decision Unit document, section 18.1)
        are not built, so the design review rows R3-1 and R3-2, which rely on them for the stage's
        budget, are not met.
-   * - Inter blocks in mode decision
-     - Mode decision builds inter candidates, their first tier, both luma passes, the motion-compensated
-       prediction through the span port and the inter fields of items and mode information (Partition
-       and Mode Decision Unit document, section 20), connected to motion estimation in the top. The
-       search walk does not charge the guard units of inter work (section 20.10) yet, so guarded inter
-       searches differ from the model. The engine of the 8x8 node lanes that the search rework adds must
-       write the mode-information store for the option that wins, which is not built.
    * - Throughput of inter mode decision
      - The prediction engine reads one row of a block in every four cycles through the span port, so the
        first tier of an exhaustive inter SB takes about 170,000 cycles (section 20.12), far beyond the
