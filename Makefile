@@ -27,11 +27,15 @@ PARAMS_roi0     := ROI_EN=0
 # ============================================================================
 TESTS        :=
 TESTS_SCRIPT :=
+SEARCH_LONG  :=
 include $(sort $(wildcard dv/units/*/*.mk))
 include $(wildcard dv/model/model.mk)
 include $(wildcard dv/tb/top.mk)
 include $(wildcard dv/mutants/mutants.mk)
 include $(wildcard dv/formal/formal.mk)
+
+# Longer unit runs join make test-search-long instead of make test
+TESTS        := $(filter-out $(SEARCH_LONG),$(TESTS))
 
 KNOWN_FAILING := $(shell sed -e 's/\#.*//' dv/known_failing.txt 2>/dev/null)
 

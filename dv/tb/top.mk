@@ -84,7 +84,6 @@ $(eval $(call top_test,search_18x34_q60,+test=encode +cfg=$(TOP_CFG)/search_18x3
 $(eval $(call top_test,search_tiles_512x64_q100,+test=encode +cfg=$(TOP_CFG)/search_tiles_512x64_q100.cfg +clip=smptebars +watchdog=5000000))
 
 # Longer search runs, outside CI (make test-search-long)
-SEARCH_LONG :=
 
 # $(call top_long_test,NAME,PLUSARGS)
 define top_long_test

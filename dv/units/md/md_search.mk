@@ -57,3 +57,7 @@ $(eval $(call md_search_case,1280x720,+width=1280 +height=720 +qindex=100 +probs
   $(MD_SEARCH_PROD),117))
 $(eval $(call md_search_case,1280x720_exh,+width=1280 +height=720 +qindex=100 +check_sbs=6 \
   $(MD_SEARCH_EXH),121))
+
+# The longer frames and the single-setting variants run outside CI
+SEARCH_LONG += md_search_72x40_exh md_search_72x40_prune md_search_72x40_guard md_search_642x358 \
+               md_search_640x360 md_search_1280x720 md_search_1280x720_exh

@@ -33,3 +33,6 @@ $(eval $(call mvref_case,wide,+case=wide +frames=1 +max_height=64,4))
 $(eval $(call mvref_case,stop,+case=rand +frames=6 +stop +max_width=200 +max_height=200,7))
 # The 32x32 block at mi (8,16) whose NEARESTMV lies three mi rows up
 $(eval $(call mvref_case,review,+case=review,5))
+
+# The longer random runs stay outside CI
+SEARCH_LONG += mvref_small mvref_sparse mvref_wide
