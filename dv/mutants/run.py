@@ -20,6 +20,7 @@ TABLE = ROOT / "dv/mutants/table.tsv"
 ENABLED = ROOT / "dv/mutants/enabled_units.txt"
 WAIVED = ROOT / "dv/mutants/waived.txt"
 OPEN = ROOT / "dv/mutants/open_survivors.txt"
+PROVED = ROOT / "dv/mutants/proofs.tsv"
 WORK = ROOT / "build/mutants"
 
 
@@ -28,6 +29,28 @@ def unit_tests(patterns):
                          capture_output=True, text=True, check=True).stdout.split()
     return [name for name in out
             if any(fnmatch.fnmatch(name, pattern) for pattern in patterns.split(","))]
+
+
+def proved_rows():
+    """Rows whose proof of equivalence passed; make mutant-proofs reruns them."""
+    if not PROVED.exists():
+        return set()
+    fields = [line.split("\t") for line in PROVED.read_text().splitlines()[1:] if line.strip()]
+    return {row[0] for row in fields if len(row) > 4 and row[4] == "proved"}
+
+
+def read_rows():
+    return [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
+
+
+def mutate(text, line, old, new):
+    """Return text with the row's fault applied, or None when its line has moved."""
+    lines = text.splitlines(keepends=True)
+    number = int(line) - 1
+    if number >= len(lines) or lines[number].strip() != old:
+        return None
+    lines[number] = lines[number].replace(old, new)
+    return "".join(lines)
 
 
 def run_row(row):
@@ -43,12 +66,10 @@ def run_row(row):
         else:
             shutil.copy2(source, copy / item)
     target = copy / path
-    lines = target.read_text().splitlines(keepends=True)
-    number = int(line) - 1
-    if number >= len(lines) or lines[number].strip() != old:
+    text = mutate(target.read_text(), line, old, new)
+    if text is None:
         return ident, "gone", "line text no longer matches"
-    lines[number] = lines[number].replace(old, new)
-    target.write_text("".join(lines))
+    target.write_text(text)
     names = unit_tests(tests)
     if not names:
         return ident, "error", "no tests match " + tests
@@ -65,16 +86,20 @@ def run_row(row):
 
 
 def main():
-    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
+    rows = read_rows()
     enabled = set(ENABLED.read_text().split()) if ENABLED.exists() else set()
     waived = {line.split()[0] for line in WAIVED.read_text().splitlines()
               if line.strip() and not line.startswith("#")} if WAIVED.exists() else set()
     listed = {line.split()[0] for line in OPEN.read_text().splitlines()
               if line.strip() and not line.startswith("#")} if OPEN.exists() else set()
-    selected = [row for row in rows if row[1] in enabled]
+    proved = proved_rows()
+    selected = [row for row in rows if row[1] in enabled and row[0] not in proved]
     WORK.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(max_workers=int(sys.argv[1]) if len(sys.argv) > 1 else 4) as pool:
         results = list(pool.map(run_row, selected))
+    results += [(row[0], "proved", "equivalent, see proofs.tsv") for row in rows
+                if row[1] in enabled and row[0] in proved]
+    results.sort(key=lambda result: int(result[0][1:]))
     bad = 0
     for ident, verdict, detail in results:
         note = " (waived)" if ident in waived else " (known issue)" if ident in listed else ""
@@ -82,8 +107,9 @@ def main():
         if verdict in ("survived", "error") and ident not in waived | listed:
             bad += 1
     killed = sum(r[1] == "killed" for r in results)
-    print(f"mutants: {len(results)} run, {killed} killed, {len(results) - killed} not killed, "
-          f"{bad} of them neither waived nor listed as open")
+    equivalent = sum(r[1] == "proved" for r in results)
+    print(f"mutants: {len(results)} rows, {killed} killed, {equivalent} proved equivalent, "
+          f"{len(results) - killed - equivalent} neither, {bad} of them neither waived nor listed as open")
     sys.exit(1 if bad else 0)
 
 

@@ -1,0 +1,40 @@
+# =============================================================================
+# M23.sby : coefficient walk miter, scan position default
+# =============================================================================
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+# Product module
+read_slang --top wv_tok_walk -f macros.f -f wv_venc.f 
+prep -top wv_tok_walk
+flatten
+# Compare every register but the mutated one as well
+expose -dff wv_tok_walk/w:*
+rename wv_tok_walk gold
+design -stash gold
+
+# Mutated copy
+read_slang --top wv_tok_walk -f macros.f -f gate.f 
+prep -top wv_tok_walk
+flatten
+expose -dff wv_tok_walk/w:*
+rename wv_tok_walk gate
+
+# Miter from the state after one reset cycle
+design -copy-from gold -as gold gold
+miter -equiv -flatten -make_assert gold gate miter
+hierarchy -top miter
+setundef -zero
+sim -clock in_clk_i -resetn in_rst_ni -n 0 -zinit -w miter
+setundef -zero -init
+
+[files]
+rtl
+gate
+gate.f
+rtl/wv_venc.f
+rtl/macros.f

@@ -1,0 +1,39 @@
+# =============================================================================
+# M37.sby : compressed header miter, fetch address reset
+# =============================================================================
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+# Product module
+read_slang --top wv_bsw_chdr_masked -f macros.f -f wv_venc.f wv_bsw_chdr_masked.sv
+prep -top wv_bsw_chdr_masked
+flatten
+# Compare every register but the mutated one as well
+expose -dff wv_bsw_chdr_masked/w:* wv_bsw_chdr_masked/w:u_chdr.fetch_addr_q %d
+rename wv_bsw_chdr_masked gold
+design -stash gold
+
+# Mutated copy
+read_slang --top wv_bsw_chdr_masked -f macros.f -f gate.f wv_bsw_chdr_masked.sv
+prep -top wv_bsw_chdr_masked
+flatten
+expose -dff wv_bsw_chdr_masked/w:* wv_bsw_chdr_masked/w:u_chdr.fetch_addr_q %d
+rename wv_bsw_chdr_masked gate
+
+# Miter from the state after one reset cycle
+design -copy-from gold -as gold gold
+miter -equiv -flatten -make_assert gold gate miter
+hierarchy -top miter
+sim -clock in_clk_i -resetn in_rst_ni -n 0 -zinit -w miter
+
+[files]
+rtl
+gate
+gate.f
+rtl/wv_venc.f
+rtl/macros.f
+wv_bsw_chdr_masked.sv
