@@ -7,7 +7,9 @@ row's fault is applied by run.py's own mutate() to a copy of its file under
 build/mutant-proofs/ROW/gate, with gate.f naming it in place of the
 product's file and a link to the product's rtl folder beside it, and the
 folder's .sby or .eqy file runs there. Only a proof passes: a failed,
-unknown or undecided result, an error and a time-out all fail."""
+unknown or undecided result, an error and a time-out all fail. With --control
+a row that the tests kill runs under another row's proof of the same module,
+and only a counterexample passes, to show that the proof can fail."""
 
 import os
 import shutil
@@ -27,17 +29,28 @@ WORK = ROOT / "build/mutant-proofs"
 TIMEOUT = 180
 
 
+def kill_tree(pid):
+    """The prover's engines run in process groups of their own, so walk the tree."""
+    children = subprocess.run(["pgrep", "-P", str(pid)], capture_output=True, text=True).stdout.split()
+    for child in children:
+        kill_tree(int(child))
+    try:
+        os.kill(pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
 def listed_rows():
     lines = LISTED.read_text().splitlines()[1:]
     return [line.split("\t")[0] for line in lines if line.strip() and not line.startswith("#")]
 
 
-def stage(row):
+def stage(row, folder):
     ident, _unit, _kind, path, line, old, new, _tests = row
     work = WORK / ident
     if work.exists():
         shutil.rmtree(work)
-    shutil.copytree(PROOFS / ident, work)
+    shutil.copytree(PROOFS / folder, work)
     (work / "rtl").symlink_to(ROOT / "rtl")
     text = mutate((ROOT / path).read_text(), line, old, new)
     if text is None:
@@ -52,9 +65,9 @@ def stage(row):
     return work
 
 
-def prove(row):
+def prove(row, folder=None):
     ident = row[0]
-    work = stage(row)
+    work = stage(row, folder or ident)
     if work is None:
         return ident, "error", 0, "line text no longer matches"
     scripts = sorted(work.glob("*.sby")) + sorted(work.glob("*.eqy"))
@@ -69,7 +82,7 @@ def prove(row):
     try:
         log, _ = process.communicate(timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
+        kill_tree(process.pid)
         process.communicate()
         return ident, "timeout", TIMEOUT, f"no answer after {TIMEOUT} s"
     seconds = round(time.monotonic() - start)
@@ -84,7 +97,19 @@ def prove(row):
     return ident, "failed", seconds, tail[0]
 
 
+def control(killed, folder):
+    """A killed row run under another row's proof of the same module must fail."""
+    rows = {row[0]: row for row in read_rows()}
+    ident, verdict, seconds, detail = prove(rows[killed], folder)
+    expected = verdict == "failed" and "DONE (FAIL" in detail
+    print(f"{ident:5} {verdict:8} {seconds:4d} s  under the proof of {folder}, "
+          f"{'a counterexample as expected' if expected else 'expected a counterexample'}")
+    sys.exit(0 if expected else 1)
+
+
 def main():
+    if sys.argv[1:2] == ["--control"]:
+        control(sys.argv[2], sys.argv[3])
     wanted = sys.argv[1:] or listed_rows()
     rows = {row[0]: row for row in read_rows()}
     missing = [ident for ident in wanted if ident not in rows or not (PROOFS / ident).is_dir()]

@@ -5,13 +5,14 @@
 mode prove
 
 [engines]
-abc pdr
+abc scorr; pdr
 
 [script]
 # Product module
 read_slang --top wv_bool_enc -f macros.f -f wv_venc.f 
 prep -top wv_bool_enc
 flatten
+memory_map
 # Compare every register but the mutated one as well
 expose -dff wv_bool_enc/w:* wv_bool_enc/w:flush_count_q %d
 rename wv_bool_enc gold
@@ -21,6 +22,7 @@ design -stash gold
 read_slang --top wv_bool_enc -f macros.f -f gate.f 
 prep -top wv_bool_enc
 flatten
+memory_map
 expose -dff wv_bool_enc/w:* wv_bool_enc/w:flush_count_q %d
 rename wv_bool_enc gate
 

@@ -5,13 +5,14 @@
 mode prove
 
 [engines]
-abc pdr
+abc scorr; pdr
 
 [script]
 # Product module
 read_slang --top wv_mem_src_fetch -f macros.f -f wv_venc.f 
 prep -top wv_mem_src_fetch
 flatten
+memory_map
 # Compare every register but the mutated one as well
 expose -dff wv_mem_src_fetch/w:* wv_mem_src_fetch/w:sb_row_q %d
 rename wv_mem_src_fetch gold
@@ -21,6 +22,7 @@ design -stash gold
 read_slang --top wv_mem_src_fetch -f macros.f -f gate.f 
 prep -top wv_mem_src_fetch
 flatten
+memory_map
 expose -dff wv_mem_src_fetch/w:* wv_mem_src_fetch/w:sb_row_q %d
 rename wv_mem_src_fetch gate
 

@@ -5,13 +5,14 @@
 mode prove
 
 [engines]
-abc pdr
+abc scorr; pdr
 
 [script]
 # Product module
 read_slang --top wv_tok_walk_masked -f macros.f -f wv_venc.f wv_tok_walk_masked.sv
 prep -top wv_tok_walk_masked
 flatten
+memory_map
 # Compare every register but the mutated one as well
 expose -dff wv_tok_walk_masked/w:* wv_tok_walk_masked/w:u_walk.item_addr_q %d
 rename wv_tok_walk_masked gold
@@ -21,6 +22,7 @@ design -stash gold
 read_slang --top wv_tok_walk_masked -f macros.f -f gate.f wv_tok_walk_masked.sv
 prep -top wv_tok_walk_masked
 flatten
+memory_map
 expose -dff wv_tok_walk_masked/w:* wv_tok_walk_masked/w:u_walk.item_addr_q %d
 rename wv_tok_walk_masked gate
 

@@ -5,13 +5,14 @@
 mode prove
 
 [engines]
-abc pdr
+abc scorr; pdr
 
 [script]
 # Product module
 read_slang --top wv_tok_walk -f macros.f -f wv_venc.f 
 prep -top wv_tok_walk
 flatten
+memory_map
 # Compare every register but the mutated one as well
 expose -dff wv_tok_walk/w:*
 rename wv_tok_walk gold
@@ -21,6 +22,7 @@ design -stash gold
 read_slang --top wv_tok_walk -f macros.f -f gate.f 
 prep -top wv_tok_walk
 flatten
+memory_map
 expose -dff wv_tok_walk/w:*
 rename wv_tok_walk gate
 

@@ -5,13 +5,14 @@
 mode prove
 
 [engines]
-abc pdr
+abc scorr; pdr
 
 [script]
 # Product module
 read_slang --top wv_fctl -f macros.f -f wv_venc.f 
 prep -top wv_fctl
 flatten
+memory_map
 # Compare every register but the mutated one as well
 expose -dff wv_fctl/w:* wv_fctl/w:settle_q %d
 rename wv_fctl gold
@@ -21,6 +22,7 @@ design -stash gold
 read_slang --top wv_fctl -f macros.f -f gate.f 
 prep -top wv_fctl
 flatten
+memory_map
 expose -dff wv_fctl/w:* wv_fctl/w:settle_q %d
 rename wv_fctl gate
 

@@ -5,13 +5,14 @@
 mode prove
 
 [engines]
-abc pdr
+abc scorr; pdr
 
 [script]
 # Product module
 read_slang --top wv_rc -f macros.f -f wv_venc.f 
 prep -top wv_rc
 flatten
+memory_map
 # Compare every register but the mutated one as well
 expose -dff wv_rc/w:* wv_rc/w:wr_grant_q %d
 rename wv_rc gold
@@ -21,6 +22,7 @@ design -stash gold
 read_slang --top wv_rc -f macros.f -f gate.f 
 prep -top wv_rc
 flatten
+memory_map
 expose -dff wv_rc/w:* wv_rc/w:wr_grant_q %d
 rename wv_rc gate
 

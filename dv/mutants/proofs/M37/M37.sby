@@ -12,6 +12,7 @@ abc pdr
 read_slang --top wv_bsw_chdr_masked -f macros.f -f wv_venc.f wv_bsw_chdr_masked.sv
 prep -top wv_bsw_chdr_masked
 flatten
+memory_map
 # Compare every register but the mutated one as well
 expose -dff wv_bsw_chdr_masked/w:* wv_bsw_chdr_masked/w:u_chdr.fetch_addr_q %d
 rename wv_bsw_chdr_masked gold
@@ -21,6 +22,7 @@ design -stash gold
 read_slang --top wv_bsw_chdr_masked -f macros.f -f gate.f wv_bsw_chdr_masked.sv
 prep -top wv_bsw_chdr_masked
 flatten
+memory_map
 expose -dff wv_bsw_chdr_masked/w:* wv_bsw_chdr_masked/w:u_chdr.fetch_addr_q %d
 rename wv_bsw_chdr_masked gate
 

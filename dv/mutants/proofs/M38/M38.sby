@@ -12,6 +12,7 @@ abc pdr
 read_slang --top wv_bsw_chdr -f macros.f -f wv_venc.f
 prep -top wv_bsw_chdr
 flatten
+memory_map
 # Compare every register but the mutated one as well
 expose -dff wv_bsw_chdr/w:* wv_bsw_chdr/w:skip_group_q %d
 rename wv_bsw_chdr gold
@@ -21,6 +22,7 @@ design -stash gold
 read_slang --top wv_bsw_chdr -f macros.f -f gate.f
 prep -top wv_bsw_chdr
 flatten
+memory_map
 expose -dff wv_bsw_chdr/w:* wv_bsw_chdr/w:skip_group_q %d
 rename wv_bsw_chdr gate
 

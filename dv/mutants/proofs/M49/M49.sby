@@ -5,7 +5,7 @@
 mode prove
 
 [engines]
-abc pdr
+abc scorr; pdr
 
 [script]
 # Product module
