@@ -517,3 +517,154 @@ becomes a top-level test when its feature lands.
    * - Inter blocks
      - A 32x32 block at mi (8,16) whose NEARESTMV comes from mi row offset
        -3.
+
+6. Mutant table
+===============
+
+6.1 Kill runs
+-------------
+
+The mutant table (``dv/mutants/table.tsv``) holds deliberate test bugs. Each
+row is a one-line fault that ``make mutants`` applies to a copy of the RTL
+under ``build/mutants``, never to the product, before it runs the row's
+tests on that copy. A row is killed when one of them fails by an assertion,
+a check or the testbench's cycle watchdog. A build error or a wall-clock
+time-out is no kill. A row that survives needs a new test or a proof of
+equivalence. At most two rows are waived, each with its reason in
+``dv/mutants/waived.txt``, and the others stay in
+``dv/mutants/open_survivors.txt`` with their reasons until one of the two is
+done. Rows never leave the table.
+
+6.2 Proofs of equivalence
+-------------------------
+
+A row whose fault cannot change what its module does is proved equivalent
+rather than killed. ``make mutant-proofs`` runs ``dv/mutants/prove.py``,
+which applies the row's fault with the same replacement as the kill runs to
+a copy of the file under ``build/mutant-proofs``, then runs the row's .sby
+file from ``dv/mutants/proofs/<row>``. ``make mutants`` runs the proofs
+first and does not run the tests of a proved row again, and it reports the
+row as proved equivalent.
+
+Each proof is a miter of the product module, the smallest that contains the
+line, and its mutated copy, driven by the same free inputs. Both copies
+start from the state after one reset cycle, and reset can be asserted again
+in any later cycle. The following rules apply to every proof:
+
+* Registers without reset start at zero in both copies, and x constants are
+  tied to zero in both copies.
+* Memories are mapped to registers.
+* The assertion requires every output and every register other than the
+  mutated one to be equal in every cycle. This is stronger than equivalence
+  at the ports, and it lets the prover merge the matched registers (abc
+  scorr) before abc pdr closes the proof.
+* An address port that its consumer ignores while the port's enable is low
+  is compared through a wrapper that zeroes the address in that case. The
+  wrapper is the same for both copies, so such a proof shows that the
+  consumer reads the same data, not that the ports are equal.
+
+A counterexample, an undecided run, an error or a run longer than 180 s
+fails the target. The target also runs row M33, which the tests kill, under
+the proof of M38 (same module), and passes only if that run ends in a
+counterexample, to show that the proof can fail. The proved rows are listed in ``dv/mutants/proofs.tsv``,
+and the following table gives them with the run times of
+``make mutant-proofs`` on the shared build machine, whose load average was
+about 30 at the time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 16 14 10 30
+
+   * - Row
+     - Module
+     - Engine
+     - Depth
+     - Run time
+     - Note
+   * - M37
+     - wv_bsw_chdr (address wrapper)
+     - abc pdr
+     - unbounded
+     - 15 s
+     - fetch_addr_q reset to all ones
+   * - M38
+     - wv_bsw_chdr
+     - abc pdr
+     - unbounded
+     - 25 s
+     - skip_group_q reset to one
+
+6.3 Rows not settled
+--------------------
+
+The rows below are neither killed nor proved. The following table gives
+what was run for each of them and what it showed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Row
+     - Status
+     - Finding
+   * - M01
+     - waived
+     - See ``waived.txt``. The fault changes the configuration port of
+       wv_fctl, and the model has no value for the rectangles of a frame
+       without segmentation.
+   * - M03
+     - proof undecided
+     - The miter of wv_bool_enc ran past 180 s in abc pdr, with and without
+       abc scorr, so the row stays open.
+   * - M07
+     - test owed
+     - The fault drives rc_bytes_valid for one cycle after reset, which is a
+       port of wv_fctl, so no miter of that module can hold. A rate-control
+       test in a bucket mode that checks for a byte count without a frame
+       would kill it. None was run.
+   * - M18
+     - proof undecided
+     - The miter of wv_mem_src_fetch ran past 180 s in abc pdr.
+   * - M21
+     - proof undecided
+     - The miter of wv_tok_walk, with the item address compared only while
+       tok_md_item_en_o is asserted, ran past 180 s. Without that wrapper
+       the prover found that the address port itself differs from reset.
+   * - M23
+     - proof undecided
+     - The miter of wv_tok_walk ran past 180 s in abc pdr, with and without
+       abc scorr. An equivalence run split the module into 3,840
+       partitions and was stopped after 70 of them.
+   * - M24
+     - proof not run
+     - The frontend of the proof flow refuses the fifth group's index into
+       a four-entry array as an error, and the equivalence run with that
+       error lowered to a warning gave no result before it was stopped.
+   * - M25
+     - proof error
+     - The miter of wv_fctl stops on undefined constants in the netlist
+       that the prover reads, which the flow did not remove.
+   * - M32
+     - proof undecided
+     - The miter of wv_rc ran past 180 s in abc pdr.
+   * - M35
+     - test owed
+     - A rate-control test that grants a frame while a write-phase grant is
+       held and the write-phase configuration differs from the encode one
+       has not been written.
+   * - M43
+     - waived
+     - See ``waived.txt``. The fault shifts the port schedule of wv_me by
+       one cycle, which no cycle-by-cycle miter can accept.
+   * - M47
+     - counterexample
+     - The miter of wv_md_seg fails at the second cycle after reset. With
+       the fault, lambda_ready stays low for two cycles and satd_stage_q
+       takes another value, so a pipe start within two cycles of reset
+       tells the copies apart. Whether the frame controller can start the
+       pipe that early has not been checked.
+   * - M49
+     - counterexample
+     - The miter of wv_md_tier fails when a ranking starts in the first
+       cycle after reset, and cost_addr_o differs four cycles later.
+       Whether wv_md can start a ranking that early has not been checked.

@@ -36,7 +36,7 @@ def proved_rows():
     if not PROVED.exists():
         return set()
     fields = [line.split("\t") for line in PROVED.read_text().splitlines()[1:] if line.strip()]
-    return {row[0] for row in fields if len(row) > 4 and row[4] == "proved"}
+    return {row[0] for row in fields if len(row) > 3 and row[3] == "proved"}
 
 
 def read_rows():

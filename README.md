@@ -93,7 +93,7 @@ TLAYER_EN=0 and ROI_EN=0, and on the motion estimation unit alone, which the top
 `make test` runs every unit test, the model's ffmpeg decode tests and the top-level tests in the simulator
 and ends with a line `N passed, N failed`; tests listed in `dv/known_failing.txt` run but do not fail the
 target. `make elab` reads the design (and the motion estimation unit alone) with synthesis lint, refusing
-latches, combinational loops, undriven and multiply driven nets. `make mutants` applies the mutant table to copies of the RTL. `make
+latches, combinational loops, undriven and multiply driven nets. `make mutants` applies the mutant table to copies of the RTL, after `make mutant-proofs` has rerun the proofs of the rows it skips as equivalent. `make
 test-verilator` runs the same testbenches in Verilator. ffmpeg must be installed.
 
 ## Measured results
@@ -145,4 +145,6 @@ not been synthesized. The known issues document lists each miss.
 
 The SymbiYosys proofs (`make formal`, not in CI) and their depths are in `doc/verification/formal.rst`.
 `make mutants` runs the 52 rows of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies). In the
-last runs 37 were caught and 15 survive, listed with their reasons in `dv/mutants/open_survivors.txt`.
+last runs 37 were caught. Of the 15 survivors, M37 and M38 are proved equivalent to the product by
+`make mutant-proofs`, which `make mutants` runs first, M01 and M43 are waived in `dv/mutants/waived.txt`, and
+11 stay open with their reasons in `dv/mutants/open_survivors.txt`.
