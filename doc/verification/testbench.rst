@@ -641,9 +641,10 @@ what was run for each of them and what it showed.
        a four-entry array as an error, and the equivalence run with that
        error lowered to a warning gave no result before it was stopped.
    * - M25
-     - proof error
-     - The miter of wv_fctl stops on undefined constants in the netlist
-       that the prover reads, which the flow did not remove.
+     - proof undecided
+     - The miter of wv_fctl ran past 180 s in abc pdr. It needs its
+       netlist mapped to gates with the undefined constants tied to zero
+       (as its .sby file does), because the prover refuses them otherwise.
    * - M32
      - proof undecided
      - The miter of wv_rc ran past 180 s in abc pdr.
@@ -658,11 +659,12 @@ what was run for each of them and what it showed.
        one cycle, which no cycle-by-cycle miter can accept.
    * - M47
      - counterexample
-     - The miter of wv_md_seg fails at the second cycle after reset. With
-       the fault, lambda_ready stays low for two cycles and satd_stage_q
-       takes another value, so a pipe start within two cycles of reset
-       tells the copies apart. Whether the frame controller can start the
-       pipe that early has not been checked.
+     - The miter of wv_md_seg, which compares its ports only, fails five
+       cycles after reset when no pipe start has come. The stuck valid
+       writes table entries that the first pipe start would rebuild, and
+       block_rdmult_o, node_rdmult_o and block_satd_lambda_o read them.
+       ready_o is low for the first two cycles as well. Whether a block can
+       be read before the first pipe start has not been checked.
    * - M49
      - counterexample
      - The miter of wv_md_tier fails when a ranking starts in the first

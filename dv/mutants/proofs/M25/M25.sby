@@ -5,7 +5,7 @@
 mode prove
 
 [engines]
-abc scorr; pdr
+abc pdr
 
 [script]
 # Product module
@@ -33,6 +33,9 @@ hierarchy -top miter
 setundef -zero
 sim -clock in_clk_i -resetn in_rst_ni -n 0 -zinit -w miter
 setundef -zero -init
+techmap
+opt -fast
+setundef -zero
 
 [files]
 rtl

@@ -5,7 +5,7 @@
 mode prove
 
 [engines]
-abc scorr; pdr
+abc pdr
 
 [script]
 # Product module

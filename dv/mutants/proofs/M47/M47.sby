@@ -1,5 +1,5 @@
 # =============================================================================
-# M47.sby : segment unit miter, lambda valid reset
+# M47.sby : segment unit port miter, lambda valid reset
 # =============================================================================
 [options]
 mode prove
@@ -13,8 +13,6 @@ read_slang --top wv_md_seg -f macros.f -f wv_venc.f
 prep -top wv_md_seg
 flatten
 memory_map
-# Compare every register but the mutated one as well
-expose -dff wv_md_seg/w:* wv_md_seg/w:lambda_valid_q %d
 rename wv_md_seg gold
 design -stash gold
 
@@ -23,7 +21,6 @@ read_slang --top wv_md_seg -f macros.f -f gate.f
 prep -top wv_md_seg
 flatten
 memory_map
-expose -dff wv_md_seg/w:* wv_md_seg/w:lambda_valid_q %d
 rename wv_md_seg gate
 
 # Miter from the state after one reset cycle
