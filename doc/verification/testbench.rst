@@ -556,8 +556,10 @@ in any later cycle. The following rules apply to every proof:
 * Memories are mapped to registers.
 * The assertion requires every output and every register other than the
   mutated one to be equal in every cycle. This is stronger than equivalence
-  at the ports, and it lets the prover merge the matched registers (abc
-  scorr) before abc pdr closes the proof.
+  at the ports, and it lets abc pdr close the proof in seconds, because the
+  matched registers need no lemma of their own. A proof that fails only on
+  this stronger claim is rerun on the ports alone before its row is called
+  a counterexample (M47).
 * An address port that its consumer ignores while the port's enable is low
   is compared through a wrapper that zeroes the address in that case. The
   wrapper is the same for both copies, so such a proof shows that the
@@ -566,10 +568,10 @@ in any later cycle. The following rules apply to every proof:
 A counterexample, an undecided run, an error or a run longer than 180 s
 fails the target. The target also runs row M33, which the tests kill, under
 the proof of M38 (same module), and passes only if that run ends in a
-counterexample, to show that the proof can fail. The proved rows are listed in ``dv/mutants/proofs.tsv``,
-and the following table gives them with the run times of
-``make mutant-proofs`` on the shared build machine, whose load average was
-about 30 at the time.
+counterexample, to show that the proof can fail. The proved rows are listed
+in ``dv/mutants/proofs.tsv``, and the following table gives them with the
+run times of ``make mutant-proofs`` on the shared build machine, whose load
+average was between 30 and 37 at the time.
 
 .. list-table::
    :header-rows: 1
@@ -585,13 +587,13 @@ about 30 at the time.
      - wv_bsw_chdr (address wrapper)
      - abc pdr
      - unbounded
-     - 15 s
+     - 16 s
      - fetch_addr_q reset to all ones
    * - M38
      - wv_bsw_chdr
      - abc pdr
      - unbounded
-     - 25 s
+     - 17 s
      - skip_group_q reset to one
 
 6.3 Rows not settled

@@ -69,7 +69,7 @@ def prove(row, folder=None):
     ident = row[0]
     work = stage(row, folder or ident)
     if work is None:
-        return ident, "error", 0, "line text no longer matches"
+        return ident, "error", 0, "line text no longer matches, or the file is not in rtl/wv_venc.f"
     scripts = sorted(work.glob("*.sby")) + sorted(work.glob("*.eqy"))
     if len(scripts) != 1:
         return ident, "error", 0, "expected one .sby or .eqy file"
