@@ -74,9 +74,9 @@ The following table lists the failing tests and the targets that the block misse
      - The layout trial of wv_prob left 3,220 router violations against the macro power pins. Only the
        constant-QP wv_rc has been routed clean, and the bucket rate control has not been laid out.
    * - Mutants without a killing test
-     - Eleven rows of the mutant table survive and are listed in ``dv/mutants/open_survivors.txt``, each
-       with its reason. M37 and M38 are proved equivalent (``make mutant-proofs``) and M01 and M43 are
-       waived. The miters of M03, M18, M21, M23, M25 and M32 ran past 180 s undecided, M24's was not
+     - Ten rows of the mutant table survive and are listed in ``dv/mutants/open_survivors.txt``, each
+       with its reason. M23, M37 and M38 are proved equivalent (``make mutant-proofs``) and M01 and M43 are
+       waived. The miters of M03, M18, M21, M25 and M32 ran past 180 s undecided, M24's was not
        completed, and those of M47 and M49 find a difference when the unit is used before its first start
        or within the first cycle after reset. M07 and M35 need a rate-control test (top-level testbench
        document, section 6.3).

@@ -557,7 +557,8 @@ in any later cycle. The following rules apply to every proof:
 * The assertion requires every output and every register other than the
   mutated one to be equal in every cycle. This is stronger than equivalence
   at the ports, and it lets abc pdr close the proof in seconds, because the
-  matched registers need no lemma of their own. A proof that fails only on
+  matched registers need no lemma of their own. Where no register is left
+  out (M23), the claim is inductive at k = 1, and k-induction proves it. A proof that fails only on
   this stronger claim is rerun on the ports alone before its row is called
   a counterexample (M47).
 * An address port that its consumer ignores while the port's enable is low
@@ -595,6 +596,12 @@ average was between 30 and 37 at the time.
      - unbounded
      - 17 s
      - skip_group_q reset to one
+   * - M23
+     - wv_tok_walk
+     - smtbmc bitwuzla
+     - unbounded, k = 1
+     - 45 s
+     - scan_rc default of all ones
 
 6.3 Rows not settled
 --------------------
@@ -632,11 +639,6 @@ what was run for each of them and what it showed.
      - The miter of wv_tok_walk, with the item address compared only while
        tok_md_item_en_o is asserted, ran past 180 s. Without that wrapper
        the prover found that the address port itself differs from reset.
-   * - M23
-     - proof undecided
-     - The miter of wv_tok_walk ran past 180 s in abc pdr, with and without
-       abc scorr. An equivalence run split the module into 3,840
-       partitions and was stopped after 70 of them.
    * - M24
      - proof not run
      - The frontend of the proof flow refuses the fifth group's index into

@@ -3,9 +3,10 @@
 # =============================================================================
 [options]
 mode prove
+depth 1
 
 [engines]
-abc scorr; pdr
+smtbmc bitwuzla
 
 [script]
 # Product module

@@ -145,6 +145,6 @@ not been synthesized. The known issues document lists each miss.
 
 The SymbiYosys proofs (`make formal`, not in CI) and their depths are in `doc/verification/formal.rst`.
 `make mutants` runs the 52 rows of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies). In the
-last runs 37 were caught. Of the 15 survivors, M37 and M38 are proved equivalent to the product by
+last runs 37 were caught. Of the 15 survivors, M23, M37 and M38 are proved equivalent to the product by
 `make mutant-proofs`, which `make mutants` runs first, M01 and M43 are waived in `dv/mutants/waived.txt`, and
-11 stay open with their reasons in `dv/mutants/open_survivors.txt`.
+10 stay open with their reasons in `dv/mutants/open_survivors.txt`.
