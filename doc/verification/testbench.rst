@@ -606,8 +606,12 @@ average was between 30 and 37 at the time.
 6.3 Rows not settled
 --------------------
 
-The rows below are neither killed nor proved. The following table gives
-what was run for each of them and what it showed.
+The rows below are neither killed nor proved. The .sby files of their
+attempts stay in ``dv/mutants/proofs`` for a rerun. Besides the abc pdr runs
+given in the table, k-induction (smtbmc bitwuzla, depth 2) was run on the
+miters of M03, M18, M21 and M32, and each ended undecided with a
+counterexample to the induction step. The following table gives what was
+run for each row and what it showed.
 
 .. list-table::
    :header-rows: 1
