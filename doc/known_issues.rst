@@ -101,7 +101,7 @@ The following table lists the failing tests and the targets that the block misse
        waived. The miters of M03, M18, M21, M25 and M32 ran past 180 s undecided, M24's was not
        completed, and those of M47 and M49 find a difference when the unit is used before its first start
        or within the first cycle after reset. M07 and M35 need a rate-control test (top-level testbench
-       document, section 6.3).
+       document, section 7.3).
    * - Time of the CI run
      - A run of ``.ci/run`` on a clean clone took 34 min 48 s (244 minutes of processor time on the
        eight-core build machine), against the aim of about 15 minutes. The top-level tests take most of

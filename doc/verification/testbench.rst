@@ -634,10 +634,10 @@ becomes a top-level test when its feature lands.
      - A 32x32 block at mi (8,16) whose NEARESTMV comes from mi row offset
        -3.
 
-6. Mutant table
+7. Mutant table
 ===============
 
-6.1 Kill runs
+7.1 Kill runs
 -------------
 
 The mutant table (``dv/mutants/table.tsv``) holds deliberate test bugs. Each
@@ -651,7 +651,7 @@ equivalence. At most two rows are waived, each with its reason in
 ``dv/mutants/open_survivors.txt`` with their reasons until one of the two is
 done. Rows never leave the table.
 
-6.2 Proofs of equivalence
+7.2 Proofs of equivalence
 -------------------------
 
 A row whose fault cannot change what its module does is proved equivalent
@@ -719,7 +719,7 @@ average was between 30 and 37 at the time.
      - 45 s
      - scan_rc default of all ones
 
-6.3 Rows not settled
+7.3 Rows not settled
 --------------------
 
 The rows below are neither killed nor proved. The .sby files of their

@@ -1,6 +1,7 @@
 -f rtl/macros.f
 -f rtl/tq/tq.f
 rtl/common/wv_ram_sp.sv
+rtl/me/wv_me_pkg.sv
 -f rtl/md/md.f
 -f rtl/ie/intra_pred.f
 -f dv/sva/md_sva.f
