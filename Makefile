@@ -126,6 +126,7 @@ endef
 $(foreach t,$(TESTS),$(if $(VLK_$(call vl_key,$(t))),,$(eval VLK_$(call vl_key,$(t)) := $(t))))
 $(foreach k,$(sort $(foreach t,$(TESTS),$(call vl_key,$(t)))),$(eval $(call vl_build,$(k),$(VLK_$(k)))))
 $(foreach t,$(TESTS),$(eval $(call vl_run,$(t))))
+include dv/coverage/coverage.mk
 
 
 tool-versions:

@@ -1,0 +1,62 @@
+# =============================================================================
+# coverage.mk : line, branch and cover point coverage in Verilator
+# =============================================================================
+
+COV_DIR        := $(BUILD)/cov
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_TARGET     ?= 90
+COV_TIMEOUT    ?= 3600
+
+# Unit testbenches first, so that their figures arrive before the long top-level builds
+COV_TESTS      ?= $(filter-out top_%,$(TESTS)) $(filter top_%,$(TESTS))
+COV_RESULTS    := $(addprefix $(COV_DIR)/run/,$(addsuffix .result,$(COV_TESTS)))
+
+.PHONY: coverage coverage-report
+
+coverage:
+	@rm -rf $(COV_DIR)/run $(COV_DIR)/merged.dat $(COV_DIR)/annotated $(COV_DIR)/report.txt
+	@mkdir -p $(COV_DIR)/run
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(COV_RESULTS) || true; \
+	echo "runs took $$(( $$(date +%s) - start ))s" > $(COV_DIR)/time.txt
+	@$(MAKE) --no-print-directory coverage-report
+
+# A missing result or data file, a failed run or a failed merge fails the target
+coverage-report:
+	@dv/coverage/merge.sh $(COV_DIR) "$(KNOWN_FAILING)" $(COV_TESTS)
+	@dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
+	  --filelist $(MACRO_F) --filelist $(RTL_F) --target $(COV_TARGET) \
+	  --out $(COV_DIR)/report.txt
+
+# A build is redone when a file that Verilator read for it changes
+cov_deps = $(shell sed -n "s/^.* : //p" $(COV_DIR)/bin/$(1)/V*__ver.d 2>/dev/null)
+
+# Builds hold a lock, so that only one Verilator build runs at a time while runs go on beside it
+define cov_build
+$(COV_DIR)/bin/$(1)/sim: $(addprefix $(CURDIR)/,$($(2)_CSRC)) $$(call cov_deps,$(1))
+	@mkdir -p $(COV_DIR)/bin/$(1)
+	@echo "coverage build $(1)"
+	@start=$$$$(date +%s); \
+	flock $(COV_DIR)/build.lock verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	  --coverage-line --coverage-user \
+	  -f $($(2)_FILES) $(addprefix $(CURDIR)/,$($(2)_CSRC)) --top-module $($(2)_TOP) \
+	  -Mdir $(COV_DIR)/bin/$(1) -o sim > $(COV_DIR)/bin/$(1).log 2>&1 \
+	  || { tail -n 20 $(COV_DIR)/bin/$(1).log; rm -f $$@; exit 1; }; \
+	echo "build took $$$$(( $$$$(date +%s) - start ))s" >> $(COV_DIR)/bin/$(1).log
+endef
+
+define cov_run
+$(COV_DIR)/run/$(1).result: $(COV_DIR)/bin/$(call vl_key,$(1))/sim FORCE
+	@mkdir -p $(COV_DIR)/run/$(1)
+	@start=$$$$(date +%s); \
+	timeout $(COV_TIMEOUT) $(COV_DIR)/bin/$(call vl_key,$(1))/sim +verilator+seed+$(or $($(1)_SEED),1) \
+	  +verilator+coverage+file+$(COV_DIR)/run/$(1).dat \
+	  $($(1)_ARGS) +outdir=$(COV_DIR)/run/$(1) > $(COV_DIR)/run/$(1).log 2>&1; rc=$$$$?; \
+	took=$$$$(( $$$$(date +%s) - start )); \
+	if dv/verdict.sh $$$$rc $(COV_DIR)/run/$(1).log; then echo "PASS $$$${took}s" > $$@; \
+	else echo "FAIL rc=$$$$rc $$$${took}s" > $$@; fi
+endef
+
+$(foreach t,$(COV_TESTS),$(if $(VLK_$(call vl_key,$(t))),,$(eval VLK_$(call vl_key,$(t)) := $(t))))
+$(foreach k,$(sort $(foreach t,$(COV_TESTS),$(call vl_key,$(t)))),$(eval $(call cov_build,$(k),$(VLK_$(k)))))
+$(foreach t,$(COV_TESTS),$(eval $(call cov_run,$(t))))
