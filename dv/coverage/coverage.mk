@@ -31,24 +31,28 @@ coverage-report:
 # A build is redone when a file that Verilator read for it changes
 cov_deps = $(shell sed -n "s/^.* : //p" $(COV_DIR)/bin/$(1)/V*__ver.d 2>/dev/null)
 
-# Builds hold a lock, so that only one Verilator build runs at a time while runs go on beside it
+# A failed build leaves no binary and its runs fail, but the builds behind it still go on.
+# Each build waits for the one before it, so that one Verilator build runs at a time while the runs
+# of finished builds take the other job slot
 define cov_build
-$(COV_DIR)/bin/$(1)/sim: $(addprefix $(CURDIR)/,$($(2)_CSRC)) $$(call cov_deps,$(1))
+$(COV_DIR)/bin/$(1)/sim: $(addprefix $(CURDIR)/,$($(2)_CSRC)) $$(call cov_deps,$(1)) | $(if $(3),$(COV_DIR)/bin/$(3)/sim)
 	@mkdir -p $(COV_DIR)/bin/$(1)
 	@echo "coverage build $(1)"
 	@start=$$$$(date +%s); \
-	flock $(COV_DIR)/build.lock verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
 	  --coverage-line --coverage-user \
 	  -f $($(2)_FILES) $(addprefix $(CURDIR)/,$($(2)_CSRC)) --top-module $($(2)_TOP) \
 	  -Mdir $(COV_DIR)/bin/$(1) -o sim > $(COV_DIR)/bin/$(1).log 2>&1 \
-	  || { tail -n 20 $(COV_DIR)/bin/$(1).log; rm -f $$@; exit 1; }; \
+	  || { tail -n 20 $(COV_DIR)/bin/$(1).log; rm -f $$@; }; \
 	echo "build took $$$$(( $$$$(date +%s) - start ))s" >> $(COV_DIR)/bin/$(1).log
 endef
 
 define cov_run
 $(COV_DIR)/run/$(1).result: $(COV_DIR)/bin/$(call vl_key,$(1))/sim FORCE
 	@mkdir -p $(COV_DIR)/run/$(1)
-	@start=$$$$(date +%s); \
+	@if [ ! -x $(COV_DIR)/bin/$(call vl_key,$(1))/sim ]; then \
+	  echo "FAIL build failed ($(COV_DIR)/bin/$(call vl_key,$(1)).log)" > $$@; exit 0; fi; \
+	start=$$$$(date +%s); \
 	timeout $(COV_TIMEOUT) $(COV_DIR)/bin/$(call vl_key,$(1))/sim +verilator+seed+$(or $($(1)_SEED),1) \
 	  +verilator+coverage+file+$(COV_DIR)/run/$(1).dat \
 	  $($(1)_ARGS) +outdir=$(COV_DIR)/run/$(1) > $(COV_DIR)/run/$(1).log 2>&1; rc=$$$$?; \
@@ -58,5 +62,7 @@ $(COV_DIR)/run/$(1).result: $(COV_DIR)/bin/$(call vl_key,$(1))/sim FORCE
 endef
 
 $(foreach t,$(COV_TESTS),$(if $(VLK_$(call vl_key,$(t))),,$(eval VLK_$(call vl_key,$(t)) := $(t))))
-$(foreach k,$(sort $(foreach t,$(COV_TESTS),$(call vl_key,$(t)))),$(eval $(call cov_build,$(k),$(VLK_$(k)))))
+cov_unique = $(if $(1),$(firstword $(1)) $(call cov_unique,$(filter-out $(firstword $(1)),$(1))))
+COV_KEYS := $(call cov_unique,$(foreach t,$(COV_TESTS),$(call vl_key,$(t))))
+$(foreach k,$(COV_KEYS),$(eval $(call cov_build,$(k),$(VLK_$(k)),$(cov_previous)))$(eval cov_previous := $(k)))
 $(foreach t,$(COV_TESTS),$(eval $(call cov_run,$(t))))
