@@ -18,15 +18,18 @@ coverage:
 	@mkdir -p $(COV_DIR)/run
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j$(JOBS) $(COV_RESULTS) || true; \
-	echo "runs took $$(( $$(date +%s) - start ))s" > $(COV_DIR)/time.txt
+	echo "builds and runs took $$(( $$(date +%s) - start ))s" > $(COV_DIR)/time.txt
 	@$(MAKE) --no-print-directory coverage-report
 
-# A missing result or data file, a failed run or a failed merge fails the target
+# A missing result or data file, a failed run or a failed merge fails the target. The report is
+# still written, so that the figures of the other runs can be read.
 coverage-report:
-	@dv/coverage/merge.sh $(COV_DIR) "$(KNOWN_FAILING)" $(COV_TESTS)
-	@dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
+	@rc=0; \
+	dv/coverage/merge.sh $(COV_DIR) "$(KNOWN_FAILING)" $(COV_TESTS) || rc=1; \
+	dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
 	  --filelist $(MACRO_F) --filelist $(RTL_F) --target $(COV_TARGET) \
-	  --out $(COV_DIR)/report.txt
+	  --out $(COV_DIR)/report.txt || rc=1; \
+	exit $$rc
 
 # A build is redone when a file that Verilator read for it changes
 cov_deps = $(shell sed -n "s/^.* : //p" $(COV_DIR)/bin/$(1)/V*__ver.d 2>/dev/null)

@@ -9,6 +9,7 @@ shift 2
 status=0
 data=()
 : > "$dir/runs.txt"
+rm -f "$dir/merged.dat"
 
 # Run results
 for test in "$@"; do

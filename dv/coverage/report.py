@@ -67,10 +67,9 @@ def read_points(path):
                      fields["t"], fields.get("o", ""))
             point = points[ident]
             point["count"] += int(match.group(2))
+            # An implicit else has no source lines of its own and counts as a branch arm only
             if "S" in fields:
                 point["lines"] |= parse_ranges(fields["S"])
-            else:
-                point["lines"].add(int(fields["l"]))
     return points
 
 
@@ -152,7 +151,7 @@ def main():
             continue
         if kind not in ("line", "branch"):
             fail(f"unknown point type {kind} at {file}:{line}")
-        exclusion = excluded_by(exclusions, file, point["lines"])
+        exclusion = excluded_by(exclusions, file, point["lines"] or {line})
         if exclusion:
             if kind == "branch" or comment in BRANCH_ARMS:
                 exclusion["removed_branches"] += 1
