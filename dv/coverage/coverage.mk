@@ -7,6 +7,10 @@ COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_TARGET     ?= 90
 COV_TIMEOUT    ?= 3600
 
+# The C++ of a coverage build is compiled without optimization, because compile time dominates the
+# target and the unit runs are short
+COV_OPT        ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
 # Unit testbenches first, so that their figures arrive before the long top-level builds
 COV_TESTS      ?= $(filter-out top_%,$(TESTS)) $(filter top_%,$(TESTS))
 COV_RESULTS    := $(addprefix $(COV_DIR)/run/,$(addsuffix .result,$(COV_TESTS)))
@@ -43,7 +47,7 @@ $(COV_DIR)/bin/$(1)/sim: $(addprefix $(CURDIR)/,$($(2)_CSRC)) $$(call cov_deps,$
 	@echo "coverage build $(1)"
 	@start=$$$$(date +%s); \
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
-	  --coverage-line --coverage-user \
+	  --coverage-line --coverage-user -MAKEFLAGS "$(COV_OPT)" \
 	  -f $($(2)_FILES) $(addprefix $(CURDIR)/,$($(2)_CSRC)) --top-module $($(2)_TOP) \
 	  -Mdir $(COV_DIR)/bin/$(1) -o sim > $(COV_DIR)/bin/$(1).log 2>&1 \
 	  || { tail -n 20 $(COV_DIR)/bin/$(1).log; rm -f $$@; }; \
