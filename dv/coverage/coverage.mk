@@ -54,8 +54,10 @@ $(COV_DIR)/bin/$(1)/sim: $(addprefix $(CURDIR)/,$($(2)_CSRC)) $$(call cov_deps,$
 	echo "build took $$$$(( $$$$(date +%s) - start ))s" >> $(COV_DIR)/bin/$(1).log
 endef
 
+# Runs also go one behind the other, so that with two jobs one slot always builds. A run never
+# fails its rule, so the runs behind a failed one still go on.
 define cov_run
-$(COV_DIR)/run/$(1).result: $(COV_DIR)/bin/$(call vl_key,$(1))/sim FORCE
+$(COV_DIR)/run/$(1).result: $(COV_DIR)/bin/$(call vl_key,$(1))/sim FORCE | $(if $(2),$(COV_DIR)/run/$(2).result)
 	@mkdir -p $(COV_DIR)/run/$(1)
 	@if [ ! -x $(COV_DIR)/bin/$(call vl_key,$(1))/sim ]; then \
 	  echo "FAIL build failed ($(COV_DIR)/bin/$(call vl_key,$(1)).log)" > $$@; exit 0; fi; \
@@ -72,4 +74,4 @@ $(foreach t,$(COV_TESTS),$(if $(VLK_$(call vl_key,$(t))),,$(eval VLK_$(call vl_k
 cov_unique = $(if $(1),$(firstword $(1)) $(call cov_unique,$(filter-out $(firstword $(1)),$(1))))
 COV_KEYS := $(call cov_unique,$(foreach t,$(COV_TESTS),$(call vl_key,$(t))))
 $(foreach k,$(COV_KEYS),$(eval $(call cov_build,$(k),$(VLK_$(k)),$(cov_previous)))$(eval cov_previous := $(k)))
-$(foreach t,$(COV_TESTS),$(eval $(call cov_run,$(t))))
+$(foreach t,$(COV_TESTS),$(eval $(call cov_run,$(t),$(cov_before)))$(eval cov_before := $(t)))
