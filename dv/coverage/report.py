@@ -206,6 +206,8 @@ def main():
 
     out.append("Exclusions (lines and branch arms removed)")
     for exclusion in exclusions:
+        if exclusion["removed_lines"] == 0 and exclusion["removed_branches"] == 0:
+            problems.append(f"exclusion {exclusion['file']}:{exclusion['range']} removes nothing")
         out.append(f"  {exclusion['file']}:{exclusion['range']}  {exclusion['removed_lines']} lines  "
                    f"{exclusion['removed_branches']} arms  {exclusion['reason']}")
     if not exclusions:
