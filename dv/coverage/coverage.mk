@@ -74,8 +74,4 @@ $(foreach t,$(COV_TESTS),$(if $(VLK_$(call vl_key,$(t))),,$(eval VLK_$(call vl_k
 cov_unique = $(if $(1),$(firstword $(1)) $(call cov_unique,$(filter-out $(firstword $(1)),$(1))))
 COV_KEYS := $(call cov_unique,$(foreach t,$(COV_TESTS),$(call vl_key,$(t))))
 $(foreach k,$(COV_KEYS),$(eval $(call cov_build,$(k),$(VLK_$(k)),$(cov_previous)))$(eval cov_previous := $(k)))
-
-# One test of every build runs first, so that a partial run already reaches every unit
-COV_FIRST := $(foreach k,$(COV_KEYS),$(VLK_$(k)))
-COV_ORDER := $(COV_FIRST) $(filter-out $(COV_FIRST),$(COV_TESTS))
-$(foreach t,$(COV_ORDER),$(eval $(call cov_run,$(t),$(cov_before)))$(eval cov_before := $(t)))
+$(foreach t,$(COV_TESTS),$(eval $(call cov_run,$(t),$(cov_before)))$(eval cov_before := $(t)))
