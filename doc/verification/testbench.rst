@@ -517,3 +517,284 @@ becomes a top-level test when its feature lands.
    * - Inter blocks
      - A 32x32 block at mi (8,16) whose NEARESTMV comes from mi row offset
        -3.
+
+6. Coverage
+===========
+
+Line and branch coverage is measured in Verilator, because the simulator
+counts neither. ``make coverage`` builds every testbench of ``make test``
+with line and user coverage into build/cov/bin and runs each test with its
+own data file in build/cov/run. The builds go one behind the other, and so
+do the runs, so that with two jobs one build and one run proceed side by
+side. The C++ of these builds is compiled without optimization, because
+compile time dominates the target. The data files of the passing runs are
+merged with verilator_coverage, annotated sources are written to
+build/cov/annotated, and build/cov/report.txt gives the figures per folder
+of rtl/. ``make coverage-report`` merges and reports the runs present
+without running anything.
+
+6.1 Counting
+------------
+
+Only points in rtl/ files are counted. A module that is instantiated more
+than once, or built by several testbenches, counts once, and a point is hit
+when any instance or run reached it. The two kinds of point are counted as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Kind
+     - Counted as
+   * - Line
+     - A source line inside a block that Verilator instruments. The line is
+       hit when every point on it was reached.
+   * - Branch
+     - One arm of a decision: the ``if``, ``else if`` and ``else`` arms (an
+       ``if`` without ``else`` has an implicit else arm), every case item
+       and default, and both results of a conditional operator.
+
+The cover properties of the bound checkers in dv/sva are read from the same
+data. The test plan has no other cover points, and each of them must be hit
+at least once.
+
+The target fails when any of the following holds:
+
+* a testbench does not build, a test fails, times out or leaves no data
+  file, or the merge fails,
+* a folder of rtl/ has no coverage points, which is the case when none of
+  its testbenches was built,
+* lines or branches of rtl/ total under 90%,
+* a cover property was never hit,
+* an exclusion removes nothing, which shows that its lines have moved.
+
+A test named in dv/known_failing.txt is reported with its result, its data
+is not merged, and it does not fail the target.
+
+6.2 Exclusions
+--------------
+
+Code that no input can reach by design is listed in
+dv/coverage/exclusions.txt, one entry a line with the file, the lines and
+the reason. A point is removed when all of its lines fall inside an entry.
+Nothing is excluded for being hard to reach in a test. The entries below
+were in force for the results of section 6.3.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+   :widths: 30 10 10 50
+
+   * - File and lines
+     - Lines
+     - Arms
+     - Reason
+   * - rtl/prob/wv_prob_default_rom.sv, 147
+     - 1
+     - 1
+     - Default of a unique case on the 7-bit address that lists all 128 words.
+   * - rtl/bsw/wv_bsw_sym_exp.sv, 637
+     - 1
+     - 1
+     - Default of the probability source case. tree_src_q is loaded only with the six members of tree_src_e.
+   * - rtl/ctrl/wv_fctl.sv, 366-367
+     - 2
+     - 1
+     - Default of the encode state case. enc_state_q is reset and loaded only with members of enc_state_e.
+   * - rtl/ctrl/wv_fctl.sv, 508-509
+     - 2
+     - 1
+     - Default of the write state case. wr_state_q is reset and loaded only with members of wr_state_e.
+   * - rtl/ctrl/wv_fctl.sv, 577-578
+     - 2
+     - 1
+     - Default of the stop state case, whose four members fill the 2-bit stop_state_q.
+
+6.3 Results
+-----------
+
+The figures below come from ``make coverage-report`` on the RTL before
+motion estimation joined the top level. The run of ``make coverage`` was
+stopped after about 75 minutes on a heavily loaded machine, so they cover
+only the builds and tests that had finished, and the target failed. The following
+testbenches were not built because the run was stopped: tb_tok, tb_tq,
+tb_me_win, the five tb_prob testbenches, tb_rc, tb_rc_reduced, tb_model_dpi,
+tb_model_cost_dpi and the three top-level testbenches (tb_top, tb_top_tlayer0
+and tb_top_roi0). 48 of the 190 tests were run, and all but ie_wide
+passed. The tests were given in an order that reaches every built
+testbench early (COV_TESTS on the command line), and the last of them ran
+in two make calls of one job each after the builds were stopped. The total
+counts the measured folders only, so it is not the figure of the design.
+Folders without their own testbench in the run were reached through other
+testbenches (prob through tb_bsw_frame, rc through tb_ctrl, tq through the
+md testbench with the real transform unit).
+
+.. list-table:: Line and branch coverage of rtl/ (make coverage-report)
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Folder
+     - Lines hit
+     - Branches hit
+     - State
+   * - bsw
+     - 1438 of 1446 (99.4%)
+     - 632 of 646 (97.8%)
+     - 
+   * - common
+     - 87 of 87 (100.0%)
+     - 56 of 56 (100.0%)
+     - 
+   * - ctrl
+     - 545 of 551 (98.9%)
+     - 294 of 300 (98.0%)
+     - 
+   * - ie
+     - 922 of 925 (99.7%)
+     - 411 of 413 (99.5%)
+     - 
+   * - lf
+     - 653 of 663 (98.5%)
+     - 321 of 331 (97.0%)
+     - 
+   * - md
+     - 1867 of 1894 (98.6%)
+     - 876 of 895 (97.9%)
+     - 
+   * - me
+     - 1628 of 1671 (97.4%)
+     - 688 of 744 (92.5%)
+     - 
+   * - mem
+     - 379 of 403 (94.0%)
+     - 179 of 191 (93.7%)
+     - 
+   * - prob
+     - 908 of 978 (92.8%)
+     - 465 of 493 (94.3%)
+     - 
+   * - rc
+     - 531 of 547 (97.1%)
+     - 252 of 261 (96.6%)
+     - 
+   * - tok
+     - none
+     - none
+     - not measured
+   * - top
+     - none
+     - none
+     - not measured
+   * - tq
+     - 1561 of 1657 (94.2%)
+     - 421 of 506 (83.2%)
+     - 
+   * - Total
+     - 10519 of 10822 (97.2%)
+     - 4595 of 4836 (95.0%)
+     - 
+
+Every cover property of the built testbenches was hit (12 points, the
+intra prediction checker giving four). The cover property of
+wv_tq_rate_chk was not in the data, because no built testbench binds it.
+
+The test ie_wide failed in the coverage build at the testbench watchdog
+(200,000 cycles) after 9 of its 15 SBs, while it passes in the simulator.
+Its data is not merged, and it was not run in a Verilator build without
+coverage.
+
+Build times of the measured run are given below. The first four builds
+were compiled with optimization and the rest without.
+
+.. list-table:: Coverage build times (make coverage)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Testbench
+     - Build time
+   * - tb_bsw_bool, tb_common_fifo, tb_common_bank
+     - 45 to 49 s each
+   * - tb_bsw_frame, tb_ctrl (optimized)
+     - 159 s, 223 s
+   * - tb_ctrl_reduced, tb_ie_pred, tb_mem, tb_md
+     - 81 to 117 s each
+   * - tb_ie, tb_lf_line, tb_lf, tb_me
+     - 130 to 263 s each
+   * - tb_md with the real transform unit
+     - 974 s
+
+The unit tests took from under a second to 240 s each (md_tq_p4_128x128).
+A full run of the target was not timed. It holds 29 builds and 190 runs,
+and the three top-level builds, which include every unit, are expected to
+take the longest.
+
+6.4 Uncovered areas
+-------------------
+
+The largest areas left uncovered in the measured run are listed below
+per folder. Some lines belong to functions that are evaluated only at
+elaboration (marked as such), which Verilator instruments but never calls
+at run time.
+
+.. list-table:: Largest uncovered areas
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - File
+     - Lines
+     - Function
+   * - rtl/prob/wv_prob_cost.sv
+     - 375-399
+     - Address decode of the mode decision cost port for the UV, partition,
+       skip and edge ranges
+   * - rtl/prob/wv_prob_cost.sv
+     - 451-481
+     - Cost read port of the intra estimator
+   * - rtl/me/wv_me_fsel.sv
+     - 306-329
+     - shape_slot, a function evaluated at elaboration
+   * - rtl/mem/wv_mem_rec_pack.sv
+     - 153-166, 76-79
+     - Idle counter that closes an open record burst
+   * - rtl/tq/wv_tq_fdct32_odd.sv
+     - 36-43
+     - last_out, a function evaluated at elaboration
+   * - rtl/tq/wv_tq_transpose.sv
+     - 171-177
+     - Clear of the transpose buffer state on a stop
+   * - rtl/tq/wv_tq_short.sv
+     - 353-362
+     - Level and dequantized value of the 4x4 short path for two of the
+       rounding cases
+   * - rtl/md/wv_md_sctx.sv
+     - 230-236
+     - Above context loaded from the SB row store when a top SB exists
+   * - rtl/ctrl/wv_reg.sv
+     - 135-142
+     - word_kept, the register words dropped by the reduced builds
+   * - rtl/rc/wv_rc.sv
+     - 442-445, 763-766
+     - Clamps of the adjusted filter level and of the rate estimate
+   * - rtl/lf/wv_lf_param.sv
+     - 25-27
+     - width_of, filter width for the lowest mask bits
+   * - rtl/bsw/wv_bsw_uhdr.sv
+     - 194-195
+     - Segment tree probability of 255, coded as prob_coded 0
+   * - rtl/ie/wv_ie_seq.sv
+     - 350-351
+     - Request flag of the intra sequencer set while no response is
+       pending
+
+The full list, largest first, is written to build/cov/uncovered.txt.
+
+6.5 Limits
+----------
+
+* Code in a generate branch that no build elaborates has no points and is
+  not counted. The reduced builds (TLAYER_EN=0 and ROI_EN=0) elaborate
+  their own branches only in their own testbenches.
+* Toggle and expression coverage are not measured.
+* verilator_coverage's own total in build/cov/merge.log counts the
+  testbenches and checkers too, so it differs from the report.
+* An exclusion names line numbers, so it must follow an edit of its file.
