@@ -700,8 +700,9 @@ wv_tq_rate_chk was not in the data, because no built testbench binds it.
 
 The test ie_wide failed in the coverage build at the testbench watchdog
 (200,000 cycles) after 9 of its 15 SBs, while it passes in the simulator.
-Its data is not merged, and it was not run in a Verilator build without
-coverage.
+It fails in the same way in the Verilator build without coverage
+(``make build/vl/ie_wide.result``). Its data is not merged, and the cause
+was not looked into.
 
 Build times of the measured run are given below. The first four builds
 were compiled with optimization and the rest without.
