@@ -20,55 +20,45 @@ The following table lists the failing tests and the targets that the block misse
 
    * - Item
      - Reason
-   * - Stage M throughput in search mode (``top_search_642_q100``, ``top_search_cycles_642_q100``)
-     - The streams and recons equal the model's, but only the options of the 8x8 nodes and VERT beside
-       HORZ at 16x16 and 32x32 nodes run in parallel block engines, and the other options of a node run
-       one after the other (Partition and Mode Decision Unit document, section 18). At the production
+   * - Stage M throughput in search mode (``top_search_cycles_642_q100`` and ``top_search_642_q100``,
+       both in ``make test-search-long``)
+     - The streams and recons equal the model's. On keyframes the four options of an open 8x8 node run
+       in parallel block engines and VERT runs beside HORZ at 16x16 and 32x32 nodes, but the other
+       options of a node still run one after the other and the chosen tree passes through the transform
+       unit a second time (Partition and Mode Decision Unit document, section 18). At the production
        SEARCH_CTRL on 642x358 frames the walks of stage M take a mean of 9,999 cycles per SB and at most
-       22,350 on testsrc2, and 15,453 and 23,722 on mandelbrot,
-       against the stage's mean of 8,000 and bound of 12,000. The two tests fail the testbench's
-       throughput check (9,000 cycles per SB over the frame, 12,000 between SB fetches) for this reason.
-       This is the second attempt at the search engine's throughput.
-   * - Inter blocks at the top level (``top_inter_*``, ``top_seq_inter_search_64``, ``top_roi_seq_64``,
-       ``top_seq_roi_random_inter_12``)
-     - The model codes inter blocks on searched inter frames (Partition and Mode Decision Unit document,
-       section 20), and the RTL's mode decision does not yet, so the RTL's stream of every searched inter
-       frame differs from the model's. The three older tests have searched inter frames, whose expected
-       streams changed with the model. Their model streams decode with ffmpeg and libvpx to the model's
-       recon (``model_inter_*``, ``model_seq_inter_search``, ``model_roi_seq``), and the inputs contain
-       the cases the tests are named for (``model_case_*``). The tests leave this list as the inter
-       blocks land in the RTL.
-     - The streams and recons equal the model's, but the search evaluates the options of a node one
-       after the other, so an SB costs about its guard units (Partition and Mode Decision Unit document,
-       section 18). At the production SEARCH_CTRL on 642x358 frames the walks of stage M take a mean of
-       10,143 cycles per SB and at most 24,199 on testsrc2, and 15,446 and 25,554 on mandelbrot, against
-       the stage's mean of 8,000 and bound of 12,000. The two tests fail the testbench's throughput check
-       (9,000 cycles per SB over the frame, 12,000 between SB fetches) for this reason. This is the first
-       attempt at the search engine's throughput.
-   * - Abort of an inter frame during its compressed header (``top_inter_drop_abort_64x64``)
-     - The frame aborted in its write phase ends the compressed header's fetch of the inter entries
-       early, and the assertion of ``wv_bsw_chdr_chk`` (line 56), which expects all 184 reads, fails.
-       The stream, recon, decoder check and MV fields of the run equal the model's. Whether the checker
-       or the stop path is to change has not been decided.
+       22,350 on testsrc2, and 15,453 and 23,722 on mandelbrot, against the stage's mean of 8,000 and
+       bound of 12,000, so both tests fail the testbench's throughput check. This is the second attempt at
+       the target, and these are the best figures.
+   * - Throughput of inter mode decision
+     - The prediction engine reads the reference through motion estimation's span port, one block row
+       in every four cycles, so the first tier of an exhaustive inter SB would take about 170,000 cycles
+       (Partition and Mode Decision Unit document, section 20.12) against the stage's 8,000. The guard
+       charges this work (section 20.10) and closes the search of inter frames early. The 640x360 and
+       1280x720 inter runs of ``make test-search-long`` that measure cycles per SB have not been run.
+       This is the first attempt.
    * - Search quality of inter frames (``make search-quality``)
      - At the production SEARCH_CTRL (0x4E200003) the first searched inter frame of the pans pan_slow,
        pan_mid and pan_mandel costs 1.75% to 25.16% more than the exhaustive search, and 17 of 18
        runs at 640x360 and 1280x720 miss the specification's 3% (Encoder Transaction-Level Model,
-       section 6.4). Pruning alone stays within 2.2% at 640x360. The budget guard closes the nodes,
-       because every block of an inter frame charges the inter units Ui of the Partition and Mode
-       Decision Unit document, section 20.10, against the same allowance of 20,000 units.
+       section 6.4). Pruning alone stays within 2.2% at 640x360. The guard closes the nodes, because
+       every block of an inter frame charges the inter units of the prediction engine against the same
+       allowance of 20,000 units. Keyframes stay within 2.16%.
+   * - Abort of an inter frame during its compressed header (``top_inter_drop_abort_64x64``)
+     - The frame aborted in its write phase ends the compressed header's fetch of the inter entries
+       early, and the assertion of ``wv_bsw_chdr_chk`` (line 56), which expects all 184 reads, fails.
+       The stream, recon, decoder check and MV fields of the run equal the model's. Whether the checker
+       or the stop path is at fault has not been found.
+   * - Long keyframe runs at 640x360 and 1280x720 (``top_search_long_*``)
+     - Of the 24 searched keyframes of ``make test-search-long`` (four clips at three qindex values and
+       two sizes), two have been run, with stream and recon equal to the model's and the throughput
+       check failing. The other 22 have not been run.
    * - Stage M throughput with fixed 4x4 blocks
      - Mode decision waits for each 4x4 transform block's reconstruction and rate before predicting the
        next, so the transform unit's short path sets the pace, and each sub-block adds its rate and
        distortion choice (five cycles): a mean of 12,197 cycles per SB and at most 12,201 in
        ``md_tq_p4_128x128`` against the stage's 8,000 mean and 12,000 bound. Larger fixed sizes are within
        budget.
-   * - Synthesis of the whole transform unit
-     - The run of wv_tq alone (``make build/syn_registers/wv_tq/run.json SYNTH_SDC=syn/registers.sdc
-       SYNTH_DIR=build/syn_registers``) was stopped by the build machine after 21 minutes, when it ran out
-       of memory at 12.6 GB. The unit was synthesized in parts instead, and every part meets 1,667 ps
-       between registers (synthesis document, section 3.2). Paths between the parts end at black boxes
-       and are not timed by these runs.
    * - Clock of 600 MHz in wv_md
      - With the transform unit as a black box and the port budgets of the top, wv_md misses by 216 ps
        between registers (``make build/syn_md_port/wv_md/run.json SYNTH_DIR=build/syn_md_port
@@ -77,16 +67,25 @@ The following table lists the failing tests and the targets that the block misse
        guard units of the search walk (-203 ps and -149 ps), the partition cost (-78 ps), the segment
        counts and the transform command (-46 ps) and the best entry of the first tier (-29 ps). The port
        path from the walk's node level to ``md_prob_cost_en_o`` misses its output budget by about 112 ps
-       by the estimate. This is the second attempt at these paths, and these are the best figures. The
-       whole of wv_md with the transform unit has not been run on this RTL.
+       by the estimate. Those runs were made on the RTL before the inter decision and the option lanes.
+       The block engine's products, the first-tier compare and the filter information write were
+       shortened afterwards and not synthesized again, and the option lanes were synthesized once at
+       -149 ps (lane 3's edge select). This is the second attempt, and these are the best figures.
+   * - Synthesis of the whole transform unit
+     - The run of wv_tq alone (``make build/syn_registers/wv_tq/run.json SYNTH_SDC=syn/registers.sdc
+       SYNTH_DIR=build/syn_registers``) was stopped by the build machine after 21 minutes, when it ran out
+       of memory at 12.6 GB. The unit was synthesized in parts instead, and every part meets 1,667 ps
+       between registers (synthesis document, section 3.2). Paths between the parts end at black boxes
+       and are not timed by these runs.
+   * - Synthesis of the whole top
+     - The run of ``wv_venc_top`` has given no result. The last run was stopped after 36 minutes at
+       11.3 GB, still in its main build step, when less than 3 GB of the 23 GB build machine were left
+       (synthesis document, section 3.6). It did not hold the motion estimation unit. This is the second
+       attempt.
    * - Stage E cycles with sub-pel refinement
      - The motion estimation unit takes a mean of 7,973 busy cycles per SB in ``me_model_smooth``
        (largest 8,024), within the stage's 8,000 by only 27 cycles (Motion Estimation Unit document,
        section 10). Intra estimation runs beside it.
-   * - Synthesis of the whole top
-     - The run of ``wv_venc_top`` has given no result. The last run was stopped after 36 minutes at
-       11.3 GB, still in its main build step, when less than 3 GB of the 23 GB build machine were left
-       (synthesis document, section 3.6). It did not hold the motion estimation unit.
    * - Coefficient rate timing
      - Trial synthesis of wv_tq_rate alone with the port budgets of the top (``make
        build/syn/wv_tq_rate/run.json``) missed 1,667 ps by 3 ps on the end of block of a beat into the
@@ -95,33 +94,36 @@ The following table lists the failing tests and the targets that the block misse
    * - Layout of a unit with macros
      - The layout trial of wv_prob left 3,220 router violations against the macro power pins. Only the
        constant-QP wv_rc has been routed clean, and the bucket rate control has not been laid out.
-   * - Mutants without a killing test
-     - Ten rows of the mutant table survive and are listed in ``dv/mutants/open_survivors.txt``, each
-       with its reason. M23, M37 and M38 are proved equivalent (``make mutant-proofs``) and M01 and M43 are
-       waived. The miters of M03, M18, M21, M25 and M32 ran past 180 s undecided, M24's was not
-       completed, and those of M47 and M49 find a difference when the unit is used before its first start
-       or within the first cycle after reset. M07 and M35 need a rate-control test (top-level testbench
-       document, section 7.3).
-   * - Time of the CI run
-     - A run of ``.ci/run`` on a clean clone took 34 min 48 s (244 minutes of processor time on the
-       eight-core build machine), against the aim of about 15 minutes. The top-level tests take most of
-       it, led by the three 642x358 keyframes, ``top_seq_random_3`` and ``top_search_cycles_642_q100``
-       (each about 500 to 640 s while the other targets ran beside them), and the mutant rows of the
-       partition search run top-level tests.
-   * - Boolean coder proof, cover task
-     - The proof in which a decoder in the harness recovers every bin passes at depth 12, but 12 cycles
-       do not reach a carry through a run of 0xFF bytes, so its cover fails. The carry itself is proved
-       by a separate proof at depth 11 from freely chosen bytes and carries.
-   * - Rate-control figures at 1280x720 (``make rc-figures``)
+   * - Rate-control figures (``make rc-figures``)
      - Measured before the model coded inter blocks, five of 28 figures of the model's rate control over
        90 frames missed the 5% target, all at 1280x720 (Encoder Transaction-Level Model, section 5.2).
        testsrc2 in CBR at 16,000 kbit/s (-23.56%) and layers 0 (-11.39%) and 0 to 1 (-5.42%) of its
        layer run stayed below, with their frames at min_qindex 8. The noisy pan in CBR at 4,000 kbit/s
        (+9.50%, 12 drops) and the total of its layer run (+14.25%, one drop) ended above, because near
        the qindex that quantizes the clip's noise away a frame's size changed far faster than the rate
-       model's one doubling per 16 qindex steps, and the qindex cycled. With inter blocks only six
-       figures at 640x360 have been measured (section 5.1), all met, and 1280x720 has not been measured,
-       because a 90-frame run takes about 35 minutes of processor time there.
+       model's one doubling per 16 qindex steps, and the qindex cycled. The Rate Control Unit document,
+       section 3.2, states that two frames in flight cannot oscillate, which these runs contradict, and
+       no bound on the qindex step between grants exists. With inter blocks six figures at 640x360 have
+       been measured (section 5.1), all met, and 1280x720 has not been measured again.
+   * - Mutants without a killing test
+     - Twelve rows of the mutant table survive and are listed in ``dv/mutants/open_survivors.txt``, each
+       with its reason. M23, M37 and M38 are proved equivalent (``make mutant-proofs``) and M01 and M43 are
+       waived. The miters of M03, M18, M21, M25 and M32 ran past 180 s undecided, M24's was not
+       completed, and those of M47 and M49 find a difference when the unit is used before its first start
+       or within the first cycle after reset. M07 and M35 need a rate-control test (top-level testbench
+       document, section 7.3). M63 and M64, drawn from the inter decision, change reset values that are
+       reloaded before use and have no proof. The lines of M39, M50 and M53 were removed by later changes,
+       so the runs report them as gone.
+   * - Time of the CI run
+     - CI_TIME_PLACEHOLDER
+   * - ``ie_wide`` in Verilator
+     - The test passes in the simulator, but its Verilator build (``make build/vl/ie_wide.result``, and
+       the coverage build) stops at the testbench's watchdog after 9 of its 15 SBs. The cause has not
+       been looked for.
+   * - Boolean coder proof, cover task
+     - The proof in which a decoder in the harness recovers every bin passes at depth 12, but 12 cycles
+       do not reach a carry through a run of 0xFF bytes, so its cover fails. The carry itself is proved
+       by a separate proof at depth 11 from freely chosen bytes and carries.
 
 1.2 Features not built
 ----------------------
@@ -134,29 +136,29 @@ The following features of the requirements are not built yet.
 
    * - Feature
      - State
-   * - Chain scheduler and sub-8x8 lanes of the partition search
-     - The search is built and matches the model, but evaluates the options of a node one after the
-       other, and the chosen tree is coded in a second walk. The interleaving of independent chains on
-       the transform unit and the sub-8x8 lanes (Partition and Mode Decision Unit document, section 18.1)
-       are not built, so the design review rows R3-1 and R3-2, which rely on them for the stage's
-       budget, are not met.
-   * - Throughput of inter mode decision
-     - The prediction engine reads one row of a block in every four cycles through the span port, so the
-       first tier of an exhaustive inter SB takes about 170,000 cycles (section 20.12), far beyond the
-       stage's 8,000. Inter searches rely on the guard until a local reference store is built.
-   * - References of the layer pattern
-     - The references and refresh flags that a PATTERN word gives reach the inter-frame header at the
-       top level (``top_seq_inter_layers_72x40``, whose streams without the upper layers decode too),
-       but no block predicts from them, because every block of an inter frame is intra. Per-layer
-       buckets reach the top level through intra-only frames only (``top_seq_vbr_layers_64``).
-   * - Adaptation and updates of the inter-block probabilities
-     - An inter frame codes intra blocks only, so its inter mode, single_ref and motion vector counts
-       are zero. The adaptation and compressed-header updates of these groups are exercised by the
-       unit tests prob_adapt and prob_chdr only.
-   * - Line and branch coverage, make synth and make pnr in CI
-     - Coverage has not been measured. Synthesis figures are in the synthesis document where they were
-       measured.
-
+   * - Chain scheduler and sub-8x8 transform loop of the partition search
+     - The option lanes of open 8x8 nodes and VERT beside HORZ run on keyframes and intra-only frames
+       only. NONE beside the SPLIT subtree of larger nodes, the interleaving of chains across nodes, and
+       a sub-8x8 loop with its own short transform path (Partition and Mode Decision Unit document,
+       section 18) are not built, so the design review rows R3-1 and R3-2, which rely on them for the
+       stage's budget, are not met. On inter frames every option runs in lane 0, because the
+       mode-information store has one working state.
+   * - Local reference store of the prediction engine
+     - Motion-compensated prediction reads through motion estimation's span port (section 20.12). A
+       store that holds the reference area of an SB beside the engine, at 128 samples a cycle as the
+       architecture plans, is not built.
+   * - Layer patterns with inter blocks
+     - The references and refresh flags that a PATTERN word gives reach the inter-frame header
+       (``top_seq_inter_layers_72x40``, whose streams without the upper layers decode too), but that
+       test and the other layer-pattern tests use a fixed partition, so their inter frames code intra
+       blocks. No layer-pattern test runs the search with inter blocks.
+   * - Line and branch coverage and the proofs in CI
+     - Every unit now runs at the top level, but neither ``make coverage`` nor ``make formal`` runs in CI.
+       The only coverage run, on the RTL before motion estimation joined the top, was stopped after about
+       75 minutes with 16 of 29 testbench builds done (97.2% of lines and 95.0% of branches over the
+       folders reached, no data for the tokenizer or the top level), so a full run takes well over an hour
+       on the build machine and the target's verdict is not known (top-level testbench document, section
+       8). The proofs take about 20 minutes in a row. Both would take CI far past its time.
 1.3 Known weaknesses
 --------------------
 
@@ -206,8 +208,7 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - ``make search-quality`` runs the model's pruned search against its exhaustive search, with a worst
        excess of 2.16% at SEARCH_CTRL 0x4E200003. The first tier ranks modes by the open-loop intra
        estimation costs, and rectangles and sub-8x8 shapes estimate a missing mode with the third
-       candidate's cost. The RTL's search walk costs about its guard units, because it evaluates one
-       option at a time.
+       candidate's cost.
    * - Loop filter levels
      - Each lane takes its level from the filter entry that the decoder reads, which matches the decoder
        while all blocks share one level. Per-block levels are not tested.
@@ -236,10 +237,6 @@ The following weaknesses were found by the unit designers, the verifiers or the 
    * - Cost table references
      - The unit references of the cost tables take their keyframe and Pareto tables from the same
        typed-in source as the RTL.
-   * - Rate-control accuracy
-     - ``make rc-figures`` measures the bitrate over 90 frames on the model, with keyframes and hidden
-       intra-only frames only, and inter frames code intra blocks only. The rate model of 16 qindex steps per doubling of bits and the keyframe
-       class step of 32 have not been tried on inter frames.
    * - Rate-control grant latency
      - A bucket-mode grant took up to 124 cycles in ``rc_random``, on the serial part of every frame.
    * - Loop filter content thresholds
@@ -254,16 +251,12 @@ The following weaknesses were found by the unit designers, the verifiers or the 
        designer of the probability engine. The top-level tests compare with the encoder model.
    * - Frame-end time
      - The frame end reads one probability a cycle in two passes, 4,457 cycles per frame in
-       prob_adapt, and the cost tables take 839 cycles of setup. Both count against the 30,000-cycle
+       prob_adapt, and the cost tables take 863 cycles of setup. Both count against the 30,000-cycle
        serial remainder of a frame.
    * - Reference slot size check
      - An inter frame whose LAST, GOLDEN or ALTREF slot holds a buffer of another size ends with
        CONFIG_ERROR. Every size change makes a keyframe that refreshes all eight slots, so no legal
        sequence reaches the check, and no test does.
-   * - Neighbour flags of intra_inter
-     - The tokenizer takes the neighbours' inter flags of the intra_inter context from the block item,
-       where mode decision writes 0 because it codes intra blocks only. Contexts 1 (one intra and one
-       inter neighbour) and those of inter neighbours are reached only in the tokenizer's unit test.
    * - Hidden frames that refresh no slot
      - The check stream shows a hidden frame through a show_existing_frame header of a slot it
        refreshes. A hidden frame with refresh_frame_flags 0 is compared with the model only.
@@ -295,9 +288,9 @@ The following weaknesses were found by the unit designers, the verifiers or the 
      - The top-level testbench checks, from the bus alone, that each frame writes every entry of its
        SBs exactly once into one buffer of the pool that it does not read, that entries outside the
        frame and every entry of keyframes and intra-only frames are zero, and that window and MV
-       field reads occur on inter frames only (Top-Level Testbench, section 2.4). The vectors of inter
-       blocks are not compared with the model on this branch, and the read checks have not been shown
-       to fail on a planted fault.
+       field reads occur on inter frames only (Top-Level Testbench, section 2.4). The field of every
+       committed inter frame is also compared with the model's. The read checks have not been shown to
+       fail on a planted fault.
    * - Netlist from power-up
      - The first synthesis run of wv_md warned that, started from unknown values, the netlist can give
        an unknown ``md_prob_cost_en_o``, from registers without reset in the intra predictor

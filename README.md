@@ -32,15 +32,29 @@ master, an AXI4-Lite register slave and one interrupt line.
 What the RTL does now:
 
 - Keyframes, inter frames and hidden intra-only frames of 16x16 to 4096x2304 (even sizes). An inter frame
-  takes its LAST, GOLDEN and ALTREF slots and refresh flags from the descriptor or the layer pattern and
-  codes every block as an intra block (intra_inter 0), with the frame context's mode and partition
-  probabilities.
+  takes its LAST, GOLDEN and ALTREF slots and refresh flags from the descriptor or the layer pattern.
 - Partition search for a descriptor with fixed_part 0: NONE, HORZ, VERT and SPLIT from 64x64 to 8x8
   and the 8x4, 4x8 and 4x4 shapes, with a first tier on the intra estimation costs and table rates, a
-  second tier through the transform unit, pruning and the budget guard of SEARCH_CTRL. fixed_part 1 to 5
-  codes one block size where the frame edge allows it (test mode). All ten intra modes are chosen by
-  distortion plus lambda times rate, with mode, partition, skip and coefficient rates read from bit-cost
-  tables that are built from the frame's probabilities at setup.
+  second tier through the transform unit, pruning and the budget guard of SEARCH_CTRL. On keyframes and
+  intra-only frames the four options of an 8x8 node run in parallel block engines, and VERT runs beside
+  HORZ at 16x16 and 32x32 nodes. fixed_part 1 to 5 codes one block size where the frame edge allows it
+  (test mode), with intra blocks only. All ten intra modes are chosen by distortion plus lambda times rate,
+  with mode, partition, skip, reference, inter mode, motion vector and coefficient rates read from
+  bit-cost tables that are built from the frame's probabilities at setup.
+- Inter blocks on searched inter frames: the decoder's reference MV list over the mode information of
+  the SB, the three mi rows above it and the previous frame's MV field; NEWMV from motion estimation,
+  NEARESTMV, NEARMV and ZEROMV for each enabled reference, merged and ranked by the luma SAD of their
+  prediction plus rate; the best inter and the best intra candidate of each block through the transform
+  unit; the decoder's 8-tap motion-compensated prediction of luma and chroma, references outside the
+  frame included; the reference, inter mode and MV syntax with its counts; skipped inter blocks under
+  the loop filter's inter rule. Sub-8x8 blocks stay intra.
+- Motion estimation (wv_me) in stage E of inter frames: search windows as rings of tagged slots filled
+  through the memory engine, coarse and refined integer search with SADs summed to every block shape, half
+  and quarter pel refinement with the 8-tap filters, and the previous frame's MV field of each SB beside
+  its candidate bank, all read by mode decision.
+- MV field: every frame writes the reference and vector of each 8x8 unit to its own buffer of the MV
+  field pool from stage P, and the frame controller chooses the buffers and use_prev_mvs as the decoder
+  derives it.
 - Forward DCT and ADST as butterfly networks with fixed rounding stages, a rounding-deadzone quantizer,
   the decoder's exact inverse, the VP9 loop filter, tokens with their contexts, and one to eight tile
   columns coded on two boolean coders.
@@ -60,19 +74,11 @@ What the RTL does now:
   restart of the frame behind a drop, the keyframe overflow rule, temporal-layer pattern sequencing
   with forced error resilience, and a loop filter level chosen per frame from qindex and content.
   TLAYER_EN=0 removes the layer logic.
-- Motion estimation (wv_me) in stage E of inter frames: search windows as rings of tagged slots filled
-  through the memory engine, coarse and refined integer search with SADs summed to every block shape, half
-  and quarter pel refinement with the 8-tap filters, and the previous frame's MV field of each SB beside
-  its candidate bank. Mode decision does not read its results yet, so a temporary tie in the top releases
-  each SB's candidates and windows.
-- MV field: every frame writes the reference and vector of each 8x8 unit to its own buffer of the MV
-  field pool from stage P, and the frame controller chooses the buffers and use_prev_mvs as the decoder
-  derives it.
 
-Not built yet: inter blocks (motion-compensated prediction, the reference MV list, inter candidates and
-the syntax of inter blocks), mode decision's use of the motion estimation results, and the interleaving
-of independent search chains that the search needs for its throughput. The full list, with reasons, is in the
-known issues document (`doc/known_issues.rst`).
+Not built yet: a reference store beside the prediction engine (inter blocks read the reference through
+motion estimation's span port, far below the throughput that stage M needs), the chain scheduler and
+sub-8x8 transform loop of the search, and line and branch coverage and the proofs in CI. The full list,
+with reasons, is in the known issues document (`doc/known_issues.rst`).
 
 ## Repository
 
@@ -106,22 +112,32 @@ test-verilator` runs the same testbenches in Verilator. ffmpeg must be installed
 Every keyframe below was encoded by the RTL through the top level, matched the C++ model's stream byte
 for byte, was decoded by ffmpeg, and ffmpeg's output equalled the recon the encoder wrote. Cycles run from
 the push of the descriptor to the status record (setup, pipeline fill and the write phase included) and
-are divided by the frame's superblocks. Figures come from `make test` (the top-level test named in each row).
+are divided by the frame's superblocks. Each row names its test and the make target that runs it.
 
-| Test | Frame | Partition, qindex | Cycles per SB | PSNR (dB) |
+| Test (target) | Frame | Partition, qindex | Cycles per SB | PSNR (dB) |
 |---|---|---|---|---|
-| top_kf_642_p2_q180 | 642x358 testsrc2, 66 SBs | 32x32, 180 | 4,706 | 33.6 |
-| top_kf_642_p3_q100 | 642x358 mandelbrot, 66 SBs | 16x16, 100 | 7,496 | 42.6 |
-| top_kf_642_tiles_p4_q40 | 642x358 smptebars, two tile columns | 8x8, 40 | 6,688 | 60.5 |
+| top_kf_642_p2_q180 (`make test-search-long`) | 642x358 testsrc2, 66 SBs | 32x32, 180 | 4,706 | 33.6 |
+| top_kf_642_p3_q100 (`make test-search-long`) | 642x358 mandelbrot, 66 SBs | 16x16, 100 | 7,496 | 42.6 |
+| top_kf_642_tiles_p4_q40 (`make test`) | 642x358 smptebars, two tile columns | 8x8, 40 | 6,688 | 60.5 |
 
 The requirement's throughput target (a mean of at most 9,000 cycles per SB and none above 12,000) is met
 by these fixed-partition runs, whose longest interval between source fetches of consecutive SBs was 9,013
-cycles. Mode decision alone measures 12,197 cycles per SB with fixed 4x4 blocks (`md_tq_p4_128x128`), above
-the stage's 8,000 mean and its 12,000 bound. With the partition search at the production SEARCH_CTRL,
-mode decision takes a mean of 9,999 cycles per SB on testsrc2 at 642x358 with SBs up to 22,350
-(`top_search_cycles_642_q100` in `make test`), and 15,453 with SBs up to 23,722 on mandelbrot
-(`top_search_642_q100` in `make test-search-long`), so these frames miss the throughput target (11,333 and
-17,404 cycles per SB over the frame). The search's streams and recons equal the model's in every `top_search_*` test.
+cycles. Mode decision alone measures 12,197 cycles per SB with fixed 4x4 blocks (`md_tq_p4_128x128` in
+`make test`), above the stage's 8,000 mean and its 12,000 bound. With the partition search at the
+production SEARCH_CTRL, mode decision takes a mean of 9,999 cycles per SB on testsrc2 at 642x358 with SBs
+up to 22,350 (`top_search_cycles_642_q100`), and 15,453 with SBs up to 23,722 on mandelbrot
+(`top_search_642_q100`), both in `make test-search-long`, so these frames miss the throughput target
+(11,333 and 17,404 cycles per SB over the frame). The search's streams and recons equal the model's in
+every `top_search_*` test, and the search unit tests (`md_search_*`) compare wv_md with the model's
+search at the frame edges of 72x40, 642x358, 640x360 and 1280x720.
+
+Inter blocks pass through the top level in the `top_inter_*` tests of `make test` (pans of testsrc2 and
+mandelbrot at several speeds up to and past the window's reach, three references, an occlusion that
+returns, vectors at the frame border, an all-skip zero-motion SB, the previous frame's vectors, and the
+32x32 block at mi (8,16) whose NEARESTMV comes from three mi rows up), with stream, recon, MV field and
+ffmpeg's output equal to the model's; one of them fails an assertion on an abort (known issues). Their
+cycles per SB have not been measured on 640x360 or 1280x720 frames, and the prediction engine's
+throughput is far below the stage's budget (known issues).
 
 Frame sequences with compressed-header updates, adaptation, inter frames over the four contexts,
 intra-only frames, drops, aborts in each phase, layer patterns (also decoded with the upper layers
@@ -129,28 +145,33 @@ removed), ROI rectangles and CBR and capped VBR (`top_seq_*`, `top_roi_*`) match
 and decode in ffmpeg. An abort under memory latencies of 600 to 1,000 cycles reached idle in about 1,000
 cycles (`top_seq_abort_busy_128`), within the specification's 3,000.
 
-The bitrate over 90 frames (`make rc-figures`, on the model, figures in `doc/verification/model.rst`) is
-within 5% of the target in all 16 runs (-0.6% to +4.0%), at 640x360 and 1280x720, on testsrc2 and a
-textured pan, CBR at three rates and capped VBR, with no drops and no bucket overflow. Those streams hold
-keyframes and hidden intra-only frames only, and the runs have not been repeated since inter frames were
-added.
+The bitrate over 90 frames is measured on the model (`make rc-figures`, figures in
+`doc/verification/model.rst`, section 5). With inter blocks, the six figures measured at 640x360 (testsrc2
+and a pan in CBR, and a three-layer pattern per layer) are within 5% of the target. Before the model coded
+inter blocks, 23 of 28 figures at 640x360 and 1280x720 were within 5%, and five at 1280x720 missed
+(-23.6% to +14.3%); those runs have not been repeated with inter blocks.
 
-The search-quality target is measured on the model only (`make search-quality`): the pruned search's
-total cost is at most 2.16% above the exhaustive search's at SEARCH_CTRL 0x4E200003, on four clips at
-640x360 and 1280x720 and qindex 40, 100 and 180.
+The search-quality target is measured on the model only (`make search-quality`): on keyframes the pruned
+search's total cost is at most 2.16% above the exhaustive search's at SEARCH_CTRL 0x4E200003, on four clips
+at 640x360 and 1280x720 and qindex 40, 100 and 180. On the first inter frame of three pans it is 1.75% to
+25.16% above, and 17 of 18 runs miss the 3% target, because the guard closes the search of inter blocks.
 
 The motion estimation unit takes a mean of 7,973 busy cycles per SB with its sub-pel refinement
-(`me_model_smooth`), against the stage's 8,000.
+(`me_model_smooth` in `make test`), against the stage's 8,000.
 
 Synthesis at the slow corner (figures and make targets in `syn/README.rst`) meets 1,667 ps register to
-register in wv_prob, wv_bsw, wv_tok and wv_ctrl as run on this RTL, and in the units of earlier runs. The
-transform unit meets it in every part that was synthesized, but has not been synthesized whole. wv_md,
-with the transform unit as a black box, misses by 216 ps between registers and its cost request port by
-about 112 ps. The motion estimation unit with its sub-pel engine meets it. Timing is not closed, and the
-whole top has not been synthesized. The known issues document lists each miss.
+register in wv_prob, wv_bsw, wv_tok, wv_ctrl and wv_me (with its sub-pel engine), and in the units of
+earlier runs. The transform unit meets it in every part that was synthesized, but has not been synthesized
+whole. wv_md, with the transform unit as a black box, misses by 216 ps between registers and its cost
+request port by about 112 ps, on the RTL before the inter decision. Timing is not closed, and the whole top
+has not been synthesized. The known issues document lists each miss.
+
+Line and branch coverage is measured in Verilator by `make coverage`, outside CI. Its only run, on the RTL
+before motion estimation joined the top, was stopped after about 75 minutes on the loaded build machine
+with 16 of 29 testbench builds done: 97.2% of lines and 95.0% of branches over the folders it reached, and
+no data for the tokenizer or the top level, so the design's figure is not known (`doc/verification/
+testbench.rst`, section 8).
 
 The SymbiYosys proofs (`make formal`, not in CI) and their depths are in `doc/verification/formal.rst`.
-`make mutants` runs the 52 rows of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies). In the
-last runs 37 were caught. Of the 15 survivors, M23, M37 and M38 are proved equivalent to the product by
-`make mutant-proofs`, which `make mutants` runs first, M01 and M43 are waived in `dv/mutants/waived.txt`, and
-10 stay open with their reasons in `dv/mutants/open_survivors.txt`.
+`make mutants` runs the 64 rows of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies) after
+`make mutant-proofs`. MUTANT_README
