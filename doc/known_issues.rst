@@ -115,7 +115,11 @@ The following table lists the failing tests and the targets that the block misse
        reloaded before use and have no proof. The lines of M39, M50 and M53 were removed by later changes,
        so the runs report them as gone.
    * - Time of the CI run
-     - CI_TIME_PLACEHOLDER
+     - The last measured run of ``.ci/run`` on a clean clone, before the inter blocks, took 34 min 48 s
+       (244 minutes of processor time on the eight-core build machine), against the aim of about 15
+       minutes. The four longest top-level runs and the longer search and list unit tests have since
+       moved to ``make test-search-long``, and the inter tests, the search unit tests and the mutant
+       proofs have joined CI.
    * - ``ie_wide`` in Verilator
      - The test passes in the simulator, but its Verilator build (``make build/vl/ie_wide.result``, and
        the coverage build) stops at the testbench's watchdog after 9 of its 15 SBs. The cause has not

@@ -174,4 +174,5 @@ testbench.rst`, section 8).
 
 The SymbiYosys proofs (`make formal`, not in CI) and their depths are in `doc/verification/formal.rst`.
 `make mutants` runs the 64 rows of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies) after
-`make mutant-proofs`. MUTANT_README
+`make mutant-proofs`. Rows that survive are listed with their reasons in `dv/mutants/open_survivors.txt`,
+waived rows in `dv/mutants/waived.txt`, and rows proved equivalent in `dv/mutants/proofs.tsv`.
