@@ -619,7 +619,7 @@ module wv_md_inter
       end
 
       unique case (state_q)
-        ST_IDLE: begin
+        ST_IDLE, ST_DONE: begin
           if (req_i.start) begin
             shape_q      <= req_i.shape;
             step_q       <= '0;
@@ -749,24 +749,6 @@ module wv_md_inter
           end
         end
 
-        ST_DONE: begin
-          if (req_i.start) begin
-            shape_q      <= req_i.shape;
-            step_q       <= '0;
-            list_seen_q  <= 1'b0;
-            list_sent_q  <= 1'b0;
-            me_seen_q    <= '0;
-            new_mv_q     <= '0;
-            searched_q   <= '0;
-            keep_q       <= '0;
-            mv_rate_q    <= '0;
-            sad_q        <= '0;
-            best_valid_q <= 1'b0;
-            issue_q      <= '0;
-            issue_done_q <= 1'b0;
-            state_q      <= inter_frame_i ? ST_LIST : ST_DONE;
-          end
-        end
 
         default: state_q <= ST_IDLE;
       endcase
