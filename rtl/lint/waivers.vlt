@@ -12,7 +12,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/wv_scan_pkg.sv"
 // The synchronized reset drives asynchronous resets downstream by design
 lint_off -rule SYNCASYNCNET -file "*rtl/common/wv_rst_sync.sv"
 
-// The window and MV field clients of the memory engine wait for motion estimation
+// Two idle outputs of the memory engine's write clients have no reader in the top
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/wv_venc_top.sv"
 
 // The filter mask reads the filter fields of the mode info, and the vector and reference are for the MV field
