@@ -1099,7 +1099,9 @@ stopped after that many SBs have been checked and released.
 The tests of md_search.mk are listed in the following table, with the time
 of each run in the simulator, compilation included, on a shared machine.
 The production setting is prune_en 1, guard_en 1 and a guard_limit of
-20,000.
+20,000. md_search_72x40, md_search_72x40_fallback and
+md_search_parts_256x192 run in make test, and the others in make
+test-search-long.
 
 ==========================  ====================================================  ======  ======
 Test                        Frame and SEARCH_CTRL                                 Time    Result

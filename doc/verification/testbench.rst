@@ -396,7 +396,8 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
        whose phase 1 enables no reference: two frames are refused in phase
        1, because a refused frame does not advance the phase, and
        LAYER_CTRL.restart takes the next frame back to phase 0.
-   * - top_seq_random_1, top_seq_random_2, top_seq_random_3
+   * - top_seq_random_1, top_seq_random_2 and top_seq_random_3 (the last two in make
+       test-search-long)
      - Twelve-frame sequences drawn by dv/tests/top/top_random_seq.sh from
        seeds 1 to 3: keyframe requests, intra-only frames with random
        refresh flags, error resilience, context refresh, frame-parallel

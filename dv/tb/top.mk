@@ -65,7 +65,6 @@ $(eval $(call top_test,seq_io_among_kf_64,+test=frames +cfg=$(TOP_CFG)/seq_io_am
 $(eval $(call top_test,seq_abort_phases_64,+test=frames +cfg=$(TOP_CFG)/seq_abort_phases_64.cfg +clip=mandelbrot +watchdog=5000000))
 $(eval $(call top_test,seq_abort_busy_128,+test=frames +cfg=$(TOP_CFG)/seq_abort_busy_128.cfg +clip=testsrc2 +mem_bp=30 +mem_rd_lat_min=600 +mem_rd_lat_max=1000 +mem_wr_lat_min=600 +mem_wr_lat_max=1000 +watchdog=8000000))
 $(eval $(call top_test,seq_random_1,+test=frames +random_seed=1 +frames=12 +size=64x64 +clip=testsrc2 +watchdog=8000000))
-$(eval $(call top_test,seq_random_2,+test=frames +random_seed=2 +frames=12 +size=64x64 +clip=mandelbrot +mem_bp=20 +mem_rd_lat_max=60 +watchdog=8000000))
 # Partition search against the model and the decoder
 $(eval $(call top_test,search_64_q40,+test=encode +cfg=$(TOP_CFG)/search_64_q40.cfg +clip=testsrc2 +watchdog=5000000))
 $(eval $(call top_test,search_128_q100,+test=encode +cfg=$(TOP_CFG)/search_128_q100.cfg +clip=mandelbrot +watchdog=5000000))
@@ -102,6 +101,7 @@ $(foreach size,640x360 1280x720,$(foreach clip,testsrc2 mandelbrot smptebars noi
 # top_seq_inter_tiles_512x32 keeps two tile columns over several frames.
 $(eval $(call top_long_test,kf_642_p3_q100,+test=encode +cfg=$(TOP_CFG)/kf_642_p3_q100.cfg +clip=mandelbrot +watchdog=5000000))
 $(eval $(call top_long_test,kf_642_p2_q180,+test=encode +cfg=$(TOP_CFG)/kf_642_p2_q180.cfg +clip=testsrc2 +mem_bp=10 +mem_rd_lat_max=40 +watchdog=5000000))
+$(eval $(call top_long_test,seq_random_2,+test=frames +random_seed=2 +frames=12 +size=64x64 +clip=mandelbrot +mem_bp=20 +mem_rd_lat_max=60 +watchdog=8000000))
 $(eval $(call top_long_test,seq_random_3,+test=frames +random_seed=3 +frames=12 +size=128x128 +clip=smptebars +mem_apply_at_b +mem_wr_lat_min=50 +mem_wr_lat_max=300 +watchdog=12000000))
 $(eval $(call top_long_test,search_cycles_642_q100,+test=encode +cfg=$(TOP_CFG)/search_642_q100.cfg +clip=testsrc2 +watchdog=20000000))
 top_search_cycles_642_q100_FILES := dv/units/md/tb_top_walk.f

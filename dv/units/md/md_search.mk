@@ -60,4 +60,5 @@ $(eval $(call md_search_case,1280x720_exh,+width=1280 +height=720 +qindex=100 +c
 
 # The longer frames and the single-setting variants run outside CI
 SEARCH_LONG += md_search_72x40_exh md_search_72x40_prune md_search_72x40_guard md_search_642x358 \
-               md_search_640x360 md_search_1280x720 md_search_1280x720_exh
+               md_search_642x358_fallback md_search_640x360 md_search_640x360_fallback \
+               md_search_1280x720 md_search_1280x720_exh

@@ -129,7 +129,8 @@ up to 22,350 (`top_search_cycles_642_q100`), and 15,453 with SBs up to 23,722 on
 (`top_search_642_q100`), both in `make test-search-long`, so these frames miss the throughput target
 (11,333 and 17,404 cycles per SB over the frame). The search's streams and recons equal the model's in
 every `top_search_*` test, and the search unit tests (`md_search_*`) compare wv_md with the model's
-search at the frame edges of 72x40, 642x358, 640x360 and 1280x720.
+search at the frame edges of 72x40 (`make test`), and 642x358, 640x360 and 1280x720
+(`make test-search-long`).
 
 Inter blocks pass through the top level in the `top_inter_*` tests of `make test` (pans of testsrc2 and
 mandelbrot at several speeds up to and past the window's reach, three references, an occlusion that
