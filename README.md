@@ -174,6 +174,7 @@ no data for the tokenizer or the top level, so the design's figure is not known 
 testbench.rst`, section 8).
 
 The SymbiYosys proofs (`make formal`, not in CI) and their depths are in `doc/verification/formal.rst`.
-`make mutants` runs the 64 rows of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies) after
-`make mutant-proofs`. Rows that survive are listed with their reasons in `dv/mutants/open_survivors.txt`,
+`make mutants` runs the 62 rows of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies) after
+`make mutant-proofs`. In the last run 42 were caught, 3 are proved equivalent, the lines of 3 are gone,
+and 14 survive. Rows that survive are listed with their reasons in `dv/mutants/open_survivors.txt`,
 waived rows in `dv/mutants/waived.txt`, and rows proved equivalent in `dv/mutants/proofs.tsv`.
