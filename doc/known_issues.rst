@@ -115,13 +115,10 @@ The following table lists the failing tests and the targets that the block misse
        reloaded before use and have no proof. The lines of M39, M50 and M53 were removed by later changes,
        so the runs report them as gone.
    * - Time of the CI run
-     - A run of ``.ci/run`` on a clean clone of this work took 42 min 59 s (283 minutes of processor time
-       on the eight-core build machine, with a lint run and a few tests sharing the machine for part of
-       it), against the aim of about 15 minutes. The top-level tests take most of it (12,212 s of the
-       19,680 s that the tests took side by side), led by ``top_kf_642_tiles_p4_q40`` and the frame
-       sequences of 64x64 to 128x128 (200 to 520 s each). Afterwards two frame-edge search unit runs and
-       ``top_seq_random_2`` moved to ``make test-search-long`` and three surviving mutant rows were given
-       shorter test lists, about 1,400 s of test time in all, and that state has not been timed.
+     - A run of ``.ci/run`` on a clean clone of this state took 37 min 21 s (260 minutes of processor time
+       on the eight-core build machine), against the aim of about 15 minutes. The top-level tests take
+       most of it, led by ``top_kf_642_tiles_p4_q40`` and the frame sequences of 64x64 to 128x128 (200
+       to 520 s each while the other targets run beside them).
    * - ``ie_wide`` in Verilator
      - The test passes in the simulator, but its Verilator build (``make build/vl/ie_wide.result``, and
        the coverage build) stops at the testbench's watchdog after 9 of its 15 SBs. The cause has not
