@@ -638,6 +638,34 @@ module tb_mvref;
     cost = best_cost;
   endtask
 
+  // Blocks of an option that does not recurse, sub-8x8 shapes at 8x8
+  task automatic option_blocks(int level, int row, int col, int option, wv_md_mi_entry_t entries[2]);
+    int span;
+    int half;
+    span = 8 >> level;
+    half = span / 2;
+    unique case (option)
+      OPT_NONE: do_block(row, col, 8 * span, 8 * span, entries[0]);
+      OPT_HORZ: begin
+        if (level == 3) begin
+          do_block(row, col, 8, 4, entries[0]);
+        end else begin
+          do_block(row, col, 8 * span, 4 * span, entries[0]);
+          do_block(row + half, col, 8 * span, 4 * span, entries[1]);
+        end
+      end
+      OPT_VERT: begin
+        if (level == 3) begin
+          do_block(row, col, 4, 8, entries[0]);
+        end else begin
+          do_block(row, col, 4 * span, 8 * span, entries[0]);
+          do_block(row, col + half, 4 * span, 8 * span, entries[1]);
+        end
+      end
+      default: do_block(row, col, 4, 4, entries[0]);
+    endcase
+  endtask
+
   task automatic search_node(int level, int row, int col, output longint cost);
     int              span;
     int              half;
@@ -675,40 +703,18 @@ module tb_mvref;
       option_cost = $urandom_range(1000);
       entries[0]  = pick_entry(row, col);
       entries[1]  = pick_entry(row, col);
-      unique case (options[idx])
-        OPT_NONE: begin
-          do_block(row, col, 8 * span, 8 * span, entries[0]);
+      if (options[idx] == OPT_NONE || options[idx] == OPT_HORZ || options[idx] == OPT_VERT
+          || level == 3) begin
+        option_blocks(level, row, col, options[idx], entries);
+      end else begin
+        // Scaled to the range of a leaf option, so that every depth wins at times
+        option_cost = 0;
+        for (int child = 0; child < 4; child++) begin
+          search_node(level + 1, row + half * (child / 2), col + half * (child % 2), child_cost);
+          option_cost += child_cost;
         end
-        OPT_HORZ: begin
-          if (level == 3) begin
-            do_block(row, col, 8, 4, entries[0]);
-          end else begin
-            do_block(row, col, 8 * span, 4 * span, entries[0]);
-            do_block(row + half, col, 8 * span, 4 * span, entries[1]);
-          end
-        end
-        OPT_VERT: begin
-          if (level == 3) begin
-            do_block(row, col, 4, 8, entries[0]);
-          end else begin
-            do_block(row, col, 4 * span, 8 * span, entries[0]);
-            do_block(row, col + half, 4 * span, 8 * span, entries[1]);
-          end
-        end
-        default: begin
-          if (level == 3) begin
-            do_block(row, col, 4, 4, entries[0]);
-          end else begin
-            // Scaled to the range of a leaf option, so that every depth wins at times
-            option_cost = 0;
-            for (int child = 0; child < 4; child++) begin
-              search_node(level + 1, row + half * (child / 2), col + half * (child % 2), child_cost);
-              option_cost += child_cost;
-            end
-            option_cost = option_cost / 4;
-          end
-        end
-      endcase
+        option_cost = option_cost / 4;
+      end
 
       if (option_cost < best_cost) begin
         best_cost = option_cost;
@@ -737,34 +743,14 @@ module tb_mvref;
     half    = span / 2;
     key     = node_key(level, row, col);
     entries = decision_entry[key];
-    unique case (decision_option[key])
-      OPT_NONE: do_block(row, col, 8 * span, 8 * span, entries[0]);
-      OPT_HORZ: begin
-        if (level == 3) begin
-          do_block(row, col, 8, 4, entries[0]);
-        end else begin
-          do_block(row, col, 8 * span, 4 * span, entries[0]);
-          do_block(row + half, col, 8 * span, 4 * span, entries[1]);
-        end
+    if (decision_option[key] == OPT_NONE || decision_option[key] == OPT_HORZ
+        || decision_option[key] == OPT_VERT || level == 3) begin
+      option_blocks(level, row, col, decision_option[key], entries);
+    end else begin
+      for (int child = 0; child < 4; child++) begin
+        code_node(level + 1, row + half * (child / 2), col + half * (child % 2));
       end
-      OPT_VERT: begin
-        if (level == 3) begin
-          do_block(row, col, 4, 8, entries[0]);
-        end else begin
-          do_block(row, col, 4 * span, 8 * span, entries[0]);
-          do_block(row, col + half, 4 * span, 8 * span, entries[1]);
-        end
-      end
-      default: begin
-        if (level == 3) begin
-          do_block(row, col, 4, 4, entries[0]);
-        end else begin
-          for (int child = 0; child < 4; child++) begin
-            code_node(level + 1, row + half * (child / 2), col + half * (child % 2));
-          end
-        end
-      end
-    endcase
+    end
   endtask
 
   // ===========================================================================
