@@ -110,11 +110,13 @@ Every transaction of the master keeps to the following rules.
 
 * At most 16 read and 8 write transactions are outstanding.
 * Bursts are INCR, at most 16 beats long, and never cross a 4 KB boundary.
-* Every beat is a full 16-byte beat (AxSIZE 4, WSTRB all ones) at a 16-byte
-  aligned address.
+* Every beat is a 16-byte beat (AxSIZE 4) at a 16-byte aligned address, with
+  WSTRB all ones except on the last beat of a staged tile or a coded frame,
+  which enables only the bytes it holds.
 * AxLOCK is 0, AxCACHE is 0011 and AxPROT is 000.
-* A read burst is issued only when the block can take all of its data, so
-  RREADY stays high while a read is outstanding. BREADY is always high.
+* A read burst is issued only when the block can take all of its data.
+  RREADY and BREADY are high at all times except while rst_ni is low and for
+  the first three cycles after its release.
 * AWVALID is raised only when every beat of the burst is buffered, so a
   started write burst never stalls on the block's side.
 
@@ -427,10 +429,10 @@ WSTRB per byte. After a PUSH the descriptor is copied into the queue
 over 12 cycles, and a write that arrives meanwhile waits for its handshake.
 Reads do not wait. Every response is OKAY. Reads of unmapped addresses return 0
 and writes to unmapped or read-only addresses are ignored. A CMD write acts in
-the cycle after its write handshake, and an IRQ_STATUS write clears its bits
-in the handshake cycle. These are the cycles that the collision rules of
-section 10 refer to. AWPROT and ARPROT
-are ignored.
+the cycle after its write handshake, except ABORT, which acts in the second
+cycle after it. An IRQ_STATUS write clears its bits in the handshake cycle.
+These are the cycles that the collision rules of section 10 refer to. AWPROT
+and ARPROT are ignored.
 
 4.2 Register map
 ----------------
@@ -481,7 +483,7 @@ The registers are listed below. Reset values are zero unless given.
    * - 0x044
      - RECON_BASE_HI
      - RW
-     - Bits 7:0 hold address bits 39:32
+     - Bits 7:0 hold address bits 39:32, bits 31:8 read 0
    * - 0x048
      - RECON_BUF_SIZE
      - RW
@@ -493,7 +495,7 @@ The registers are listed below. Reset values are zero unless given.
    * - 0x050
      - MVF_BASE_HI
      - RW
-     - Bits 7:0 hold address bits 39:32
+     - Bits 7:0 hold address bits 39:32, bits 31:8 read 0
    * - 0x054
      - MVF_BUF_SIZE
      - RW
@@ -505,7 +507,7 @@ The registers are listed below. Reset values are zero unless given.
    * - 0x05C
      - SYM_BASE_HI
      - RW
-     - Bits 7:0 hold address bits 39:32
+     - Bits 7:0 hold address bits 39:32, bits 31:8 read 0
    * - 0x060
      - SYM_HALF_SIZE
      - RW
@@ -517,7 +519,7 @@ The registers are listed below. Reset values are zero unless given.
    * - 0x068
      - STG_BASE_HI
      - RW
-     - Bits 7:0 hold address bits 39:32
+     - Bits 7:0 hold address bits 39:32, bits 31:8 read 0
    * - 0x06C
      - STG_SIZE
      - RW
@@ -600,7 +602,9 @@ The STATUS fields are given below. Bits not listed read 0.
      - A stop is in progress and the block waits for its AXI transactions
    * - 14
      - KF_PENDING
-     - A keyframe request has not yet been served by a committed keyframe
+     - A keyframe request has not yet been served by a committed keyframe.
+       A descriptor's kf_req counts from the cycle after its frame's resolve
+       cycle.
 
 The block is idle when ENC_BUSY, WR_BUSY and STOPPING are all 0.
 
@@ -755,7 +759,8 @@ The FRAME_CTRL fields are given below.
    * - 30:28
      - fixed_part
      - 0 partition search, 1 to 5 every block 64x64, 32x32, 16x16, 8x8 or
-       4x4 where the frame edge allows it (test mode). 6 and 7 are illegal.
+       4x4 where the frame edge and the ROI segments allow it (test mode). A
+       block never spans two segments. 6 and 7 are illegal.
 
 5.3 REF_CTRL
 ------------
@@ -938,7 +943,9 @@ below.
 
 A CONFIG_ERROR record carries the tag and outcome and zero in every other
 field. For the other outcomes the fields hold the values resolved for the
-frame's last attempt.
+frame's last attempt. Fields that no attempt of the frame has resolved read
+0, and a restarted frame that ends before its new attempt resolves a field
+reports the value of its previous attempt.
 
 7 DRAM formats
 ==============
@@ -981,18 +988,22 @@ sb_cols x 8 columns and sb_rows x 8 rows. MVF_BUF_SIZE must be a multiple of
 Symbol half h starts at SYM_BASE + h x SYM_HALF_SIZE, and alternate frames
 use alternate halves. A half is split into 2^tile_cols_log2 equal regions, one
 per tile column. SYM_HALF_SIZE must be a multiple of 128 and at least 4,096.
-Coded tiles are staged at STG_BASE before they are moved behind their size
-markers. STG_SIZE must be a multiple of 16 and at least 4,096. The content of
-both areas is private to the block.
+One SB produces at most 26,976 bytes of symbol records, the tile's end record
+and padding included, so each region must hold 26,976 bytes for every SB of
+its tile column. Coded tiles are staged at STG_BASE before they are moved
+behind their size markers. STG_SIZE must be a multiple of 16 and at least
+4,096, and each coded tile must fit in 16 x floor(STG_SIZE / 32) bytes, which
+is STG_SIZE / 2 when STG_SIZE is a multiple of 32. The content of both areas
+is private to the block.
 
 7.5 Bitstream output
 --------------------
 
 Each frame is written as one VP9 frame, uncompressed header first, from its
-descriptor's OUT address. The last beat can write up to 15 bytes past the
-frame's end. The bytes count is in the frame's status record. The elementary
-stream is the concatenation, in record order, of the frames with outcome
-DONE, each taken for its byte count. There is no superframe index. OUT_SIZE
+descriptor's OUT address. No byte past the frame's end is written. The bytes
+count is in the frame's status record. The elementary stream is the
+concatenation, in record order, of the frames with outcome DONE, each taken
+for its byte count. There is no superframe index. OUT_SIZE
 must be a multiple of 16 and at least 256, and a frame that does not fit ends
 with OVERFLOW.
 
@@ -1021,7 +1032,8 @@ error commits nothing, and a frame behind it is restarted (section 3.1).
    * - SLVERR or DECERR on R or B
      - BUS_ERROR
      - Queue halted until ERR_CLEAR
-   * - Symbol region or output buffer full
+   * - Symbol region, tile staging half, compressed header (4 KB) or output
+       buffer full
      - OVERFLOW
      - The queue goes on
    * - Rate-control overflow
@@ -1045,8 +1057,9 @@ because every response of that frame has arrived by then.
 ABORT discards the oldest frame in flight, which ends with ABORTED. Both
 frames stop, the block waits until no AXI transaction is outstanding, and
 the younger frame restarts from its kept shadow, so a change queued behind an
-aborted frame takes effect on the next frame coded. With no frame in flight
-ABORT has no effect. The aborted frame's record is pushed, with no AXI
+aborted frame takes effect on the next frame coded. ABORT has no effect when
+no frame is in flight in the cycle it acts, and a frame that starts in that
+cycle is not aborted. The aborted frame's record is pushed, with no AXI
 transaction outstanding, within 3,000 cycles of the write response of the
 ABORT write, for a memory that returns every read burst and write response
 within 1,000 cycles of its address handshake.
@@ -1098,7 +1111,13 @@ transfer: every AXI4-Lite ready and valid, every AXI4 master valid and irq_o
 are low. After release the queue and the status FIFO are empty, no frame is
 in flight, every register reads its reset value, and no frame has committed,
 so the first frame is a keyframe. An access that arrives in the first cycle
-after release completes normally, though it may wait a cycle for its ready.
+after release completes normally and is accepted in the fourth cycle, because
+the reset passes a two-flop synchronizer and then the port's ready register.
+
+rst_ni is the ARESETn of the AXI4 master port. The interconnect's port must
+be reset with it, or the block made idle with no frame queued (FLUSH, then
+ABORT as needed until ENC_BUSY, WR_BUSY and STOPPING read 0) before rst_ni is
+asserted.
 
 10 Collision rules
 ==================
@@ -1124,11 +1143,12 @@ given below.
      - The frame commits. The abort then applies to the frame that is
        oldest in flight after it, if any.
    * - ABORT and a frame start
-     - The starting frame counts as in flight. When no other frame is in
-       flight, it is the one aborted.
+     - The starting frame is not yet in flight. A frame in its write phase is
+       aborted and the start waits until the stop has ended. With no other
+       frame in flight the frame starts and the abort has no effect.
    * - ABORT while a stop is in progress
      - Applied, as one abort, to the oldest frame in flight once the stop has
-       ended
+       ended, and has no effect when none is
    * - KF_REQ and a frame start
      - A request that acts in a frame's resolve cycle or later is not served
        by that frame. It stays pending for the next frame.
@@ -1167,7 +1187,6 @@ An inter frame codes ref_frame_idx from its LAST, GOLDEN and ALTREF slots
 (REF_CTRL or the pattern phase, section 3.8) with sign_bias 0 for each, so
 reference_select is never coded. It takes its size from LAST (found_ref 1),
 codes render_and_frame_size_different 0, allow_high_precision_mv 0 and the
-fixed EIGHTTAP filter. In this build every block of an inter frame is an
-intra block. The frame still codes intra_inter for each block and adapts
-the frame context from its counts. Every frame writes its MV field (section
-7.3), whose entries are all intra while no block is inter.
+fixed EIGHTTAP filter. Inter frames with fixed_part 0 code inter and intra
+blocks, and fixed_part 1 to 5 codes intra blocks only. Every frame writes its
+MV field (section 7.3).

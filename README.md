@@ -37,8 +37,8 @@ What the RTL does now:
   and the 8x4, 4x8 and 4x4 shapes, with a first tier on the intra estimation costs and table rates, a
   second tier through the transform unit, pruning and the budget guard of SEARCH_CTRL. On keyframes and
   intra-only frames the four options of an 8x8 node run in parallel block engines, and VERT runs beside
-  HORZ at 16x16 and 32x32 nodes. fixed_part 1 to 5 codes one block size where the frame edge allows it
-  (test mode), with intra blocks only. All ten intra modes are chosen by distortion plus lambda times rate,
+  HORZ at 16x16 and 32x32 nodes. fixed_part 1 to 5 codes one block size where the frame edge and the
+  ROI segments allow it (test mode), with intra blocks only. All ten intra modes are chosen by distortion plus lambda times rate,
   with mode, partition, skip, reference, inter mode, motion vector and coefficient rates read from
   bit-cost tables that are built from the frame's probabilities at setup.
 - Inter blocks on searched inter frames: the decoder's reference MV list over the mode information of
