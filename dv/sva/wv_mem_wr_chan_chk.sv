@@ -10,6 +10,7 @@ module wv_mem_wr_chan_chk
     input logic                   rst_ni,
     input logic                   beat_take_i,
     input logic                   beat_valid_o,
+    input logic                   pushed_q,
     input logic [BUF_LEVEL_W-1:0] claimed_q,
     input logic [BUF_LEVEL_W-1:0] unclaimed_q,
     input logic [BUF_LEVEL_W-1:0] buffer_level,
@@ -18,12 +19,19 @@ module wv_mem_wr_chan_chk
     input logic                   burst_take_i
 );
 
-  // Every beat promised to an AW is in the buffer
+  // Every beat promised to an AW is in the buffer, and so is the beat not yet counted
   claimed_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claimed_q <= buffer_level);
-  // The unclaimed count tracks the level less the claimed beats
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (BUF_LEVEL_W + 1)'(claimed_q) + (BUF_LEVEL_W + 1)'(pushed_q) <=
+      (BUF_LEVEL_W + 1)'(buffer_level));
+  // The unclaimed count tracks the level less the claimed beats and the last push
   unclaimed_track :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) unclaimed_q == buffer_level - claimed_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      unclaimed_q == buffer_level - claimed_q - BUF_LEVEL_W'(pushed_q));
+  // A burst granted with no beats claimed ahead of it has its first beat out with its AW
+  first_beat_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      burst_take_i && (claimed_q == '0) |=> beat_valid_o);
   take_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_take_i |-> beat_valid_o);
   take_claimed :

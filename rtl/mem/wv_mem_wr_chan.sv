@@ -38,6 +38,7 @@ module wv_mem_wr_chan
   logic          [BUF_LEVEL_W-1:0] claimed_q;
   logic          [BUF_LEVEL_W-1:0] unclaimed_q;
   logic                            buffer_push;
+  logic                            pushed_q;
   logic          [   WR_OUT_W-1:0] outstanding_q;
   logic                            buffer_ready;
   wv_mem_wbeat_t                   push_beat;
@@ -84,17 +85,32 @@ module wv_mem_wr_chan
 
   // AW goes out only when every beat of the burst is buffered. The count of
   // unclaimed beats is kept in its own register, equal to the buffer level
-  // less the claimed beats, to keep the subtraction off the arbiter path.
+  // less the claimed beats and the beat pushed in the previous cycle, to keep
+  // the subtraction off the arbiter path.
   assign buffer_push   = data_valid_i && !stop_i && buffer_ready;
   assign burst_valid_o = split_valid && (unclaimed_q >= BUF_LEVEL_W'(burst_o.beats));
+
+  // A beat pushed in cycle t reaches the buffer output in t + 3, through the
+  // RAM write, the RAM read and the output FIFO. It joins the count in t + 2,
+  // so an AW granted on it is valid in t + 3 at the earliest and W never
+  // waits inside a started burst.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pushed_q <= 1'b0;
+    end else if (buffer_clear_i) begin
+      pushed_q <= 1'b0;
+    end else begin
+      pushed_q <= buffer_push;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unclaimed_q <= '0;
     end else if (buffer_clear_i) begin
       unclaimed_q <= '0;
-    end else if (buffer_push || burst_take_i) begin
-      unclaimed_q <= unclaimed_q + BUF_LEVEL_W'(buffer_push) -
+    end else if (pushed_q || burst_take_i) begin
+      unclaimed_q <= unclaimed_q + BUF_LEVEL_W'(pushed_q) -
           (burst_take_i ? BUF_LEVEL_W'(burst_o.beats) : '0);
     end
   end
