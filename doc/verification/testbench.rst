@@ -141,6 +141,27 @@ The test passes when all of the following hold:
 The PSNR that ffmpeg reports against the source is printed. The recon
 content outside width x height is undefined and is never compared.
 
+The memory model counts as protocol errors the burst, outstanding and WLAST
+checks of the memory engine document (section 9) and the write data check
+below. The block raises AWVALID only when every beat of the burst is
+buffered (interface specification, section 2.1), so WVALID must stay high
+from the cycle after an AW handshake until the burst's last beat. The
+memory model keeps a signed count of beats owed, which rises by AWLEN + 1
+at every AW handshake and falls by one at every W handshake, and is
+negative while W runs ahead of its AW. In every cycle in which the count
+left by earlier cycles is above zero, WVALID must be high. WREADY low is
+the memory's own stall and does not excuse a gap. Each cycle of a gap is
+one protocol error, and its message gives the cycle, the beat, the AWID and
+address of the burst and the cycle of its AW. The count is cleared in
+reset.
+
+The encode test, and a sequence with a DONE frame, prints the write bursts
+that the memory model took, the cycles with beats owed and the one-beat
+bursts of each AWID. It fails when the memory model took no write burst,
+because the check would then have seen nothing, and with
+``+one_beat_writes`` (a hexadecimal mask of AWIDs) it fails when one of
+those IDs had no one-beat burst.
+
 2.3 Frame sequences
 -------------------
 
@@ -337,6 +358,21 @@ dv/sva run in every test. A failed assertion makes the simulator exit with
        the decoder.
    * - top_kf_SIZE_PART_QINDEX
      - Encode flow of section 2.2 on the frames of the table below
+   * - top_seq_kf_flat_16
+     - Six flat 16x16 keyframes (clip flat) with fixed_part 0 to 5 at
+       qindex 1 to 255, under a memory that is ready for AW and W in every
+       cycle and answers in one or two cycles. Each frame codes to 20 to 24
+       bytes, so its tile is staged in a one-beat burst (write ID 3). OUT
+       and both symbol halves start 16 bytes below a 4 KB boundary, so the
+       frame is written in two one-beat bursts (write ID 4) and its symbols
+       start with one (write ID 2). The test requires a one-beat burst on
+       each of the three IDs.
+   * - top_kf_flat_16x2304
+     - A flat 16x2304 keyframe (36 SBs) under the same memory. SYM_BASE,
+       STG_BASE and OUT are placed so that the second symbol burst, the
+       staged tile and the frame each start 16 bytes below a 4 KB boundary
+       and are cut into a one-beat burst and the rest. The test requires a
+       one-beat burst on write IDs 2, 3 and 4.
    * - top_seq_kf_abort_64
      - Sequence of three 64x64 keyframes, the second aborted in its write
        phase with the third queued behind it
@@ -646,6 +682,8 @@ The following are not covered by the top-level tests yet.
   the other half of the rule, a frame that enables no reference.
 * A hidden frame that refreshes no slot is compared with the model only,
   because the check stream cannot show it.
+* A gap in W beats that run ahead of their AW is not seen by the write data
+  check, because beats count as owed only from the AW handshake.
 * The record fields of a frame aborted in its encode phase other than tag,
   outcome and bytes depend on how far the frame got, so they are not
   compared.

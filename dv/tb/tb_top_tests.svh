@@ -618,6 +618,32 @@
   endtask
 
   // ===========================================================================
+  // Write bursts seen by the memory model
+  // ===========================================================================
+  // A coded frame writes at least its stream, so a run without an AW handshake would leave the
+  // memory model's W gap check unarmed and must not pass
+  task automatic check_write_bursts(bit coded);
+    string       one_beat;
+    logic [15:0] one_beat_ids;
+    $display("memory model: %0d write bursts, %0d W beats, %0d cycles with beats owed", u_mem.aw_count,
+             u_mem.w_beats, u_mem.w_owed_cycles);
+    if (coded && u_mem.aw_count == 0) note_error("the memory model saw no write burst");
+
+    // One-beat bursts by AWID, required on the IDs of +one_beat_writes
+    one_beat = "";
+    foreach (u_mem.aw_one_beat[id])
+      if (u_mem.aw_one_beat[id] != 0)
+        one_beat = {one_beat, (one_beat == "") ? "" : ",",
+                    $sformatf(" %0d on AWID %0d", u_mem.aw_one_beat[id], id)};
+    $display("memory model: one-beat write bursts:%s", (one_beat == "") ? " none" : one_beat);
+    if ($value$plusargs("one_beat_writes=%h", one_beat_ids)) begin
+      for (int id = 0; id < 16; id++)
+        if (one_beat_ids[id] && u_mem.aw_one_beat[id] == 0)
+          note_error($sformatf("no one-beat write burst on AWID %0d", id));
+    end
+  endtask
+
+  // ===========================================================================
   // Keyframe encode against the model and the decoder
   // ===========================================================================
   task automatic test_encode();
@@ -650,6 +676,7 @@
                            record.frame_type));
     check_frame(record, prefix, source, "rtl");
     check_throughput(cycles);
+    check_write_bursts(1'b1);
     if (u_mem.protocol_errors != 0)
       note_error($sformatf("%0d AXI protocol errors in the memory model", u_mem.protocol_errors));
   endtask
@@ -1269,6 +1296,7 @@
       if (layer_streams) check_layer_streams(records, expected, out_addrs, source);
       check_mv_fields(prefix, records);
     end
+    check_write_bursts(done_count != 0);
     if (u_mem.protocol_errors != 0)
       note_error($sformatf("%0d AXI protocol errors in the memory model", u_mem.protocol_errors));
   endtask

@@ -33,6 +33,12 @@ $(eval $(call top_test,kf_128_p4_q180,+test=encode +cfg=$(TOP_CFG)/kf_128_p4_q18
 $(eval $(call top_test,kf_128_p5_q100,+test=encode +cfg=$(TOP_CFG)/kf_128_p5_q100.cfg +clip=mandelbrot))
 $(eval $(call top_test,kf_642_tiles_p4_q40,+test=encode +cfg=$(TOP_CFG)/kf_642_tiles_p4_q40.cfg +clip=smptebars +watchdog=5000000))
 
+# Flat frames whose tile staging, bitstream and symbol writes include one-beat bursts, under a
+# memory that is ready for AW and W in every cycle and answers within two cycles
+TOP_FAST_MEM := +mem_bp=0 +mem_rd_lat_min=1 +mem_rd_lat_max=2 +mem_wr_lat_min=1 +mem_wr_lat_max=2
+$(eval $(call top_test,seq_kf_flat_16,+test=frames +cfg=$(TOP_CFG)/seq_kf_flat_16.cfg +clip=flat $(TOP_FAST_MEM) +one_beat_writes=1c))
+$(eval $(call top_test,kf_flat_16x2304,+test=encode +cfg=$(TOP_CFG)/kf_flat_16x2304.cfg +clip=flat $(TOP_FAST_MEM) +one_beat_writes=1c +watchdog=5000000))
+
 # ============================================================================
 # Abort and bus errors with a changed frame queued behind
 # ============================================================================

@@ -87,6 +87,8 @@ module wv_axi_mem_model #(
   int unsigned r_beats = 0;
   int unsigned w_beats = 0;
   int unsigned b_count = 0;
+  int unsigned w_owed_cycles = 0;
+  int unsigned aw_one_beat[IDS];
   int unsigned protocol_errors = 0;
 
   initial begin
@@ -346,6 +348,7 @@ module wv_axi_mem_model #(
     longint unsigned addr;
     int unsigned     len;
     logic [1:0]      resp;
+    longint unsigned taken;
   } aw_t;
 
   typedef struct {
@@ -365,6 +368,9 @@ module wv_axi_mem_model #(
   aw_t aw_q[  $];
   w_t  w_q [  $];
   b_t  b_q [IDS] [$];
+
+  // Beats of handshaken AWs less W beats taken, negative while W runs ahead
+  int  w_owed = 0;
 
   function automatic void apply_write(b_t entry);
     if (entry.resp != 2'b00) return;
@@ -387,12 +393,29 @@ module wv_axi_mem_model #(
       w_q.delete();
       for (int i = 0; i < IDS; i++) b_q[i].delete();
       wr_outstanding = 0;
+      w_owed = 0;
     end else begin
+      // W held through every burst already accepted
+      // Only AWs taken in earlier cycles count, because the block may raise WVALID in the cycle
+      // after the AW handshake. WREADY low is the memory's own stall and does not excuse a gap.
+      if (w_owed > 0) begin
+        w_owed_cycles++;
+        if (!s_axi_wvalid) begin
+          protocol_errors++;
+          $error(
+              "mem model: WVALID low in cycle %0d, beat %0d of %0d owed to AWID %0d at %h (AW in %0d)",
+              cycle, w_q.size(), aw_q[0].len + 1, aw_q[0].id, aw_q[0].addr, aw_q[0].taken);
+        end
+      end
+
       // AW and W
       if (s_axi_awvalid && s_axi_awready) begin
         check_burst("AW", s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst);
         aw_q.push_back('{id: s_axi_awid, addr: s_axi_awaddr, len: s_axi_awlen,
-                       resp: range_resp(s_axi_awaddr, (s_axi_awlen + 1) * BEAT_BYTES, 1)});
+                       resp: range_resp(s_axi_awaddr, (s_axi_awlen + 1) * BEAT_BYTES, 1),
+                       taken: cycle});
+        w_owed += int'(s_axi_awlen) + 1;
+        if (s_axi_awlen == 0) aw_one_beat[s_axi_awid]++;
         wr_outstanding++;
         aw_count++;
         if (wr_outstanding > wr_outstanding_max) wr_outstanding_max = wr_outstanding;
@@ -403,6 +426,7 @@ module wv_axi_mem_model #(
       end
       if (s_axi_wvalid && s_axi_wready) begin
         w_q.push_back('{data: s_axi_wdata, strb: s_axi_wstrb, last: s_axi_wlast});
+        w_owed--;
         w_beats++;
       end
       s_axi_awready <= !stall(bp_aw);
