@@ -95,13 +95,21 @@ of it, counted by a credit that falls at the grant and rises when the client
 takes a beat. RREADY and BREADY are therefore high in every cycle after reset.
 An AW is granted only when every beat of the burst sits in the client's
 write buffer and is not already promised to an earlier AW, so a started
-write always finishes. W bursts follow the order of the AW grants, and the
-first W beat may leave one cycle before its AW handshake.
+write always finishes. W bursts follow the order of the AW grants. The
+first W beat of a burst is never valid before its AWVALID, but while the
+slave holds AWREADY low, every beat of the burst up to its WLAST can be
+accepted ahead of the AW handshake. No other AW is granted while one waits,
+so W leads AW by at most that one burst, which has up to 16 beats.
 
 The splitter keeps the size of its current burst in a register beside the
 address and the remaining count, and each write client keeps its count of
 unpromised beats in a register, so that the arbiters see both from flops.
-Neither register adds a cycle to any transfer.
+The size register adds no cycle to any transfer. A beat written into the
+buffer in cycle t joins the unpromised count in cycle t + 2, so an AW that
+waits for it is valid in cycle t + 3 at the earliest, when the beat reaches
+the buffer output through the RAM and the output FIFO. WVALID is therefore
+high from the cycle after an AW handshake until its WLAST. The count adds at
+most one cycle to the latency of a write and nothing to the write rate.
 
 3.2 Arbitration
 ---------------
@@ -223,7 +231,7 @@ response has arrived. With a memory whose first response comes at most L
 cycles after the address and that then takes one beat a cycle, idle follows
 the stop within L + 256 + 16 cycles, so the specification's abort bound of
 3,000 cycles holds for L up to 2,700. At L = 2,400 a stop with 16 reads and
-8 writes outstanding reached idle after 1,907 cycles (``make test``, entry
+8 writes outstanding reached idle after 1,953 cycles (``make test``, entry
 ``mem_stop_slow``).
 
 The engine has one reset domain. While it is in reset no port is ready, AR,
@@ -269,9 +277,12 @@ commands and computes the expected data from the memory contents it wrote.
 The AXI memory model (dv/tb/wv_axi_mem_model.sv) adds latency, random stalls
 on all five channels, reordering across IDs, error ranges and a mode that
 applies writes only when their B is sent. It checks the 4 KB rule, the
-outstanding limits, WLAST and payload stability. Bound checkers in dv/sva
-check the AXI master (wv_axi_chk), the arbiters and their wait bound, the
-channel credits and the source bank ownership.
+outstanding limits, WLAST, payload stability, and that WVALID is high in
+every cycle after an AW handshake while beats of handshaken AWs are still
+owed. Bound checkers in dv/sva check the AXI master (wv_axi_chk), the
+arbiters and their wait bound, the channel credits and the source bank
+ownership. The testbench also checks at the AXI port, in every entry, that W
+never leads AW by more than the beats of the AW that waits.
 
 The tests are listed below. Each passes in the simulator with seed 1 and in
 Verilator with seed 1, and every entry but mem_files also passed in the
@@ -295,6 +306,8 @@ mem_src642       source fetch of a 642x358 frame, intra estimation and M consume
                  motion estimation's turn passed on, edge replication
 mem_src64        source fetch of a 64x64 frame with two strides
 mem_recon        recon words merged into bursts with the source fetch running, addresses
+mem_short_wr     one- and two-beat writes onto an empty W channel and behind other bursts,
+                 without stalls, with WREADY stalls and with AWREADY stalls, WVALID after AW
 ================ ===================================================================
 
 The three-consumer order with motion estimation taking part runs in the

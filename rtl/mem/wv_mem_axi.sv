@@ -307,8 +307,8 @@ module wv_mem_axi
   // ===========================================================================
   // W channel
   // ===========================================================================
-  // W bursts follow AW grant order. The first beat may leave one cycle before
-  // its AW handshake, which AXI4 allows.
+  // W bursts follow AW grant order. While AWREADY is low, W can send the whole
+  // burst of the waiting AW ahead of it, and nothing of a later burst.
   wv_mem_worder_t                     order_head;
   wv_mem_worder_t                     order_push;
   logic                               order_valid;

@@ -84,3 +84,9 @@ mem_files_TOP   := tb_mem
 mem_files_ARGS  := +case=files
 mem_files_SEED  := 1
 
+TESTS += mem_short_wr
+mem_short_wr_FILES := dv/units/mem/tb_mem.f
+mem_short_wr_TOP   := tb_mem
+mem_short_wr_ARGS  := +case=short_wr
+mem_short_wr_SEED  := 1
+

@@ -557,6 +557,25 @@ module tb_mem;
   end
 
   // ===========================================================================
+  // W lead over AW
+  // ===========================================================================
+  // W can run ahead of an AW that the memory holds back, but by no more than
+  // that one burst. The memory model's count of owed beats, negative while W
+  // leads, covers the cycles before this one at the falling edge.
+  int unsigned w_lead_max = 0;
+  int unsigned aw_onto_idle[2];  // one- and two-beat bursts meeting an empty W channel
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (u_memory.w_owed < 0 && !(axi_awvalid && -u_memory.w_owed <= int'(axi_awlen) + 1))
+        note_error($sformatf("cycle %0d: W %0d beats ahead of AW", cycles, -u_memory.w_owed));
+      if (axi_awvalid && axi_awready && u_memory.w_owed == 0 && !axi_wvalid && axi_awlen < 2)
+        aw_onto_idle[axi_awlen]++;
+      if (-u_memory.w_owed > int'(w_lead_max)) w_lead_max = -u_memory.w_owed;
+    end
+  end
+
+  // ===========================================================================
   // Error pulse counts
   // ===========================================================================
   int unsigned rd_err_count[16];
@@ -764,6 +783,54 @@ module tb_mem;
     if (u_memory.aw_count - aw_before > words / 3)
       note_error($sformatf("%0d bursts for %0d recon words", u_memory.aw_count - aw_before, words));
     $display("recon: %0d words in %0d bursts", words, u_memory.aw_count - aw_before);
+  endtask
+
+  // ===========================================================================
+  // Short writes
+  // ===========================================================================
+  // One in eight commands starts on the last beat of a 4 KB page, so that its
+  // first burst has one beat and the next burst follows at once.
+  function automatic wv_dma_cmd_t short_cmd(int client, int unsigned beats);
+    wv_dma_cmd_t cmd;
+    longint unsigned addr;
+    addr = wr_next[client] + 16 * $urandom_range(4, 0);
+    if ($urandom_range(7) == 0) addr = (addr | 64'hfff) - 15;
+    if (addr + beats * 16 > wr_region(client) + REGION_SIZE) addr = wr_region(client);
+    wr_next[client] = addr + beats * 16;
+    cmd.addr = AXI_ADDR_W'(addr);
+    cmd.beats = DMA_BEATS_W'(beats);
+    return cmd;
+  endfunction
+
+  function automatic int unsigned short_beats();
+    int unsigned pick;
+    pick = $urandom_range(99);
+    return (pick < 45) ? 1 : (pick < 80) ? 2 : $urandom_range(20, 3);
+  endfunction
+
+  // Each command waits for an idle engine, so its AW meets an empty W channel
+  task automatic lone_writes(int client, int count);
+    for (int n = 0; n < count; n++) begin
+      issue_write(client, short_cmd(client, (n % 3 == 2) ? short_beats() : n % 3 + 1), 1'b1);
+      wait_idle(2000);
+      step($urandom_range(3));
+    end
+  endtask
+
+  task automatic short_writers(int count);
+    fork
+      begin
+        for (int c = 1; c < WR_CLIENTS; c++) begin
+          automatic int client = c;
+          fork
+            for (int n = 0; n < count; n++) begin
+              issue_write(client, short_cmd(client, short_beats()), 1'b1);
+            end
+          join_none
+        end
+        wait fork;
+      end
+    join
   endtask
 
   // ===========================================================================
@@ -1102,6 +1169,39 @@ module tb_mem;
         u_memory.set_backpressure(20, 0, 20, 20, 20);
         ready_pct = 90;
         run_recon();
+      end
+
+      "short_wr": begin
+        // No wait states, then WREADY stalls, then AWREADY and WREADY stalls
+        for (int c = 1; c < WR_CLIENTS; c++) wr_next[c] = wr_region(c);
+        u_memory.set_latency(2, 10, 2, 8);
+        for (int phase = 0; phase < 3; phase++) begin
+          int unsigned singles;
+          int unsigned doubles;
+          singles = aw_onto_idle[0];
+          doubles = aw_onto_idle[1];
+          u_memory.set_backpressure(0, 0, (phase == 2) ? 70 : 0, (phase > 0) ? 30 : 0, 0);
+          ready_pct = 100;
+          lone_writes(int'(WID_BS), 12);
+          lone_writes(int'(WID_MVF), 12);
+          ready_pct = 60;
+          lone_writes(int'(WID_SYM), 12);
+          lone_writes(int'(WID_STG), 12);
+          ready_pct = 100;
+          short_writers(25);
+          ready_pct = 70;
+          short_writers(25);
+          wait_idle(5000);
+          check_written();
+          singles = aw_onto_idle[0] - singles;
+          doubles = aw_onto_idle[1] - doubles;
+          $display("short_wr: phase %0d, %0d one-beat and %0d two-beat AWs onto an empty W", phase,
+                   singles, doubles);
+          if (phase < 2 && (singles < 8 || doubles < 8))
+            note_error("too few short AWs onto an empty W");
+        end
+        $display("short_wr: W up to %0d beats ahead of AW", w_lead_max);
+        if (w_lead_max == 0) note_error("W never ahead of AW");
       end
 
       default: fail({"unknown case ", test_case});
