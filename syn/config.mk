@@ -15,7 +15,10 @@ export DESIGN_NICKNAME      ?= $(DESIGN_NAME)
 # The flow starts from the synthesized netlist of make synth
 export SYNTH_NETLIST_FILES  ?= $(REPO_HOME)/build/syn/$(DESIGN_NAME)/$(DESIGN_NAME).v
 export VERILOG_FILES        ?= $(SYNTH_NETLIST_FILES)
-export SDC_FILE              = $(SYN_HOME)/constraints.sdc
+
+# The top's own constraints for wv_venc_top, those of a unit for any other top
+TOP_NAME                     = wv_venc_top
+export SDC_FILE              = $(SYN_HOME)/$(if $(filter $(TOP_NAME),$(DESIGN_NAME)),top,unit).sdc
 
 # -----------------------------------------------------------------------------
 # Memory macros
@@ -53,6 +56,14 @@ export BC_LIB_FILES          = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION     ?= 40
 export CORE_ASPECT_RATIO    ?= 1
 export PLACE_DENSITY        ?= 0.60
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# Hold is repaired on wires estimated from the global route, and the extracted
+# hold slack after detailed routing came out up to 3.4 ps lower. Repair keeps
+# 5 ps in hand, so that hold still meets at the fast corner after routing.
+export HOLD_SLACK_MARGIN    ?= 5
 
 # -----------------------------------------------------------------------------
 # Reports

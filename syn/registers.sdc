@@ -1,8 +1,10 @@
 # =============================================================================
-# registers.sdc : clock alone, for register paths of a unit
+# registers.sdc : clock alone, for register-to-register figures
 # =============================================================================
-# Times in picoseconds. Ports are false paths, so that a budget at a port of
-# a unit can not relax the build of its register paths.
+# Times in picoseconds. Every port is a false path, so that a budget at a port
+# of a unit can not relax the build of its register paths. A run under this
+# file gives register-to-register figures only. It times no port and not the
+# release of the reset, which the top and unit constraints do.
 
 set clock_period 1667
 
