@@ -6,7 +6,7 @@
 # Settings
 # -----------------------------------------------------------------------------
 SYNTH_DIR      ?= $(BUILD)/syn
-SYNTH_SDC      ?= syn/constraints.sdc
+SYNTH_SDC      ?=
 SYNTH_FILES    ?= $(RTL_F)
 SYNTH_THREADS  ?= 2
 SYNTH_JOBS     ?= 1
@@ -30,6 +30,10 @@ SYNTH_MACRO_LIBS = $(addprefix $(ASAP7_NLDM)/, \
 
 SYNTH_RUNS := $(addprefix $(SYNTH_DIR)/,$(addsuffix /run.json,$(SYNTH_TOPS)))
 
+# The top's own constraints for wv_venc_top, those of a unit for any other top,
+# unless SYNTH_SDC names a file (syn/registers.sdc gives register figures only)
+synth_sdc = $(or $(SYNTH_SDC),$(if $(filter $(TOP),$(1)),syn/top.sdc,syn/unit.sdc))
+
 .PHONY: synth
 synth:
 	@rm -f $(SYNTH_DIR)/summary.txt
@@ -44,9 +48,9 @@ $(SYNTH_DIR)/%/run.json: FORCE
 	@mkdir -p $(SYNTH_DIR)/$*
 	@echo "synth $*"
 	@ulimit -v $(SYNTH_MEM_KB); \
-	  SYNTH_BLACKBOX="$(SYNTH_BLACKBOX)" SYNTH_PARAMS="$(SYNTH_PARAMS)" \
+	  SYNTH_BLACKBOX="$(SYNTH_BLACKBOX)" SYNTH_PARAMS="$(SYNTH_PARAMS)" RESET_UNBUFFERED=1 \
 	  timeout $(SYNTH_TIMEOUT) $(SYNTH_TOOL) --run-record $@ tools/synth/synth.tcl \
-	  $* $(SYNTH_DIR)/$* $(SYNTH_FILES) $(SYNTH_SDC) $(SYNTH_THREADS) \
+	  $* $(SYNTH_DIR)/$* $(SYNTH_FILES) $(call synth_sdc,$*) $(SYNTH_THREADS) \
 	  $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) > $(SYNTH_DIR)/$*/synth.log 2>&1; \
 	  echo $$? > $(SYNTH_DIR)/$*/exit_code
 

@@ -19,6 +19,10 @@ import summary  # noqa: E402
 
 CORNERS = ("WC", "BC")
 
+# Setup and hold of the data paths, recovery and removal of the reset pins
+CHECKS = ("setup", "hold", "recovery", "removal")
+SLACKS = [f"{check} {corner}" for corner in CORNERS for check in CHECKS]
+
 
 class Missing(Exception):
     pass
@@ -72,14 +76,20 @@ def read_corners(path):
     figures = {}
     for line in path.read_text().splitlines():
         fields = line.split()
-        if len(fields) == 4 and fields[0] == "corner":
-            figures[f"{fields[2]} {fields[1]}"] = float(fields[3])
-        elif len(fields) == 2 and fields[0] in ("nets", "unrouted"):
+        if len(fields) == 4 and fields[0] == "corner" and fields[2] in CHECKS:
+            name = f"{fields[2]} {fields[1]}"
+            if fields[3] == "none":
+                raise Missing(f"no path timed for '{name}' in {path}")
+            figures[name] = float(fields[3])
+        elif len(fields) == 2 and fields[0] in ("nets", "unrouted", "async_checks"):
             figures[fields[0]] = int(fields[1])
-    needed = [f"{kind} {corner}" for corner in CORNERS for kind in ("setup", "hold")]
-    for name in needed + ["nets", "unrouted"]:
+        elif fields:
+            raise Missing(f"line not understood in {path}: {line.strip()}")
+    for name in SLACKS + ["nets", "unrouted", "async_checks"]:
         if name not in figures:
             raise Missing(f"'{name}' not in {path}")
+    if figures["async_checks"] != 1:
+        raise Missing(f"recovery and removal checks are off in {path}")
     return figures
 
 
@@ -98,18 +108,17 @@ def layout_figures(work, top):
 
 
 def layout(pnr_dir, tops):
-    names = ["setup WC", "hold WC", "setup BC", "hold BC", "router violations", "nets",
-             "unrouted", "cell area", "macro area", "core area"]
+    names = SLACKS + ["router violations", "nets", "unrouted", "cell area", "macro area", "core area"]
     print(f"{'top':<14} " + " ".join(f"{name:>17}" for name in names) + "  verdict")
     failed = 0
     for top in tops:
         try:
             figures = layout_figures(pnr_dir / top, top)
-        except (Missing, json.JSONDecodeError) as error:
+        except (Missing, json.JSONDecodeError, ValueError) as error:
             failed += 1
             print(f"{top:<14} FAIL  {error}")
             continue
-        bad = [name for name in names if name.startswith(("setup", "hold")) and figures[name] < 0]
+        bad = [name for name in SLACKS if figures[name] < 0]
         if figures["router violations"] > 0:
             bad.append("router violations")
         if figures["unrouted"] > 0:
