@@ -110,7 +110,9 @@ The following table lists the failing tests and the targets that the block misse
      - The run of ``wv_venc_top`` has given no result. The last run was stopped after 36 minutes at
        11.3 GB, still in its main build step, when less than 3 GB of the 23 GB build machine were left
        (synthesis document, section 3.6). It did not hold the motion estimation unit. This is the second
-       attempt.
+       attempt. The release of the reset from the synchronizer to the flops of every unit is therefore
+       timed only unit by unit, from the synchronizer output at the unit's port, and the top's reset tree
+       is not timed.
    * - Stage E cycles with sub-pel refinement
      - The motion estimation unit takes a mean of 7,973 busy cycles per SB in ``me_model_smooth``
        (largest 8,024), within the stage's 8,000 by only 27 cycles (Motion Estimation Unit document,
@@ -122,10 +124,16 @@ The following table lists the failing tests and the targets that the block misse
        document, section 3.2). The run with the port budgets was not repeated.
    * - Layout of wv_tok
      - ``make pnr-wv_tok`` does not route clean. With the macro placer's own arrangement the router left
-       1,224 violations, and with the sixteen macros in rows and 4 um halos it still had about 1,800 after
-       five iterations, when the run was stopped. Most are M4 spacing faults at the pin edges of the
+       1,229 violations, and with the sixteen macros in rows and 4 um halos it still had about 1,800 after
+       five iterations, when the run was stopped. The extraction refuses the routed layout for its shorts,
+       so no routed slack of wv_tok is given. Most are M4 spacing faults at the pin edges of the
        ``fakeregfile_128x64`` macros (synthesis document, section 4). wv_ctrl, with two macros, and wv_rc
        route clean. Units of 40,000 cells and more are not laid out by ``make pnr``.
+   * - Per-layer reads of wv_rc
+     - wv_rc reads its three-entry per-layer arrays (for example ``s_ref_q`` and ``fctl_rc_cfg_i``) with a
+       two-bit layer index. The descriptor checks refuse a layer above 2, so the reads stay in range, but
+       synthesis warns of eleven reads that can pass the end of an array, and ``make eq-wv_rc`` proves the
+       routed netlist equal only with any value allowed there (synthesis document, section 5).
    * - Unit port paths at 600 MHz
      - Under the port budgets of the top (500 ps in and out), wv_bsw misses by 81 ps by the estimate of
        synthesis, from the beat FIFO read pointer of its symbol fetch to the output ``bsw_prob_rd_en_o``,

@@ -1812,7 +1812,8 @@ md_mc_far       388   12,607       12,618   23.81
 ==============  ====  ===========  =======  ==================
 
 The engine alone was synthesized at the slow corner with the register
-constraints of the synthesis document (section 2), by ``make synth
+constraints of the synthesis document (section 2), which give
+register-to-register figures only, by ``make synth
 SYNTH_TOPS=wv_md_mc SYNTH_SDC=syn/registers.sdc SYNTH_DIR=build/syn_mc``.
 The results are given in the following table. The copy of the window
 slots in wv_me, wv_md_inter with its source copy and wv_md_ipath with its

@@ -204,10 +204,11 @@ The short reconstruction loop wv_tq_loop met with 130 ps for 4x4 blocks alone, a
 by 171 ps. The transform unit meets the clock in every part that was synthesized, but has not been
 synthesized whole. wv_md, with the transform unit as a black box, misses by 216 ps between registers and its
 cost request port by about 112 ps, on the RTL before the inter decision. The whole top has not been
-synthesized, so timing is not closed. `make pnr` took wv_ctrl and wv_rc through the router with every net
-routed, no router violation and no negative setup or hold slack at both corners, and `make eq-wv_ctrl`
-proved the routed wv_ctrl equal to its RTL. wv_tok's layout ends with 1,224 router violations between
-closely placed macros. The known issues document lists each miss.
+synthesized, so timing is not closed. `make pnr-wv_ctrl` and `make pnr-wv_rc` took those units through the
+router with every net routed, no router violation and no negative setup, hold, recovery or removal slack at
+both corners, with each unit's reset timed from the synchronizer output at its port, and `make eq-wv_ctrl`
+and `make eq-wv_rc` proved the routed netlists equal to their RTL. wv_tok's layout ends with 1,229 router
+violations between closely placed macros. The known issues document lists each miss.
 
 Line and branch coverage is measured in Verilator by `make coverage`, in CI, on eight top-level tests that
 reach every unit, and the target fails under 90% of the lines or the branches of the design. In the CI
