@@ -118,7 +118,10 @@ Every transaction of the master keeps to the following rules.
   RREADY and BREADY are high at all times except while rst_ni is low and for
   the first three cycles after its release.
 * AWVALID is raised only when every beat of the burst is buffered, so a
-  started write burst never stalls on the block's side.
+  started write burst never stalls on the block's side. WVALID is high from
+  the cycle after the AW handshake until WLAST. While AWREADY is low, the
+  beats of the waiting burst, up to 16, can be sent ahead of its AW
+  handshake, but no beat of a later burst.
 
 Transactions with the same ID complete in issue order as AXI4 requires. The
 block orders nothing between reads and writes itself. Data written earlier in
@@ -603,7 +606,7 @@ The STATUS fields are given below. Bits not listed read 0.
    * - 14
      - KF_PENDING
      - A keyframe request has not yet been served by a committed keyframe.
-       A descriptor's kf_req counts from the cycle after its frame's resolve
+       A descriptor's kf_req sets it from the cycle after its frame's resolve
        cycle.
 
 The block is idle when ENC_BUSY, WR_BUSY and STOPPING are all 0.

@@ -92,7 +92,8 @@ its AR grant until its RLAST, a write from its AW grant until its B.
 
 A read burst is granted only when the client's read buffer has room for all
 of it, counted by a credit that falls at the grant and rises when the client
-takes a beat. RREADY and BREADY are therefore high in every cycle after reset.
+takes a beat. RREADY and BREADY are therefore high in every cycle from the
+second after reset.
 An AW is granted only when every beat of the burst sits in the client's
 write buffer and is not already promised to an earlier AW, so a started
 write always finishes. W bursts follow the order of the AW grants. The
@@ -106,10 +107,11 @@ address and the remaining count, and each write client keeps its count of
 unpromised beats in a register, so that the arbiters see both from flops.
 The size register adds no cycle to any transfer. A beat written into the
 buffer in cycle t joins the unpromised count in cycle t + 2, so an AW that
-waits for it is valid in cycle t + 3 at the earliest, when the beat reaches
-the buffer output through the RAM and the output FIFO. WVALID is therefore
-high from the cycle after an AW handshake until its WLAST. The count adds at
-most one cycle to the latency of a write and nothing to the write rate.
+waits for it is valid in cycle t + 3 at the earliest. The beat can be at the
+buffer output through the RAM and the output FIFO by then, and any beat
+ahead of it is already there or claimed by an earlier burst. WVALID is
+therefore high from the cycle after an AW handshake until its WLAST, and a
+client still writes one beat a cycle (mem_rate).
 
 3.2 Arbitration
 ---------------
@@ -235,7 +237,8 @@ the stop within L + 256 + 16 cycles, so the specification's abort bound of
 ``mem_stop_slow``).
 
 The engine has one reset domain. While it is in reset no port is ready, AR,
-AW and W are not valid, and RREADY and BREADY are low.
+AW and W are not valid, and RREADY and BREADY are low, as they are in the
+first cycle after it.
 
 9. Testbench memory model
 =========================

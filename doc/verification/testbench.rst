@@ -684,6 +684,9 @@ The following are not covered by the top-level tests yet.
   because the check stream cannot show it.
 * A gap in W beats that run ahead of their AW is not seen by the write data
   check, because beats count as owed only from the AW handshake.
+* top_reset resets the block while reads are outstanding and before its
+  first write burst, so a reset with write beats owed is taken only by the
+  memory engine's unit test (mem_reset).
 * The record fields of a frame aborted in its encode phase other than tag,
   outcome and bytes depend on how far the frame got, so they are not
   compared.
