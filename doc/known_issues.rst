@@ -170,9 +170,9 @@ The following table lists the failing tests and the targets that the block misse
        tests are now built once as shared libraries, the coverage list holds eight top-level tests on a
        Verilator build compiled at -Og, two top-level tests moved to ``make test-search-long`` and three
        sequences lost a frame (Top-Level Testbench document, sections 8.3 and 10). The CI rehearsal
-       (section 9 of that document) passed and took 267 minutes of processor time and 38 minutes of wall
-       time on the eight-core machine beside other jobs, 184 minutes of it in the 294 tests of
-       ``make test``, so a two-core machine would need over two hours. The 64x64 frame sequences take
+       (section 9 of that document) passed and took 158 minutes of processor time and 23 minutes of wall
+       time on the eight-core machine with no other job, 105 minutes of it in the 297 tests of
+       ``make test``, so the run is 8 minutes over the limit. The 64x64 frame sequences take
        most of the test time, because every frame costs about 50,000 cycles of setup, encode and write
        phase even with one SB.
    * - Cover points never hit in make coverage

@@ -1307,8 +1307,8 @@ reconstruction loop are placed in mode decision but not yet issued to.
      - 1,605 of 1,694 (94.7%)
      - 658 of 752 (87.5%)
    * - mem
-     - 409 of 411 (99.5%)
-     - 195 of 196 (99.5%)
+     - 416 of 418 (99.5%)
+     - 198 of 199 (99.5%)
    * - prob
      - 1,080 of 1,097 (98.5%)
      - 524 of 532 (98.5%)
@@ -1322,8 +1322,8 @@ reconstruction loop are placed in mode decision but not yet issued to.
      - 2,206 of 2,575 (85.7%)
      - 599 of 754 (79.4%)
    * - total
-     - 13,345 of 14,133 (94.4%)
-     - 5,615 of 6,092 (92.2%)
+     - 13,352 of 14,140 (94.4%)
+     - 5,618 of 6,095 (92.2%)
 
 The top folder holds instances and continuous assignments only, which give
 Verilator no line points, so it has no row. Eleven of the 13 cover points
@@ -1466,13 +1466,13 @@ row.
 The CI run must stay under 150 minutes of processor time, and aims at 30
 minutes of wall time on eight cores. It meets neither. A rehearsal of
 ``.ci/run`` on a clean clone (``CI=true HOME=$(mktemp -d) /usr/bin/time -v
-bash .ci/run``) passed every target, while the build machine also ran the
-model's rate-control figures at low priority. 294 tests passed and none
-failed, the three lints and elaborations were clean, the 14 proof runs
+bash .ci/run``) passed every target, with no other job on the build
+machine. 297 tests passed and none failed, the three lints and
+elaborations were clean, the 14 proof runs
 passed, coverage passed with the two cover points of section 8.3 reported
 as known issues, and the mutant table gave 47 killed, 15 proved
 equivalent, 2 waived and 1 open. The following table gives the processor
-time of its parts.
+time of the parts that the run reports, and the remainder.
 
 .. list-table:: Parts of the CI rehearsal
    :header-rows: 1
@@ -1480,22 +1480,21 @@ time of its parts.
 
    * - Part
      - Processor time
-   * - Tests of make test (294), with the shared builds of the C models
-     - 184 minutes
-   * - Verilator build of tb_top for coverage
-     - 20 minutes
-   * - Eight coverage runs in that build
-     - 17 minutes
+   * - Tests of make test (297), with the shared builds of the C models
+     - 105 minutes
    * - Proofs (make formal)
-     - 518 s
+     - 327 s
    * - Tests of the mutant table
-     - 6.9 minutes
+     - 3.8 minutes
+   * - Lint, elaboration, the Verilator build and eight runs of make
+       coverage, and the mutant proofs
+     - 44 minutes
    * - Whole run, by GNU time
-     - 267 minutes, in 38 minutes of wall time
+     - 158 minutes, in 23 minutes of wall time
 
-A two-core machine would need over two hours for the run. An earlier
-rehearsal of the same RTL measured 166 minutes for the tests, so the load
-of the other jobs adds to the processor time too. The top-level frame
+A two-core machine would need at least 79 minutes for the run. An earlier
+rehearsal beside other jobs measured 184 minutes for the tests, so the load
+of other jobs adds much to the processor time. The top-level frame
 sequences of 64x64 take 90 to 220 s each, because every frame costs about
 50,000 cycles even with one SB.
 
@@ -1670,9 +1669,9 @@ they took 138 s (top_inter_prev_mvs_64x64) and 197 s
 After the changes, all 289 tests of make test were run as above and took
 143.9 minutes of processor time in all. Every test of make test passed in
 these runs, and the libraries took 1.2 minutes, so make test is estimated
-at 145.1 minutes, and the CI rehearsal of section 9 measured 184 minutes
-for its 294 tests on a loaded machine. The top-level tests
-take 122.4 minutes of it, because every frame of a top-level sequence costs
+at 145.1 minutes, and the CI rehearsal of section 9 measured 105 minutes
+for its 297 tests with no other job on the machine. The top-level tests
+take 122.4 minutes of the estimate, because every frame of a top-level sequence costs
 about 50,000 cycles even with one SB, and the sequences are those of their
 model tests or of the rules that they check. The measured runs are not one
 run of make test, and the load average moved from 36 to 5 while they ran.

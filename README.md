@@ -212,8 +212,8 @@ violations between closely placed macros. The known issues document lists each m
 
 Line and branch coverage is measured in Verilator by `make coverage`, in CI, on eight top-level tests that
 reach every unit, and the target fails under 90% of the lines or the branches of the design. In the CI
-rehearsal those runs reached 94.4% of the lines (13,345 of 14,133) and 92.2% of the branches (5,615 of
-6,092); two cover points are not reached and are listed as known issues (Top-Level Testbench document,
+rehearsal those runs reached 94.4% of the lines (13,352 of 14,140) and 92.2% of the branches (5,618 of
+6,095); two cover points are not reached and are listed as known issues (Top-Level Testbench document,
 section 8.3).
 
 The SymbiYosys proofs (`make formal`, in CI) and their depths are in `doc/verification/formal.rst`.
