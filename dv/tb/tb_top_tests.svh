@@ -637,7 +637,7 @@
                     $sformatf(" %0d on AWID %0d", u_mem.aw_one_beat[id], id)};
     $display("memory model: one-beat write bursts:%s", (one_beat == "") ? " none" : one_beat);
     if ($value$plusargs("one_beat_writes=%h", one_beat_ids)) begin
-      for (int id = 0; id < 16; id++)
+      foreach (u_mem.aw_one_beat[id])
         if (one_beat_ids[id] && u_mem.aw_one_beat[id] == 0)
           note_error($sformatf("no one-beat write burst on AWID %0d", id));
     end
