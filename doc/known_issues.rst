@@ -442,5 +442,6 @@ The following weaknesses were found by the unit designers, the verifiers or the 
        with 43 ps to spare. wv_md has not been synthesized with the loop, the decision bank or the new
        queues.
    * - Loop files of the fixed-partition unit test
-     - tb_md.f names the short loop's files one by one, because the transform stand-in of that
-       testbench takes the module name wv_tq. A module added to the loop must be added to that list.
+     - tb_md.f names the short loop's files and the RAM FIFO of the inter prediction
+       (wv_tq_ram_fifo) one by one, because the transform stand-in of that testbench takes the module
+       name wv_tq. A module added to the loop must be added to that list.

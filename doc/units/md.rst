@@ -1843,7 +1843,10 @@ on its own, as a block of the transform's size in its plane (one component
 for U and V), when the transform block engine takes its command. The beats
 are packed into the 32-sample beats of the transform unit (four rows of an
 8x8 or of a 4x4, two rows of a 16x16 or one row of a 32x32, two half rows
-for a chroma 32x32) in a FIFO of 32 beats. A transform job leaves its queue
+for a chroma 32x32) in a FIFO of 32 beats. The beats are stored in a RAM
+of 32 words of 256 bits (wv_ram_1r1w), which is read ahead into an output
+queue of four beats, and the FIFO's level counts the beats in the RAM, in
+its read and in the queue. A transform job leaves its queue
 only when the FIFO's level, the beats owed to the jobs already in the
 engine and its own beats (1, 2, 8 or 32) fit the 32, so the engine runs
 ahead of the transform unit without a hold. The longest wait is that of a

@@ -25,6 +25,8 @@ module wv_md_ipath_chk
     input logic             size_room,
     input logic             pack_push,
     input logic             pred_room,
+    input logic             mcp_valid,
+    input logic       [5:0] pred_level_q,
     input logic             beat_take,
     input logic             mc_job_take,
     input logic             owner_room,
@@ -70,6 +72,10 @@ module wv_md_ipath_chk
   // Every transform beat was promised when its job started
   assert property (pack_push |-> owed_q != '0);
   assert property (beat_take |-> kind_valid);
+
+  // The prediction level counts every beat held and stays within the credits
+  assert property (mcp_valid |-> pred_level_q != '0);
+  assert property (7'(pred_level_q) + owed_q <= 7'd32);
 
 endmodule : wv_md_ipath_chk
 

@@ -360,7 +360,7 @@ module wv_md_ipath
   logic                   mc_job_ready;
   wv_md_mc_job_t          mc_job;
   logic                   mc_hold;
-  logic [$clog2(PRED_DEPTH+1)-1:0] pred_level;
+  logic [$clog2(PRED_DEPTH+1)-1:0] pred_level_q;
 
   assign mc_job_valid   = inter_busy ? tier_job_valid : (job_valid && job_fits);
   assign mc_job         = inter_busy ? tier_job : job;
@@ -379,7 +379,7 @@ module wv_md_ipath
   assign job_plane_log = job.width_log - 3'(job.chroma);
   assign job_beats     = (job_plane_log <= 3'd2) ? CREDIT_W'(1)
                                                  : CREDIT_W'((1 << (2 * job_plane_log)) / 32);
-  assign job_fits      = (CREDIT_W'(pred_level) + owed_q + job_beats <= CREDIT_W'(PRED_DEPTH));
+  assign job_fits      = (CREDIT_W'(pred_level_q) + owed_q + job_beats <= CREDIT_W'(PRED_DEPTH));
   assign tq_take       = mc_job_valid && mc_job_ready && !inter_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -523,11 +523,13 @@ module wv_md_ipath
   logic              mcp_valid;
   logic              mcp_ready;
   logic [31:0][7:0]  mcp_data;
-  /* verilator lint_off UNUSEDSIGNAL */  // room is kept by the hold, checked by assertion
+  logic              mcp_pop;
+  /* verilator lint_off UNUSEDSIGNAL */  // room is kept by the credits, checked by assertion
   logic              pred_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wv_fifo #(
+  // The 32 beats pass the flop limit, so they are held in a RAM
+  wv_tq_ram_fifo #(
       .WIDTH(256),
       .DEPTH(PRED_DEPTH)
   ) u_pred (
@@ -539,9 +541,22 @@ module wv_md_ipath
       .push_data_i (pack_next),
       .pop_valid_o (mcp_valid),
       .pop_ready_i (mcp_ready),
-      .pop_data_o  (mcp_data),
-      .level_o     (pred_level)
+      .pop_data_o  (mcp_data)
   );
+
+  // The level counts the beats in the RAM, in its read and in its output
+  // queue, because the credits must cover every one of them.
+  assign mcp_pop = mcp_valid && mcp_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pred_level_q <= '0;
+    end else if (stop_i) begin
+      pred_level_q <= '0;
+    end else if (pack_push != mcp_pop) begin
+      pred_level_q <= pack_push ? pred_level_q + 1'b1 : pred_level_q - 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Prediction source of each command, in command order

@@ -10,6 +10,7 @@ rtl/prob/wv_prob_cost_pkg.sv
 rtl/common/wv_ram_sp.sv
 rtl/common/wv_ram_1r1w.sv
 rtl/common/wv_fifo.sv
+rtl/tq/wv_tq_ram_fifo.sv
 rtl/tq/wv_tq_fwd4.sv
 rtl/tq/wv_tq_inv4.sv
 rtl/tq/wv_tq_loop_pred.sv
@@ -22,6 +23,7 @@ rtl/me/wv_me_pkg.sv
 -f rtl/md/md.f
 -f rtl/ie/intra_pred.f
 -f dv/sva/md_sva.f
+dv/sva/wv_tq_ram_fifo_chk.sv
 dv/units/md/wv_tq_standin.sv
 +incdir+dv/units/md
 dv/units/md/tb_md.sv
