@@ -11,8 +11,8 @@ SYNTH_FILES    ?= $(RTL_F)
 SYNTH_THREADS  ?= 2
 SYNTH_JOBS     ?= 1
 SYNTH_TIMEOUT  ?= 3600
-SYNTH_MEM_KB   ?= 8388608
-SYNTH_UNITS    ?= wv_ctrl wv_rc wv_mem wv_ie wv_me wv_lf wv_tok wv_prob wv_bsw
+SYNTH_MEM_KB   ?= 20971520
+SYNTH_UNITS    ?= wv_rc wv_ctrl wv_tok wv_mem wv_prob wv_bsw wv_lf wv_ie wv_me wv_md
 SYNTH_TOPS     ?= $(SYNTH_UNITS)
 SYNTH_BLACKBOX ?=
 SYNTH_PARAMS   ?=
@@ -60,7 +60,7 @@ $(SYNTH_DIR)/%/run.json: FORCE
 PNR_EXE        ?= $(shell command -v laypnr)
 PNR_DIR        ?= $(SYNTH_DIR)/pnr
 PNR_UNITS      ?= $(SYNTH_UNITS)
-PNR_MAX_CELLS  ?= 40000
+PNR_THREADS    ?= $(shell nproc)
 PNR_JOBS       ?= 1
 
 pnr-%: FORCE
@@ -72,22 +72,20 @@ pnr-%: FORCE
 	@$(MAKE) --no-print-directory -S -j1 -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$* \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/$*/$*.v \
-	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(SYNTH_THREADS) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_THREADS) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -n 20 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@python3 tools/synth/reports.py layout $(PNR_DIR) $* | tee $(PNR_DIR)/$*/summary.txt; \
 	  exit $${PIPESTATUS[0]}
 
-# Every unit of PNR_UNITS whose netlist has fewer cells than PNR_MAX_CELLS. A
-# unit without a synthesis result fails the target.
+# Every unit of PNR_UNITS, whole, one after another. A unit without a netlist,
+# a flow that stops and a layout that misses each fail the target, and the
+# summary then names them.
 .PHONY: pnr
 pnr:
 	@mkdir -p $(PNR_DIR)
-	@python3 tools/synth/reports.py pick $(SYNTH_DIR) $(PNR_MAX_CELLS) $(PNR_UNITS) > $(PNR_DIR)/picked.txt; \
-	  status=$$?; cat $(PNR_DIR)/picked.txt; \
-	  tops=$$(awk '$$2 == "layout" {print $$1}' $(PNR_DIR)/picked.txt); \
-	  $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $$(printf 'pnr-%s ' $$tops); \
-	  python3 tools/synth/reports.py layout $(PNR_DIR) $$tops || status=1; \
-	  exit $$status
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || true
+	@python3 tools/synth/reports.py layout $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/summary.txt; \
+	  exit $${PIPESTATUS[0]}
 
 # -----------------------------------------------------------------------------
 # Equivalence of a routed netlist to the RTL (make eq-wv_ctrl)

@@ -3,14 +3,12 @@
 # reports.py : checks and figures of synthesis, layout and eqcheck reports
 # =============================================================================
 """Modes:
-  pick SYNTH_DIR MAX_CELLS TOP...      tops to lay out, by the cell count of synthesis
   layout PNR_DIR TOP...                routed figures of each top
   eq EQ_DIR TOP...                     verdict of the equivalence check of each top
   all SYNTH_DIR "TOPS" "LAYOUT_TOPS" "EQ_TOPS"
 Exits 1 on a missing report or section, a failed run, a miss or a violation."""
 
 import json
-import re
 import sys
 from pathlib import Path
 
@@ -38,33 +36,6 @@ def read_key(record, key, path):
     if key not in record:
         raise Missing(f"{key} not in {path.name}")
     return float(record[key])
-
-
-# -----------------------------------------------------------------------------
-# Synthesis
-# -----------------------------------------------------------------------------
-def synth_cells(folder):
-    results = folder / "results.rpt"
-    if not results.is_file():
-        raise Missing(f"{results} missing")
-    match = re.search(r"^cells\s+(\d+)", results.read_text(), re.MULTILINE)
-    if not match:
-        raise Missing(f"cell count not in {results}")
-    return int(match.group(1))
-
-
-def pick(synth_dir, max_cells, tops):
-    failed = 0
-    for top in tops:
-        try:
-            cells = synth_cells(synth_dir / top)
-        except Missing as error:
-            failed += 1
-            print(f"{top:<14} missing  {error}")
-            continue
-        choice = "layout" if cells < max_cells else "over"
-        print(f"{top:<14} {choice:<8} {cells} cells")
-    return 1 if failed else 0
 
 
 # -----------------------------------------------------------------------------
@@ -158,8 +129,6 @@ def eq(eq_dir, tops):
 
 def main():
     mode = sys.argv[1] if len(sys.argv) > 1 else ""
-    if mode == "pick":
-        return pick(Path(sys.argv[2]), int(sys.argv[3]), sys.argv[4:])
     if mode == "layout":
         return layout(Path(sys.argv[2]), sys.argv[3:])
     if mode == "eq":
