@@ -34,8 +34,8 @@ Shared pieces are the package ``wv_pkg`` (widths, register map, descriptor layou
 the quantizer tables ``wv_quant_pkg``, the RAM wrappers ``wv_ram_sp`` and ``wv_ram_1r1w``, the FIFO
 ``wv_fifo``, the bank ring ``wv_bank_ctrl`` and the reset synchronizer. Arrays above 4,096 bits sit behind the
 RAM wrappers, which map them onto tiles of ASAP7 macros (single-port 256x128, 256x64, 128x64 and 256x32
-fake RAMs, and 1R1W 128x64 and 64x64 register files). Assertions live in bound checker modules under
-``dv/sva``.
+fake RAMs, and 1R1W 64x64 register files, stacked in rows of 64 words for deeper arrays). Assertions live
+in bound checker modules under ``dv/sva``.
 
 2. Frame flow
 =============

@@ -52,16 +52,17 @@ are registered and reach the queue and the frame controller as one-cycle
 pulses in the cycle after the write handshake.
 
 A descriptor moves through the queue in twelve parts of four words, one part
-a cycle, so the queue needs two 128 x 64 macros instead of one wide RAM. A
-push copies the staging words into the tail entry over 12 cycles, and the
-register port holds off further writes meanwhile, so staging cannot change
-under the copy. The level counts a push from its command, and the frame
-controller can pop an entry only once its copy has finished. A pop streams
-the head entry to the encode shadow over 12 cycles. A push that follows a pop
-from a full queue refills the entry being read out, which is safe because the
-copy out started earlier and both copies move one part a cycle. A checker
-asserts that order. Fullness is taken from the level at the start of the
-cycle, so a push that meets a pop on a full queue is refused.
+a cycle, so the queue needs four 64 x 64 register files (two rows of two)
+instead of one wide RAM. A push copies the staging words into the tail entry
+over 12 cycles, and the register port holds off further writes meanwhile, so
+staging cannot change under the copy. The level counts a push from its
+command, and the frame controller can pop an entry only once its copy has
+finished. A pop streams the head entry to the encode shadow over 12 cycles.
+A push that follows a pop from a full queue refills the entry being read
+out, which is safe because the copy out started earlier and both copies move
+one part a cycle. A checker asserts that order. Fullness is taken from the
+level at the start of the cycle, so a push that meets a pop on a full queue
+is refused.
 
 2 Frame controller
 ==================

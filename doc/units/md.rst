@@ -203,8 +203,8 @@ Node n of an SB has index 0 for the 64x64 node, 1 + z[5:4] for a 32x32
 node, 5 + z[5:2] for a 16x16 node and 21 + z for an 8x8 node, where z is
 the Morton index of the node's first 8x8 unit. The partitions are held in
 flops, 85 entries of 2 bits for each SB. The blocks are held in a RAM
-wrapper of 256 words of 104 bits, word {bank, n}, which maps to four
-128x64 macros because it passes 4,096 bits. The words of one SB are
+wrapper of 256 words of 104 bits, word {bank, n}, which maps to eight
+64x64 register files because it passes 4,096 bits. The words of one SB are
 listed in the following table.
 
 =========================  ===========================================================

@@ -23,7 +23,11 @@ module wv_ram_1r1w #(
   localparam int unsigned BITS = WIDTH * DEPTH;
   localparam bit USE_FLOPS = (BITS <= 4096);
   localparam int unsigned MACRO_WIDTH = 64;
-  localparam int unsigned MACRO_DEPTH = (DEPTH > 64) ? 128 : 64;
+
+  // Deep arrays stack 64-word register files. The 128-word register file of
+  // the platform has its power stripes 24 nm from its signal pins, and the
+  // router left shorts and end-of-line faults at those pins.
+  localparam int unsigned MACRO_DEPTH = 64;
   localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned MACRO_AW = $clog2(MACRO_DEPTH);
@@ -82,31 +86,17 @@ module wv_ram_1r1w #(
         logic tile_ren;
         assign tile_wen = we_i && (wrow_sel == ROW_W'(row));
         assign tile_ren = re_i && (rrow_sel == ROW_W'(row));
-        if (MACRO_DEPTH == 128) begin : g_m128
-          fakeregfile_128x64 u_macro (
-              .wclk     (clk_i),
-              .wen_in   (tile_wen),
-              .waddr_in (MACRO_AW'(waddr_i)),
-              .wdata_in (wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ({MACRO_WIDTH{1'b1}}),
-              .rclk     (clk_i),
-              .ren_in   (tile_ren),
-              .raddr_in (MACRO_AW'(raddr_i)),
-              .rdata_out(tile_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
-          );
-        end else begin : g_m64
-          fakeregfile_64x64 u_macro (
-              .wclk     (clk_i),
-              .wen_in   (tile_wen),
-              .waddr_in (MACRO_AW'(waddr_i)),
-              .wdata_in (wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ({MACRO_WIDTH{1'b1}}),
-              .rclk     (clk_i),
-              .ren_in   (tile_ren),
-              .raddr_in (MACRO_AW'(raddr_i)),
-              .rdata_out(tile_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
-          );
-        end
+        fakeregfile_64x64 u_macro (
+            .wclk     (clk_i),
+            .wen_in   (tile_wen),
+            .waddr_in (MACRO_AW'(waddr_i)),
+            .wdata_in (wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ({MACRO_WIDTH{1'b1}}),
+            .rclk     (clk_i),
+            .ren_in   (tile_ren),
+            .raddr_in (MACRO_AW'(raddr_i)),
+            .rdata_out(tile_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+        );
       end
     end
 

@@ -2,7 +2,6 @@ rtl/common/macros/fakeram_256x128.sv
 rtl/common/macros/fakeram_256x64.sv
 rtl/common/macros/fakeram7_128x64.sv
 rtl/common/macros/fakeram7_256x32.sv
-rtl/common/macros/fakeregfile_128x64.sv
 rtl/common/macros/fakeregfile_64x64.sv
 rtl/common/wv_pkg.sv
 rtl/common/wv_quant_pkg.sv

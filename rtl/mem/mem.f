@@ -1,7 +1,6 @@
 rtl/common/wv_pkg.sv
 rtl/mem/wv_mem_pkg.sv
 rtl/common/macros/fakeregfile_64x64.sv
-rtl/common/macros/fakeregfile_128x64.sv
 rtl/common/macros/fakeram_256x128.sv
 rtl/common/macros/fakeram_256x64.sv
 rtl/common/macros/fakeram7_128x64.sv

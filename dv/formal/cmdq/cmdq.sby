@@ -25,9 +25,9 @@ reach: smtbmc yices
 full: abc bmc3
 
 [script]
-order: read_slang -DFORMAL -DCMDQ_ORDER --top wv_cmdq_formal fakeregfile_128x64.sv fakeregfile_64x64.sv wv_pkg.sv wv_ctrl_pkg.sv wv_ram_1r1w.sv wv_cmdq.sv wv_cmdq_formal_chk.sv wv_cmdq_formal.sv
-reach: read_slang -DFORMAL -DCMDQ_REACH --top wv_cmdq_formal fakeregfile_128x64.sv fakeregfile_64x64.sv wv_pkg.sv wv_ctrl_pkg.sv wv_ram_1r1w.sv wv_cmdq.sv wv_cmdq_formal_chk.sv wv_cmdq_formal.sv
-full: read_slang -DFORMAL -DCMDQ_FULL --top wv_cmdq_formal fakeregfile_128x64.sv fakeregfile_64x64.sv wv_pkg.sv wv_ctrl_pkg.sv wv_ram_1r1w.sv wv_cmdq.sv wv_cmdq_formal_chk.sv wv_cmdq_formal.sv
+order: read_slang -DFORMAL -DCMDQ_ORDER --top wv_cmdq_formal fakeregfile_64x64.sv wv_pkg.sv wv_ctrl_pkg.sv wv_ram_1r1w.sv wv_cmdq.sv wv_cmdq_formal_chk.sv wv_cmdq_formal.sv
+reach: read_slang -DFORMAL -DCMDQ_REACH --top wv_cmdq_formal fakeregfile_64x64.sv wv_pkg.sv wv_ctrl_pkg.sv wv_ram_1r1w.sv wv_cmdq.sv wv_cmdq_formal_chk.sv wv_cmdq_formal.sv
+full: read_slang -DFORMAL -DCMDQ_FULL --top wv_cmdq_formal fakeregfile_64x64.sv wv_pkg.sv wv_ctrl_pkg.sv wv_ram_1r1w.sv wv_cmdq.sv wv_cmdq_formal_chk.sv wv_cmdq_formal.sv
 prep -top wv_cmdq_formal
 flatten
 memory_map
@@ -37,7 +37,6 @@ opt -fast
 opt_clean
 
 [files]
-../../../rtl/common/macros/fakeregfile_128x64.sv
 ../../../rtl/common/macros/fakeregfile_64x64.sv
 ../../../rtl/common/wv_pkg.sv
 ../../../rtl/ctrl/wv_ctrl_pkg.sv

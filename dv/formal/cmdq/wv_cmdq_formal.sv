@@ -136,6 +136,7 @@ module wv_cmdq_formal
   // Entries are walked by number, so every RAM word is named by a constant
   // address. The queued descriptors sit in line from the read pointer, as
   // the checker proves, and the one being read out sits just behind it.
+  // Each 64-word macro row holds four entries.
   logic [2:0] read_ptr;
 
   assign read_ptr = u_dut.rd_ptr_q;
@@ -143,13 +144,19 @@ module wv_cmdq_formal
   always_comb begin
     logic [      2:0] place;
     logic [SEQ_W-1:0] seq;
+    int               addr;
     logic             word;
     words_held = 1'b1;
     for (int entry = 0; entry < CMDQ_DEPTH; entry++) begin
       place = 3'(3'(entry) - read_ptr);
       seq   = SEQ_W'(head + SEQ_W'(place));
       for (int part = 0; part < DESC_PARTS; part++) begin
-        word = u_dut.u_ram.g_macros.g_row[0].g_col[0].g_m128.u_macro.mem[entry*16+part][0];
+        addr = entry * 16 + part;
+        if (addr < 64) begin
+          word = u_dut.u_ram.g_macros.g_row[0].g_col[0].u_macro.mem[addr][0];
+        end else begin
+          word = u_dut.u_ram.g_macros.g_row[1].g_col[0].u_macro.mem[addr-64][0];
+        end
         if ((SEQ_W'(place) < SEQ_W'(tail - head))
             && !(copying && (seq == copy_seq) && (4'(part) >= copy_part))
             && (word != u_dut.u_wv_cmdq_formal_chk.g_order.print_q[seq][part])) begin

@@ -273,31 +273,52 @@ module tb_prob_adapt;
     upd_en = 1'b0;
   endtask
 
-  // Byte of the pending context, read from its pool slot behind the ports
+  // Byte of the pending context, read from its pool slot behind the ports.
+  // A slot spans two 64-word macro rows.
   function automatic int pool_byte(input int slot, input int index);
     logic [127:0] word;
     int           addr;
-    addr = index / 16;
-    case (slot)
+    addr = slot * 128 + index / 16;
+    case (addr / 64)
       0: begin
-        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[0].g_col[0].g_m128.u_macro.mem[addr];
-        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[0].g_col[1].g_m128.u_macro.mem[addr];
+        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[0].g_col[0].u_macro.mem[addr%64];
+        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[0].g_col[1].u_macro.mem[addr%64];
       end
       1: begin
-        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[1].g_col[0].g_m128.u_macro.mem[addr];
-        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[1].g_col[1].g_m128.u_macro.mem[addr];
+        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[1].g_col[0].u_macro.mem[addr%64];
+        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[1].g_col[1].u_macro.mem[addr%64];
       end
       2: begin
-        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[2].g_col[0].g_m128.u_macro.mem[addr];
-        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[2].g_col[1].g_m128.u_macro.mem[addr];
+        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[2].g_col[0].u_macro.mem[addr%64];
+        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[2].g_col[1].u_macro.mem[addr%64];
       end
       3: begin
-        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[3].g_col[0].g_m128.u_macro.mem[addr];
-        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[3].g_col[1].g_m128.u_macro.mem[addr];
+        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[3].g_col[0].u_macro.mem[addr%64];
+        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[3].g_col[1].u_macro.mem[addr%64];
+      end
+      4: begin
+        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[4].g_col[0].u_macro.mem[addr%64];
+        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[4].g_col[1].u_macro.mem[addr%64];
+      end
+      5: begin
+        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[5].g_col[0].u_macro.mem[addr%64];
+        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[5].g_col[1].u_macro.mem[addr%64];
+      end
+      6: begin
+        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[6].g_col[0].u_macro.mem[addr%64];
+        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[6].g_col[1].u_macro.mem[addr%64];
+      end
+      7: begin
+        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[7].g_col[0].u_macro.mem[addr%64];
+        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[7].g_col[1].u_macro.mem[addr%64];
+      end
+      8: begin
+        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[8].g_col[0].u_macro.mem[addr%64];
+        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[8].g_col[1].u_macro.mem[addr%64];
       end
       default: begin
-        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[4].g_col[0].g_m128.u_macro.mem[addr];
-        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[4].g_col[1].g_m128.u_macro.mem[addr];
+        word[63:0]   = u_dut.u_pool_ram.g_macros.g_row[9].g_col[0].u_macro.mem[addr%64];
+        word[127:64] = u_dut.u_pool_ram.g_macros.g_row[9].g_col[1].u_macro.mem[addr%64];
       end
     endcase
     return int'(word[(index%16)*8+:8]);

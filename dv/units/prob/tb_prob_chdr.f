@@ -2,7 +2,6 @@ rtl/common/wv_pkg.sv
 rtl/bsw/wv_bsw_pkg.sv
 rtl/bsw/wv_bsw_rom_pkg.sv
 rtl/common/macros/fakeregfile_64x64.sv
-rtl/common/macros/fakeregfile_128x64.sv
 rtl/common/wv_ram_1r1w.sv
 rtl/common/wv_fifo.sv
 -f rtl/prob/prob.f

@@ -143,26 +143,38 @@ module tb_prob_ctx;
     logic [127:0] word;
     for (int lane = 0; lane < 16; lane++) word[lane*8+:8] = signature(id, lane);
     if (u_dut.enc_set_q) begin
-      u_dut.u_work_enc_ram.g_macros.g_row[1].g_col[0].g_m128.u_macro.mem[0] = word[63:0];
-      u_dut.u_work_enc_ram.g_macros.g_row[1].g_col[1].g_m128.u_macro.mem[0] = word[127:64];
+      u_dut.u_work_enc_ram.g_macros.g_row[2].g_col[0].u_macro.mem[0] = word[63:0];
+      u_dut.u_work_enc_ram.g_macros.g_row[2].g_col[1].u_macro.mem[0] = word[127:64];
     end else begin
-      u_dut.u_work_enc_ram.g_macros.g_row[0].g_col[0].g_m128.u_macro.mem[0] = word[63:0];
-      u_dut.u_work_enc_ram.g_macros.g_row[0].g_col[1].g_m128.u_macro.mem[0] = word[127:64];
+      u_dut.u_work_enc_ram.g_macros.g_row[0].g_col[0].u_macro.mem[0] = word[63:0];
+      u_dut.u_work_enc_ram.g_macros.g_row[0].g_col[1].u_macro.mem[0] = word[127:64];
     end
   endtask
 
-  // Byte of the encode working set, read behind the ports
+  // Byte of the encode working set, read behind the ports. A set spans two
+  // 64-word macro rows.
   function automatic logic [7:0] enc_byte(input int index);
     logic [127:0] word;
     int           addr;
-    addr = index / 16;
-    if (u_dut.enc_set_q) begin
-      word[63:0]   = u_dut.u_work_enc_ram.g_macros.g_row[1].g_col[0].g_m128.u_macro.mem[addr];
-      word[127:64] = u_dut.u_work_enc_ram.g_macros.g_row[1].g_col[1].g_m128.u_macro.mem[addr];
-    end else begin
-      word[63:0]   = u_dut.u_work_enc_ram.g_macros.g_row[0].g_col[0].g_m128.u_macro.mem[addr];
-      word[127:64] = u_dut.u_work_enc_ram.g_macros.g_row[0].g_col[1].g_m128.u_macro.mem[addr];
-    end
+    addr = int'(u_dut.enc_set_q) * 128 + index / 16;
+    case (addr / 64)
+      0: begin
+        word[63:0]   = u_dut.u_work_enc_ram.g_macros.g_row[0].g_col[0].u_macro.mem[addr%64];
+        word[127:64] = u_dut.u_work_enc_ram.g_macros.g_row[0].g_col[1].u_macro.mem[addr%64];
+      end
+      1: begin
+        word[63:0]   = u_dut.u_work_enc_ram.g_macros.g_row[1].g_col[0].u_macro.mem[addr%64];
+        word[127:64] = u_dut.u_work_enc_ram.g_macros.g_row[1].g_col[1].u_macro.mem[addr%64];
+      end
+      2: begin
+        word[63:0]   = u_dut.u_work_enc_ram.g_macros.g_row[2].g_col[0].u_macro.mem[addr%64];
+        word[127:64] = u_dut.u_work_enc_ram.g_macros.g_row[2].g_col[1].u_macro.mem[addr%64];
+      end
+      default: begin
+        word[63:0]   = u_dut.u_work_enc_ram.g_macros.g_row[3].g_col[0].u_macro.mem[addr%64];
+        word[127:64] = u_dut.u_work_enc_ram.g_macros.g_row[3].g_col[1].u_macro.mem[addr%64];
+      end
+    endcase
     return word[(index%16)*8+:8];
   endfunction
 
