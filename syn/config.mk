@@ -24,7 +24,7 @@ export SDC_FILE              = $(SYN_HOME)/$(if $(filter $(TOP_NAME),$(DESIGN_NA
 # Memory macros
 # -----------------------------------------------------------------------------
 MACRO_NAMES                  = fakeram_256x128 fakeram_256x64 fakeram7_128x64 \
-                               fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64
+                               fakeram7_256x32 fakeregfile_64x64
 
 export ADDITIONAL_LEFS       = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS       = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
@@ -58,12 +58,22 @@ export CORE_ASPECT_RATIO    ?= 1
 export PLACE_DENSITY        ?= 0.60
 
 # -----------------------------------------------------------------------------
+# Clock tree
+# -----------------------------------------------------------------------------
+# Left unbounded, the tree spent over 200 ps of skew on the data paths, which
+# moved the clock of some flops 450 ps behind the port and left hold buffers in
+# the middle of setup-critical register paths
+export CTS_ARGS              = -sink_clustering_enable -repair_clock_nets -max_skew 50
+
+# -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
 # Hold is repaired on wires estimated from the global route, and the extracted
-# hold slack after detailed routing came out up to 3.4 ps lower. Repair keeps
-# 5 ps in hand, so that hold still meets at the fast corner after routing.
-export HOLD_SLACK_MARGIN    ?= 5
+# hold slack after detailed routing came out up to 13 ps lower, at macro data
+# pins behind long nets. Repair keeps 20 ps in hand, so that hold still meets
+# at the fast corner after routing.
+export HOLD_SLACK_MARGIN    ?= 20
+export POST_CTS_TCL          = $(SYN_HOME)/cts_hold.tcl
 
 # -----------------------------------------------------------------------------
 # Reports
