@@ -179,8 +179,8 @@ prob_ie_cost_i           in   [15:0]               cost entry, two cycles after 
 
 The unit reads only mi_cols, mi_rows, sb_cols, sb_rows and tile_cols_log2 of
 the configuration, and holds them from fctl_ie_pipe_start_i to the end of the
-frame. It releases each source bank as soon as the bank has been copied, which
-is before its estimation starts.
+frame. It releases each source bank in the cycle after the last word of the
+bank is sampled from mem_ie_src_data_i, which is before its estimation starts.
 
 4. Cost rule
 ============
@@ -303,6 +303,16 @@ writes the bottom luma and chroma rows of the SB into the line buffer in
 place of the row it has just read. The right column of the SB is kept for
 the next SB in the row.
 
+Every source word is registered as it arrives, and the copy banks, the line
+buffer and the right column are written from that register one cycle later.
+The port then drives no write select directly, which leaves room for the hold
+delay that layout adds on input paths. The walk starts in the cycle after the
+last copy write, one cycle after the source bank is released. The SB edges
+and sizes are captured in the cycle after the SB starts, so that
+mem_ie_src_valid_i drives only the load control. The configuration registers
+follow fctl_ie_enc_cfg_i while the unit is idle, so fctl_ie_pipe_start_i
+drives only the state.
+
 The block sequencer then walks the transform blocks in the following order:
 luma 4x4, 8x8, 16x16 and 32x32, then chroma 4x4, 8x8, 16x16 and 32x32. Inside
 a size the blocks go in raster order, and each chroma position runs its U
@@ -324,14 +334,15 @@ is handed over after a stop. A new frame starts with fctl_ie_pipe_start_i.
 6.3 Throughput
 --------------
 
-The unit spends 384 cycles copying the source bank, with the 8 line buffer
-reads overlapped, and then streams the transform blocks. Every transform
-block takes two passes of max(1, N*N/32) beats at one beat a cycle. With 256
-+ 64 + 16 + 4 luma and 2 * (64 + 16 + 4 + 1) chroma transform blocks this is
-2,048 beats per SB, followed by a pipeline drain of about 23 cycles. The SATD
-unit takes eight stages from residual to result: input, row transforms,
-column sums, sub-block merge, magnitudes in sums of four, sums of two
-frequencies, sub-block sums and the block total.
+The unit spends 385 cycles copying the source bank, with the 8 line buffer
+reads overlapped and one cycle for the source word register, and then
+streams the transform blocks. Every transform block takes two passes of
+max(1, N*N/32) beats at one beat a cycle. With 256 + 64 + 16 + 4 luma and
+2 * (64 + 16 + 4 + 1) chroma transform blocks this is 2,048 beats per SB,
+followed by a pipeline drain of about 23 cycles. The SATD unit takes eight
+stages from residual to result: input, row transforms, column sums, sub-block
+merge, magnitudes in sums of four, sums of two frequencies, sub-block sums and
+the block total.
 
 The figure measured by the test ie_random of make test is given in the
 following table. It counts from fctl_ie_pipe_start_i to ie_fctl_done_o over
@@ -341,7 +352,7 @@ model, and divides by the number of SBs.
 ==============================  ==============  ==========
 Figure                          Budget          Measured
 ==============================  ==============  ==========
-Cycles per SB, stage E share    about 3,000     2,326
+Cycles per SB, stage E share    about 3,000     2,328
 ==============================  ==============  ==========
 
 7. Verification
@@ -388,7 +399,8 @@ exactly twenty reads, and the reference takes the rates from the entries.
 
 The bound checkers (wv_intra_pred_chk, wv_ie_chk, wv_ie_cost_chk) check the
 request and beat handshakes, the beats per block of the predictor, the source
-bank reads and releases, the lockstep of the five predictor and SATD units,
+bank reads and releases, that no copy bank is read before the last word of
+the SB is written, the lockstep of the five predictor and SATD units,
 the alignment of source and prediction beats, the selection slot of the
 64x64 block, the number of table writes, the twenty rate reads after a frame
 start and that no cost is formed while they run.

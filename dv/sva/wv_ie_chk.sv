@@ -15,6 +15,9 @@ module wv_ie_chk
     input logic                                    ie_mem_src_done_o,
     input logic       [SRC_BANK_W+SRC_WADDR_W-1:0] ie_mem_src_addr_o,
     input logic                                    ie_mem_src_en_o,
+    input logic                                    load_data_q,
+    input logic                                    write_valid_q,
+    input logic       [            COPY_BANKS-1:0] copy_re,
     input logic                                    ie_md_cand_valid_o,
     input logic                                    md_ie_cand_done_i,
     input logic       [         IE_PRED_UNITS-1:0] pred_valid,
@@ -53,6 +56,14 @@ module wv_ie_chk
   // Stop leaves no bank handed over
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fctl_ie_stop_i |=> !ie_md_cand_valid_o && !ie_mem_src_done_o);
+
+  // ===========================================================================
+  // Source copy
+  // ===========================================================================
+  // Each word reaches the copy one cycle after the port sampled it. The walk
+  // must not read a bank until the last word of the SB has been written.
+  assert property (@(posedge clk_i) disable iff (!rst_ni || fctl_ie_stop_i)
+                   |copy_re |-> !load_data_q && !write_valid_q);
 
   // ===========================================================================
   // Lockstep of the five predictor and SATD units

@@ -66,7 +66,9 @@ module wv_ie
   logic                     cand_ready;
   logic                     cand_done;
   logic                     sb_begin;
+  logic                     sb_begin_q;
   logic                     load_end;
+  logic                     write_end;
   logic                     sb_end;
   logic   [            8:0] load_count_q;
   logic   [            9:0] write_count_q;
@@ -97,11 +99,6 @@ module wv_ie
       state_q        <= ST_IDLE;
       sb_col_q       <= '0;
       sb_row_q       <= '0;
-      mi_cols_q      <= '0;
-      mi_rows_q      <= '0;
-      sb_cols_q      <= '0;
-      sb_rows_q      <= '0;
-      tile_log2_q    <= '0;
       ie_fctl_done_o <= 1'b0;
     end else if (clear) begin
       state_q        <= ST_IDLE;
@@ -113,14 +110,9 @@ module wv_ie
       unique case (state_q)
         ST_IDLE: begin
           if (fctl_ie_pipe_start_i) begin
-            state_q     <= ST_WAIT;
-            sb_col_q    <= '0;
-            sb_row_q    <= '0;
-            mi_cols_q   <= fctl_ie_enc_cfg_i.mi_cols;
-            mi_rows_q   <= fctl_ie_enc_cfg_i.mi_rows;
-            sb_cols_q   <= fctl_ie_enc_cfg_i.sb_cols;
-            sb_rows_q   <= fctl_ie_enc_cfg_i.sb_rows;
-            tile_log2_q <= fctl_ie_enc_cfg_i.tile_cols_log2;
+            state_q  <= ST_WAIT;
+            sb_col_q <= '0;
+            sb_row_q <= '0;
           end
         end
         ST_WAIT: begin
@@ -149,6 +141,25 @@ module wv_ie
         end
         default: state_q <= ST_IDLE;
       endcase
+    end
+  end
+
+  // The configuration follows the port while idle and holds from the start
+  // on. The start pulse then drives the state alone and not the configuration
+  // registers, which keeps the input path short.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mi_cols_q   <= '0;
+      mi_rows_q   <= '0;
+      sb_cols_q   <= '0;
+      sb_rows_q   <= '0;
+      tile_log2_q <= '0;
+    end else if (state_q == ST_IDLE) begin
+      mi_cols_q   <= fctl_ie_enc_cfg_i.mi_cols;
+      mi_rows_q   <= fctl_ie_enc_cfg_i.mi_rows;
+      sb_cols_q   <= fctl_ie_enc_cfg_i.sb_cols;
+      sb_rows_q   <= fctl_ie_enc_cfg_i.sb_rows;
+      tile_log2_q <= fctl_ie_enc_cfg_i.tile_cols_log2;
     end
   end
 
@@ -204,6 +215,18 @@ module wv_ie
     end
   end
 
+  // The SB edges and sizes are captured one cycle after the start, so that
+  // mem_ie_src_valid_i reaches only the few registers of the load control and
+  // not the wide captures. The line buffer overwrites sb_above_q one cycle
+  // later still.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sb_begin_q <= 1'b0;
+    end else begin
+      sb_begin_q <= sb_begin;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_word_q <= '0;
@@ -221,6 +244,35 @@ module wv_ie
   assign ie_mem_src_en_o   = load_issue;
   assign ie_mem_src_addr_o = {src_bank_q, load_count_q};
 
+  // Every source word is registered before the copy and line RAMs. After
+  // hold repair the port leaves no time for the write select, so the writes,
+  // the chroma hold and the SB edges run one cycle behind the port.
+  logic [127:0] src_word_q;
+  logic         write_valid_q;
+  logic [  8:0] write_word_q;
+
+  assign write_end = write_valid_q && (write_word_q == 9'(LOAD_WORDS - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+      write_word_q  <= '0;
+    end else if (clear) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= load_data_q;
+      if (load_data_q) begin
+        write_word_q <= load_word_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_data_q) begin
+      src_word_q <= mem_ie_src_data_i;
+    end
+  end
+
   // Chroma words carry eight U and eight V pixels. Two of them make one
   // 16-pixel word per plane, and U and V go to different banks, so both are
   // written in the same cycle.
@@ -230,42 +282,42 @@ module wv_ie
   logic [COPY_BANKS-1:0][          127:0] copy_wdata;
   logic [         127:0]                  u_word;
   logic [         127:0]                  v_word;
-  logic [           5:0]                  load_row;
-  logic [           1:0]                  load_column;
-  logic                                   load_chroma;
+  logic [           5:0]                  write_row;
+  logic [           1:0]                  write_column;
+  logic                                   write_chroma;
 
-  assign load_chroma = load_word_q[8];
-  assign load_row    = load_chroma ? {1'b0, load_word_q[6:2]} : load_word_q[7:2];
-  assign load_column = load_word_q[1:0];
+  assign write_chroma = write_word_q[8];
+  assign write_row    = write_chroma ? {1'b0, write_word_q[6:2]} : write_word_q[7:2];
+  assign write_column = write_word_q[1:0];
 
   always_comb begin
     for (int pos = 0; pos < 8; pos++) begin
       u_word[pos*8+:8]    = chroma_hold_q[pos*16+:8];
-      u_word[64+pos*8+:8] = mem_ie_src_data_i[pos*16+:8];
+      u_word[64+pos*8+:8] = src_word_q[pos*16+:8];
       v_word[pos*8+:8]    = chroma_hold_q[pos*16+8+:8];
-      v_word[64+pos*8+:8] = mem_ie_src_data_i[pos*16+8+:8];
+      v_word[64+pos*8+:8] = src_word_q[pos*16+8+:8];
     end
     copy_we    = '0;
     copy_waddr = '0;
     copy_wdata = '0;
-    if (load_data_q && !load_chroma) begin
-      copy_we[{load_row[1:0], load_column[0]}]    = 1'b1;
-      copy_waddr[{load_row[1:0], load_column[0]}] = {1'b0, load_row[5:2], load_column[1]};
-      copy_wdata[{load_row[1:0], load_column[0]}] = mem_ie_src_data_i;
+    if (write_valid_q && !write_chroma) begin
+      copy_we[{write_row[1:0], write_column[0]}]    = 1'b1;
+      copy_waddr[{write_row[1:0], write_column[0]}] = {1'b0, write_row[5:2], write_column[1]};
+      copy_wdata[{write_row[1:0], write_column[0]}] = src_word_q;
     end
-    if (load_data_q && load_chroma && load_column[0]) begin
-      copy_we[{load_row[1:0], load_column[1]}]     = 1'b1;
-      copy_waddr[{load_row[1:0], load_column[1]}]  = {3'd4, load_row[4:2]};
-      copy_wdata[{load_row[1:0], load_column[1]}]  = u_word;
-      copy_we[{load_row[1:0], !load_column[1]}]    = 1'b1;
-      copy_waddr[{load_row[1:0], !load_column[1]}] = {3'd5, load_row[4:2]};
-      copy_wdata[{load_row[1:0], !load_column[1]}] = v_word;
+    if (write_valid_q && write_chroma && write_column[0]) begin
+      copy_we[{write_row[1:0], write_column[1]}]     = 1'b1;
+      copy_waddr[{write_row[1:0], write_column[1]}]  = {3'd4, write_row[4:2]};
+      copy_wdata[{write_row[1:0], write_column[1]}]  = u_word;
+      copy_we[{write_row[1:0], !write_column[1]}]    = 1'b1;
+      copy_waddr[{write_row[1:0], !write_column[1]}] = {3'd5, write_row[4:2]};
+      copy_wdata[{write_row[1:0], !write_column[1]}] = v_word;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (load_data_q && load_chroma && !load_column[0]) begin
-      chroma_hold_q <= mem_ie_src_data_i;
+    if (write_valid_q && write_chroma && !write_column[0]) begin
+      chroma_hold_q <= src_word_q;
     end
   end
 
@@ -299,11 +351,11 @@ module wv_ie
   logic [          127:0] line_rdata;
   logic                   line_write;
 
-  assign line_write = load_data_q &&
-      ((!load_chroma && load_row == 6'd63) || (load_chroma && load_row == 6'd31));
+  assign line_write = write_valid_q &&
+      ((!write_chroma && write_row == 6'd63) || (write_chroma && write_row == 6'd31));
   assign line_en = line_issue || line_write;
   assign line_we = line_write;
-  assign line_addr  = line_write ? {sb_col_q, load_chroma, load_column} :
+  assign line_addr  = line_write ? {sb_col_q, write_chroma, write_column} :
       {sb_col_q, load_count_q[2:0]};
 
   wv_ram_sp #(
@@ -314,7 +366,7 @@ module wv_ie
       .en_i   (line_en),
       .we_i   (line_we),
       .addr_i (line_addr),
-      .wdata_i(mem_ie_src_data_i),
+      .wdata_i(src_word_q),
       .rdata_o(line_rdata)
   );
 
@@ -325,7 +377,7 @@ module wv_ie
 
   always_ff @(posedge clk_i) begin
     // Chroma rows fill half of each 64-entry array and the rest reads as zero
-    if (sb_begin) begin
+    if (sb_begin_q) begin
       sb_above_q[1][63:32]     <= '0;
       sb_above_q[2][63:32]     <= '0;
       sb_left_next_q[1][63:32] <= '0;
@@ -347,12 +399,12 @@ module wv_ie
         end
       end
     end
-    if (load_data_q && load_column == 2'd3) begin
-      if (!load_chroma) begin
-        sb_left_next_q[0][load_row] <= mem_ie_src_data_i[127:120];
+    if (write_valid_q && write_column == 2'd3) begin
+      if (!write_chroma) begin
+        sb_left_next_q[0][write_row] <= src_word_q[127:120];
       end else begin
-        sb_left_next_q[1][load_row] <= mem_ie_src_data_i[119:112];
-        sb_left_next_q[2][load_row] <= mem_ie_src_data_i[127:120];
+        sb_left_next_q[1][write_row] <= src_word_q[119:112];
+        sb_left_next_q[2][write_row] <= src_word_q[127:120];
       end
     end
   end
@@ -368,7 +420,7 @@ module wv_ie
   logic               sb_tile_start_q;
 
   always_ff @(posedge clk_i) begin
-    if (sb_begin) begin
+    if (sb_begin_q) begin
       luma_width_q    <= $signed({2'b0, mi_cols_q, 3'b0}) - $signed({3'b0, sb_col_q, 6'b0});
       luma_height_q   <= $signed({3'b0, mi_rows_q, 3'b0}) - $signed({3'b0, sb_row_q, 6'b0});
       chroma_width_q  <= $signed({3'b0, mi_cols_q, 2'b0}) - $signed({4'b0, sb_col_q, 5'b0});
@@ -398,7 +450,7 @@ module wv_ie
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clear_i          (clear),
-      .start_i          (load_end),
+      .start_i          (write_end),
       .done_o           (seq_done),
       .sb_top_i         (sb_top_q),
       .sb_tile_start_i  (sb_tile_start_q),
